@@ -1,0 +1,935 @@
+Interface specification
+=======================
+
+Moonwort has one clock and one synchronous reset. Every port, register and
+inter-unit signal below is given in that clock. Shared widths, fields,
+addresses and reset values are defined once in ``rtl/mw_defs.vh``, and the
+names here are the names used there without the ``MW_`` prefix. The
+arithmetic of each unit is given in its own chapter (Time base and PPS,
+Tracking bank, Loop engine, Time solution, Disciplining loop).
+
+Clock and reset
+---------------
+
+``clk`` runs at 81.84 MHz. One clock is one tick, 1e12 / 81.84e6 ps
+(12,218.963831867 ps). A sample arrives every five clocks, so
+a chip is 16 samples or 80 ticks and a 1 ms code period is 16,368 samples or
+81,840 ticks.
+
+``rst_n`` is synchronous and active low. It clears every control register and
+every register listed below to its reset value. RAM contents are not reset,
+and no RAM word is read before it has been written since reset (valid bits
+are kept in flops). While ``rst_n`` is low:
+
+* ``s_apb_pready`` is low, so no APB transfer completes,
+* ``s_sample_valid`` is ignored,
+* ``pps``, ``irq`` and ``m_spi_sclk`` are low and ``m_spi_cs_n`` is high.
+
+The first clock after ``rst_n`` returns high accepts an APB transfer and a
+sample. There is no other reset domain. A channel's enable bit is a soft
+reset of that channel only (see Tracking bank).
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 81.84 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_sample_valid``
+     - in
+     - 1
+     - sample strobe, nominally one clock in five
+   * - ``s_sample_data``
+     - in
+     - 2
+     - bit 1 sign (1 is negative), bit 0 magnitude (1 is 3); values +1, +3, -1, -3
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1
+     - APB3 control
+   * - ``s_apb_paddr``
+     - in
+     - 16
+     - byte address; bits 1:0 are ignored
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - read data, valid while ``s_apb_pready`` is high in the access phase
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - transfer complete
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - error response, valid with ``s_apb_pready``
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, active high, registered
+   * - ``m_spi_sclk``, ``m_spi_mosi``, ``m_spi_cs_n``
+     - out
+     - 1
+     - DAC port, registered
+   * - ``pps``
+     - out
+     - 1
+     - pulse output, registered
+
+Samples
+~~~~~~~
+
+A sample is taken in every clock where ``s_sample_valid`` is high. Samples
+are expected exactly five clocks apart. A sample that arrives any other number
+of clocks after the previous one is still used, and it sets the sticky
+``CADENCE`` interrupt status bit. The first sample after reset or after
+``CTRL.RUN`` is never a cadence error.
+
+APB
+~~~
+
+The port follows APB3. A transfer is a setup clock (``psel`` high,
+``penable`` low) followed by one or more access clocks (``psel`` and
+``penable`` high) that end with ``pready`` high. Every register answers in the
+first access clock (no wait state) except the code RAM window, whose reads
+wait for the RAM arbiter (at most 16 access clocks) and whose writes take no
+wait state.
+
+``pslverr`` is high with ``pready`` for an address that is not mapped, for a
+write to a read-only register and for a read of a write-only register. Such a
+transfer changes nothing. Reserved addresses, including the acquisition
+region 0x0500 to 0x05FC, are unmapped.
+
+Registers that hold more than 32 bits are read as a low and a high word.
+Reading the low word captures the whole value in a snapshot, and reading the
+high word returns the snapshot's high part. A write of a multi-word register
+takes effect word by word.
+
+Event status bits in ``IRQ_STATUS`` are set by the hardware and cleared by
+writing one. If an event and a clearing write meet in one clock, the bit stays
+set. ``irq`` is the OR of the status bits that are enabled in ``IRQ_ENABLE``,
+registered.
+
+DAC port
+~~~~~~~~
+
+The DAC port is an SPI master in mode 0. ``m_spi_sclk`` idles low, ``m_spi_mosi``
+changes after the falling edge and is sampled by the DAC on the rising edge,
+most significant bit first. A frame is 24 bits with ``m_spi_cs_n`` low: the
+4-bit command ``SPI_CFG.CMD`` and then the 20-bit DAC word. Each half period of
+``m_spi_sclk`` lasts ``SPI_CFG.DIV`` clocks (minimum 1; a value of 0 acts
+as 1). ``m_spi_cs_n`` falls one half period before the first rising edge and
+rises one half period after the last falling edge, and stays high for at least
+one half period between frames. The DAC output changes when ``m_spi_cs_n``
+rises.
+
+A new word that arrives while a frame is being sent is held as pending, and
+a later word replaces it. When the frame ends, the pending word starts the
+next frame. The steering aid always follows the word actually sent.
+
+PPS
+~~~
+
+``pps`` is high in exactly the clocks whose tick count T is the edge tick up to
+the edge tick plus the active width minus one. The active width is
+``WIDTH`` ticks, limited to half the period. The edge tick and its correction
+are posted to ``EDGE_LO``, ``EDGE_HI`` and ``CORR_PS`` with the ``PPS_POSTED``
+interrupt at least 1 ms (81,840 ticks) before the edge. The correction is
+the target time minus the edge tick, in picoseconds, rounded to the nearest
+integer (half away from zero). The true pulse time is therefore the edge tick
+plus ``CORR_PS``.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - tick count T, edge tick, start tick, transmit-epoch tick, t_ref
+     - 48-bit unsigned ticks; differences are taken modulo 2^48 and read as signed
+   * - target
+     - 48-bit tick plus a 48-bit unsigned fraction of a tick
+   * - bias, residual, pseudorange, transition offset, prediction c0
+     - 64-bit two's complement, 32 integer and 32 fractional bits, in ticks (32.32)
+   * - bias rate and drift
+     - 64-bit two's complement with 48 fractional bits, per millisecond
+   * - prediction c1
+     - 32-bit two's complement, LSB 2^-48 tick per tick
+   * - prediction c2
+     - 32-bit two's complement, LSB 2^-80 tick per tick squared
+   * - cable delay, user offset
+     - 32-bit two's complement picoseconds
+   * - correction
+     - 16-bit two's complement picoseconds, read sign-extended
+   * - time step D
+     - 32-bit two's complement ticks
+   * - carrier NCO word and aid
+     - 32-bit, cycles per sample times 2^32 (IF 4.092 MHz is 0x4000_0000); the aid is two's complement
+   * - code NCO word and aid
+     - 32-bit, chips per sample times 2^32 (nominal 0x1000_0000); the aid is two's complement
+   * - code phase
+     - chip index 0 to 1022 and a 32-bit chip fraction
+   * - carrier phase
+     - 32-bit cycle count and 32-bit phase fraction
+   * - correlator sums
+     - 18-bit two's complement
+   * - DAC word
+     - 20-bit unsigned
+   * - C/N0
+     - 16-bit unsigned, 0.1 dB-Hz
+
+The measured transmit time of a channel is its transmit-epoch tick plus 80
+times the chip index plus 80 times the chip fraction divided by 2^32 ticks.
+It is exact in the 32.32 format, because one chip-fraction LSB is 80 x 2^-32
+tick.
+
+Register map
+------------
+
+All registers are 32 bits wide and word aligned. Unused bits read as zero
+and ignore writes. Access: RW read and write, RO read only, W1C write one to
+clear, WO write only, SH a shadow register (RW) whose active copy is taken at
+each pulse edge.
+
+Shadow registers
+~~~~~~~~~~~~~~~~
+
+``PERIOD``, ``CABLE_PS``, ``USER_PS``, ``WIDTH``, ``STEP``, ``STEP_CTRL``,
+``MODE``, ``KP``, ``KI``, ``FILTER``, ``PRESET_LO``, ``PRESET_HI`` and
+``PRESET_CTRL`` are shadow registers. Each unit that uses one copies it to its
+own active copy in the clock of a pulse edge (``edge_stb``). A write that
+completes in that same clock is not copied and belongs to the following edge.
+Before the first edge after reset, the active copies hold the reset values,
+except that ``CTRL.RUN`` also copies every shadow register. ``STEP_CTRL.ARM``
+and ``PRESET_CTRL.ARM`` are one-shot: the hardware clears them in the clock
+where their value is applied, and the ``STEP`` interrupt reports the step.
+
+Global
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4D57_0100
+     - block identifier
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - 0
+     - bit 0 ``RUN``: writing 1 starts the epoch schedule at ``START`` (reads 1 while running); writing 0 does nothing
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 running, bit 1 holdover, bit 2 DAC high limit, bit 3 DAC low limit, bit 4 FIFO not empty, bit 5 SPI busy, bits 17:8 ``ACTIVE_PERIOD`` in ms
+   * - 0x000C
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - event bits, table below
+   * - 0x0010
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per status bit
+   * - 0x0018
+     - ``TICK_LO``
+     - RO
+     - 0
+     - T bits 31:0 in the clock of the read; captures ``TICK_HI``
+   * - 0x001C
+     - ``TICK_HI``
+     - RO
+     - 0
+     - snapshot of T bits 47:32
+
+Interrupt status bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``CADENCE``
+     - a sample arrived other than five clocks after the previous one
+   * - 1
+     - ``PPS_POSTED``
+     - an edge and its correction were posted
+   * - 2
+     - ``PPS_CLAMP``
+     - a PPS offset was clamped to a quarter period
+   * - 3
+     - ``PPS_LATE``
+     - a target could not be posted 1 ms before its edge tick
+   * - 4
+     - ``EPOCH``
+     - an epoch was solved and its results are readable
+   * - 5
+     - ``HOLDOVER``
+     - the loop entered holdover on its own
+   * - 6
+     - ``DAC_SAT``
+     - the DAC word was clamped at a limit
+   * - 7
+     - ``FIFO_DROP``
+     - a record was dropped because the dump FIFO was full
+   * - 8
+     - ``FIFO_AVAIL``
+     - the dump FIFO level reached ``FIFO_THRESH``
+   * - 9
+     - ``START_ERR``
+     - a channel start was rejected because its start tick was in the past
+   * - 10
+     - ``DEADLINE``
+     - a channel reached its load epoch without a loop update
+   * - 11
+     - ``LOCK_LOST``
+     - a channel lost phase lock
+   * - 12
+     - ``OVERRUN``
+     - a channel dumped while its previous dump was still pending
+   * - 13
+     - ``ACQ_DONE``
+     - reserved for acquisition, never set
+   * - 14
+     - ``STEP``
+     - a time step was applied
+   * - 15
+     - ``HANDOVER_DROP``
+     - an acquisition handover lost to a host start on the same channel
+   * - 16
+     - ``RUN_ERR``
+     - ``CTRL.RUN`` was written with ``START`` not at least 1 ms in the future; the schedule did not start
+
+Time base and PPS
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0100
+     - ``PERIOD``
+     - SH
+     - 1000
+     - bits 9:0 pulse period in ms, 10 to 1000; a write outside the range is refused with ``pslverr``
+   * - 0x0104
+     - ``CABLE_PS``
+     - SH
+     - 0
+     - cable delay, signed ps
+   * - 0x0108
+     - ``USER_PS``
+     - SH
+     - 0
+     - user offset, signed ps
+   * - 0x010C
+     - ``WIDTH``
+     - SH
+     - 8184
+     - bits 23:0 pulse width in ticks, at least 1 (0 acts as 1)
+   * - 0x0110
+     - ``STEP``
+     - SH
+     - 0
+     - time step D, signed ticks
+   * - 0x0114
+     - ``STEP_CTRL``
+     - SH
+     - 0
+     - bit 0 ``ARM``: apply ``STEP`` at the next edge
+   * - 0x0118
+     - ``START_LO``
+     - RW
+     - 0
+     - tick of the first boundary T(0), bits 31:0
+   * - 0x011C
+     - ``START_HI``
+     - RW
+     - 0
+     - bits 15:0: T(0) bits 47:32
+   * - 0x0120
+     - ``CORR_PS``
+     - RO
+     - 0
+     - posted correction, signed ps, sign-extended
+   * - 0x0124
+     - ``EDGE_LO``
+     - RO
+     - 0
+     - posted edge tick bits 31:0; captures ``EDGE_HI`` and ``CORR_PS``
+   * - 0x0128
+     - ``EDGE_HI``
+     - RO
+     - 0
+     - snapshot of the posted edge tick bits 47:32
+   * - 0x012C
+     - ``PPS_COUNT``
+     - RO
+     - 0
+     - pulses issued since reset
+   * - 0x0130
+     - ``EPOCH_COUNT``
+     - RO
+     - 0
+     - epoch strobes since reset
+   * - 0x0134
+     - ``TB_STATUS``
+     - RO
+     - 0
+     - bits 9:0 active period in ms, bit 16 offset clamped at the last target
+
+Disciplining loop
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0200
+     - ``MODE``
+     - SH
+     - 0
+     - bits 1:0 ``STEER`` (0 steering, 1 holdover, 2 measure-only, 3 acts as 2), bit 4 ``SINGLE`` (single-satellite), bits 11:8 ``SINGLE_CH``
+   * - 0x0204
+     - ``KP``
+     - SH
+     - 0
+     - proportional gain, format in the Disciplining loop chapter
+   * - 0x0208
+     - ``KI``
+     - SH
+     - 0
+     - integral gain, format in the Disciplining loop chapter
+   * - 0x020C
+     - ``FILTER``
+     - SH
+     - 0
+     - bits 4:0 ``AVG_SHIFT`` (b_avg), bits 12:8 ``RATE_SHIFT`` (bias rate), bits 20:16 ``DRIFT_SHIFT`` (drift)
+   * - 0x0210
+     - ``PRESET_LO``
+     - SH
+     - 0
+     - integrator preset bits 31:0 (32.32 DAC LSBs)
+   * - 0x0214
+     - ``PRESET_HI``
+     - SH
+     - 0
+     - integrator preset bits 63:32
+   * - 0x0218
+     - ``PRESET_CTRL``
+     - SH
+     - 0
+     - bit 0 ``ARM``: load the preset at the next edge
+   * - 0x021C
+     - ``DAC_CENTER``
+     - RW
+     - 0x80000
+     - bits 19:0
+   * - 0x0220
+     - ``DAC_MIN``
+     - RW
+     - 0x00000
+     - bits 19:0
+   * - 0x0224
+     - ``DAC_MAX``
+     - RW
+     - 0xFFFFF
+     - bits 19:0
+   * - 0x0228
+     - ``AID_GAIN``
+     - RW
+     - 0
+     - carrier NCO word per DAC LSB, signed, 16 fractional bits
+   * - 0x022C
+     - ``AID_REF``
+     - RW
+     - 0x80000
+     - bits 19:0, DAC word of zero aid
+   * - 0x0230
+     - ``HOLD_N``
+     - RW
+     - 10
+     - bits 15:0, epochs without a usable measurement before holdover; 0 disables
+   * - 0x0234
+     - ``SPI_CFG``
+     - RW
+     - 0x102
+     - bits 7:0 ``DIV`` (clocks per SCLK half period), bits 11:8 ``CMD``
+   * - 0x0238
+     - ``DAC_WORD``
+     - RO
+     - 0
+     - last word sent to the DAC
+   * - 0x023C
+     - ``DISC_STATUS``
+     - RO
+     - 0
+     - bit 0 holdover, bit 1 high limit, bit 2 low limit, bit 3 automatic holdover, bit 4 measure-only
+   * - 0x0240, 0x0244
+     - ``INTEG_LO``, ``INTEG_HI``
+     - RO
+     - 0
+     - integrator I, 32.32 DAC LSBs
+   * - 0x0248, 0x024C
+     - ``DRIFT_LO``, ``DRIFT_HI``
+     - RO
+     - 0
+     - drift, DAC LSBs per ms, 48 fractional bits
+   * - 0x0250, 0x0254
+     - ``BAVG_LO``, ``BAVG_HI``
+     - RO
+     - 0
+     - filtered bias b_avg, 32.32 ticks
+   * - 0x0258, 0x025C
+     - ``RATE_LO``, ``RATE_HI``
+     - RO
+     - 0
+     - bias rate r, ticks per ms, 48 fractional bits
+   * - 0x0260
+     - ``CARR_AID``
+     - RO
+     - 0
+     - carrier aid word in force
+   * - 0x0264
+     - ``CODE_AID``
+     - RO
+     - 0
+     - code aid quotient in force
+
+Time solution
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0300
+     - ``MEDIAN_THRESH``
+     - RW
+     - 0
+     - rejection threshold, unsigned ticks with 16 fractional bits; 0 disables the test
+   * - 0x0304
+     - ``SLEW_LIMIT``
+     - RW
+     - 0
+     - transition-offset slew per epoch, unsigned ticks with 16 fractional bits
+   * - 0x0308, 0x030C
+     - ``RAW_BIAS_LO``, ``RAW_BIAS_HI``
+     - RO
+     - 0
+     - raw bias of the last epoch, 32.32
+   * - 0x0310, 0x0314
+     - ``BIAS_LO``, ``BIAS_HI``
+     - RO
+     - 0
+     - output bias, 32.32
+   * - 0x0318, 0x031C
+     - ``TOFFS_LO``, ``TOFFS_HI``
+     - RO
+     - 0
+     - transition offset, 32.32
+   * - 0x0320
+     - ``SOL_STATUS``
+     - RO
+     - 0
+     - bits 11:0 channels used, bits 19:16 count used, bit 24 valid
+   * - 0x0324, 0x0328
+     - ``SOL_TICK_LO``, ``SOL_TICK_HI``
+     - RO
+     - 0
+     - tick of the last epoch sample
+   * - 0x032C
+     - ``SOL_COUNT``
+     - RO
+     - 0
+     - epochs solved since reset
+
+Loop engine
+~~~~~~~~~~~
+
+Formats and recommended values are in the Loop engine chapter. All reset to
+zero, so software must program them before it starts a channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Description
+   * - 0x0400
+     - ``PLL_K1``
+     - RW
+     - PLL proportional gain
+   * - 0x0404
+     - ``PLL_K2``
+     - RW
+     - PLL first integrator gain
+   * - 0x0408
+     - ``PLL_K3``
+     - RW
+     - PLL second integrator gain
+   * - 0x040C
+     - ``FLL_K1``
+     - RW
+     - FLL proportional gain
+   * - 0x0410
+     - ``FLL_K2``
+     - RW
+     - FLL integrator gain
+   * - 0x0414
+     - ``DLL_K``
+     - RW
+     - DLL gain
+   * - 0x0418
+     - ``LOCK_CFG``
+     - RW
+     - lock detector settings
+   * - 0x041C
+     - ``CN0_CFG``
+     - RW
+     - C/N0 estimator settings
+   * - 0x0420
+     - ``NAV_RAW``
+     - RW
+     - bits 11:0, one per channel: raw 1 ms records instead of navigation-bit records
+
+Dump FIFO
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0600
+     - ``FIFO_DATA``
+     - RO
+     - 0
+     - reading pops the oldest word; an empty FIFO reads 0 and pops nothing
+   * - 0x0604
+     - ``FIFO_LEVEL``
+     - RO
+     - 0
+     - bits 8:0 words held
+   * - 0x0608
+     - ``FIFO_DROPS``
+     - RO
+     - 0
+     - records dropped since reset, saturating
+   * - 0x060C
+     - ``FIFO_THRESH``
+     - RW
+     - 1
+     - bits 8:0 level that sets ``FIFO_AVAIL``
+
+Per-channel windows
+~~~~~~~~~~~~~~~~~~~
+
+Channel c (0 to 11) has a window at 0x1000 + 0x100 c. Offsets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CH_CTRL``
+     - RW
+     - 0
+     - bit 0 ``ENABLE``
+   * - 0x04
+     - ``CH_CMD``
+     - WO
+     - 
+     - bit 0 ``START`` from the init record, bit 1 ``COMMIT`` the prediction staging set, bit 2 ``TXCORR`` apply ``TXCORR``
+   * - 0x08
+     - ``INIT_CARR``
+     - RW
+     - 0
+     - carrier word, aid excluded
+   * - 0x0C
+     - ``INIT_CODE``
+     - RW
+     - 0
+     - code word, aid excluded
+   * - 0x10
+     - ``INIT_CHIP``
+     - RW
+     - 0
+     - bits 9:0 chip index, 0 to 1022
+   * - 0x14
+     - ``INIT_FRAC``
+     - RW
+     - 0
+     - chip fraction
+   * - 0x18, 0x1C
+     - ``INIT_TX_LO``, ``INIT_TX_HI``
+     - RW
+     - 0
+     - transmit-epoch tick of the code period in progress at the start
+   * - 0x20, 0x24
+     - ``INIT_START_LO``, ``INIT_START_HI``
+     - RW
+     - 0
+     - start tick
+   * - 0x28
+     - ``CH_STATUS``
+     - RO
+     - 0
+     - bit 0 running, bit 1 phase lock, bit 2 FLL active, bit 3 bit sync, bits 7:4 generation, bit 8 start rejected, bit 9 deadline missed, bit 10 dump overrun, bit 11 handover dropped, bit 12 prediction committed; bits 11:8 are sticky and clear at the next start
+   * - 0x2C
+     - ``CH_CN0``
+     - RO
+     - 0
+     - C/N0 in 0.1 dB-Hz
+   * - 0x30, 0x34
+     - ``PRED_C0_LO``, ``PRED_C0_HI``
+     - RW
+     - 0
+     - staging c0, 32.32 ticks
+   * - 0x38
+     - ``PRED_C1``
+     - RW
+     - 0
+     - staging c1
+   * - 0x3C
+     - ``PRED_C2``
+     - RW
+     - 0
+     - staging c2
+   * - 0x40, 0x44
+     - ``PRED_TREF_LO``, ``PRED_TREF_HI``
+     - RW
+     - 0
+     - staging t_ref tick
+   * - 0x48
+     - ``WEIGHT``
+     - RW
+     - 1
+     - bits 15:0 solution weight; 0 excludes the channel
+   * - 0x4C, 0x50
+     - ``RESID_LO``, ``RESID_HI``
+     - RO
+     - 0
+     - residual at the last epoch, 32.32
+   * - 0x54
+     - ``RESID_STATUS``
+     - RO
+     - 0
+     - bit 0 used, bit 1 measured, bit 2 rejected by the median test
+   * - 0x58
+     - ``TXCORR``
+     - RW
+     - 0
+     - signed ticks added to the channel's transmit-epoch tick by ``CH_CMD.TXCORR``
+
+Code RAM window
+~~~~~~~~~~~~~~~
+
+Addresses 0x4000 to 0x45FC hold the 384 code words, word w of channel c at
+0x4000 + 4 (32 c + w). Bit i of word w is chip 32 w + i. Word 31 holds chips
+992 to 1022 in bits 30:0, and its bit 31 is ignored. Writes take no wait
+state. Reads wait for the arbiter.
+
+The prediction
+~~~~~~~~~~~~~~
+
+The host's prediction for a channel is the pseudorange expected with a
+perfect receiver clock, with every correction included, as a quadratic in the
+receiver tick: rho(T) = c0 + c1 dt + c2 dt^2 with dt = T - t_ref (modulo 2^48,
+read as signed, and at most 2^31 ticks in magnitude). The residual at an epoch
+is the pseudorange minus rho at the epoch sample's tick, so a receiver clock
+that is late gives a positive residual and bias. ``COMMIT`` copies the staging
+set to the active set at the first epoch after the clock of the commit.
+
+Inter-unit signals
+------------------
+
+Every strobe below is high for one clock. A value that goes with a strobe
+holds until the next strobe of the same kind unless stated otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Rule
+   * - ``smp_valid``, ``smp_data``
+     - time base, tracking bank and acquisition
+     - ``s_sample_valid`` and ``s_sample_data`` delayed by one clock; ignored in reset
+   * - ``tick``
+     - time base, all
+     - T in the current clock; the tick of a sample is ``tick`` in its ``smp_valid`` clock
+   * - ``epoch_stb``
+     - time base, tracking bank
+     - with ``smp_valid`` of the first sample whose tick is at or after the boundary T(k)
+   * - ``latch_done``, ``meas_tick``
+     - tracking bank, time solution
+     - at most four clocks after ``epoch_stb``; every channel's latch and the epoch sample's tick are then readable
+   * - ``s_meas_sel`` and the ``s_meas_*`` values
+     - time solution reads the tracking bank
+     - registered mux, values of the channel selected in the previous clock
+   * - ``dump_pending``
+     - tracking bank, loop engine
+     - bit c set at channel c's dump, cleared by ``s_dump_ack`` with ``s_dump_sel`` = c
+   * - ``s_dump_sel``, ``s_dump_*`` values
+     - loop engine reads the tracking bank
+     - registered mux, values of the channel selected in the previous clock; stable while pending
+   * - ``s_upd_*``
+     - loop engine, tracking bank
+     - written to channel ``s_upd_ch``'s pending words only if ``s_upd_gen`` is its current generation
+   * - ``ch_gen``
+     - tracking bank, all
+     - 4-bit generation per channel, advanced at every start and every enable clear
+   * - ``aid_valid`` and the aid words
+     - disciplining loop, tracking bank
+     - in the clock of ``spi_frame_done``; the words apply from the first sample after that clock
+   * - ``spi_frame_start``, ``spi_frame_word``
+     - DAC SPI master, disciplining loop
+     - a frame begins with this word
+   * - ``spi_frame_done``
+     - DAC SPI master, disciplining loop
+     - the clock in which ``m_spi_cs_n`` rises at the end of a frame
+   * - ``sol_done`` and the ``sol_*`` values
+     - time solution, disciplining loop and registers
+     - once per epoch strobe, valid or not, after ``latch_done``
+   * - ``disc_done``, ``disc_bias``, ``disc_rate``, ``holdover``
+     - disciplining loop, time base and time solution
+     - once per ``sol_done``, after the loop has used the epoch
+   * - ``m_target_*``
+     - time base, PPS
+     - the next edge's target
+   * - ``edge_stb``
+     - PPS, all
+     - the clock whose T is the edge tick (the first clock with ``pps`` high)
+   * - ``tstep_stb``, ``tstep_ticks``
+     - time base, all
+     - in the ``edge_stb`` clock of an armed step; T in the next clock is T + 1 + D
+   * - ``m_rec_*``
+     - loop engine, dump FIFO
+     - one word a clock; ``m_rec_first`` marks a record's first word
+   * - ``s_start_*``
+     - registers, tracking bank
+     - a host start with its init record
+   * - ``s_ho_*``
+     - acquisition, tracking bank
+     - a handover start; tied off until acquisition is built
+   * - ``s_txc_*``
+     - registers, tracking bank
+     - a transmit-epoch correction with the generation current at the command
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - Loop words and aid change at the same sample
+     - both apply to that sample
+   * - Epoch latch and a code epoch or word load at the same sample
+     - the latch sees the state before the sample
+   * - Host start and acquisition handover to one channel in one clock, or a handover while a host start is waiting for its start tick
+     - the host wins; the handover is dropped with ``HANDOVER_DROP``
+   * - Host write and pulse edge in one clock
+     - the write belongs to the following edge
+   * - Prediction commit and epoch strobe in one clock
+     - the commit belongs to the following epoch
+   * - Host code write and channel read of the same word
+     - order free: the channel gets the old or the new word
+   * - FIFO push and pop in one clock
+     - both happen, also when the FIFO is full
+   * - Record start with fewer than 8 free words and no pop
+     - the whole record is dropped and counted
+   * - New DAC word while a frame is in flight
+     - held as pending, the latest wins; the aid follows the frame actually sent
+   * - Event and a W1C write of its status bit in one clock
+     - the bit stays set
+   * - Two channels dump in the same clock
+     - both are pending; the loop engine serves them in round-robin order
+   * - ``CH_CMD.START`` while the previous start is still waiting
+     - the new record replaces the waiting one
+   * - ``CH_CTRL.ENABLE`` cleared in the clock of a start
+     - the channel stops; the start is dropped
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+   * - Sample not five clocks after the previous one
+     - sample used, ``CADENCE`` set
+   * - Loop update misses its load epoch
+     - words kept for one more period, ``DEADLINE`` and channel status
+   * - Channel start tick in the past
+     - no start, ``START_ERR`` and channel status
+   * - Channel loses lock
+     - excluded from the solution, ``LOCK_LOST`` and channel status
+   * - No usable measurement for ``HOLD_N`` epochs while steering
+     - holdover, ``HOLDOVER``
+   * - DAC word clamped
+     - anti-windup, ``DAC_SAT`` and status
+   * - PPS offset outside a quarter period
+     - clamped, ``PPS_CLAMP``
+   * - Target closer than 1 ms to its edge when formed
+     - posted anyway if the edge is still ahead, ``PPS_LATE``
+   * - Dump FIFO full at a record start
+     - record dropped and counted, ``FIFO_DROP``
+   * - Dump while the previous dump is pending
+     - the new dump replaces it, ``OVERRUN``
+   * - APB unmapped address, read-only write, write-only read, ``PERIOD`` out of range
+     - ``pslverr``, nothing changes
+   * - ``CTRL.RUN`` with ``START`` less than 1 ms ahead
+     - schedule not started, ``RUN_ERR``

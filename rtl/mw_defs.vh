@@ -1,0 +1,245 @@
+`ifndef MW_DEFS_VH
+`define MW_DEFS_VH
+
+// clock and sample frame
+`define MW_CLKS_PER_SAMPLE 5
+`define MW_SAMPLES_PER_CHIP 16
+`define MW_TICKS_PER_CHIP 80
+`define MW_TICKS_PER_MS 81840
+`define MW_SAMPLES_PER_MS 16368
+`define MW_CHIPS_PER_CODE 1023
+
+// word lengths
+`define MW_TICK_W 48
+`define MW_TFRAC_W 48
+`define MW_BIAS_W 64
+`define MW_BIAS_FRAC_W 32
+`define MW_RATE_W 64
+`define MW_RATE_FRAC_W 48
+`define MW_PS_W 32
+`define MW_CORR_PS_W 16
+`define MW_STEP_W 32
+`define MW_PERIOD_MS_W 10
+`define MW_PERIOD_MS_MIN 10
+`define MW_PERIOD_MS_MAX 1000
+`define MW_WIDTH_W 24
+`define MW_NCO_W 32
+`define MW_CHIP_W 10
+`define MW_ACC_W 18
+`define MW_CARR_CYC_W 32
+`define MW_DAC_W 20
+`define MW_AID_REM_W 11
+`define MW_AID_DIV 1540
+`define MW_GAIN_W 32
+`define MW_SHIFT_W 5
+`define MW_CN0_W 16
+`define MW_WEIGHT_W 16
+`define MW_HOLD_N_W 16
+`define MW_PRED_C0_W 64
+`define MW_PRED_C1_W 32
+`define MW_PRED_C2_W 32
+`define MW_THRESH_W 32
+
+// channels
+`define MW_NCH 12
+`define MW_CH_W 4
+`define MW_GEN_W 4
+
+// code ram
+`define MW_CODE_WORDS_PER_CH 32
+`define MW_CODE_DEPTH 512
+`define MW_CODE_AW 9
+`define MW_CODE_WORDS 384
+
+// dump fifo
+`define MW_FIFO_DEPTH 256
+`define MW_FIFO_AW 8
+`define MW_FIFO_LEVEL_W 9
+`define MW_REC_MAX_WORDS 8
+
+// spi frame
+`define MW_SPI_FRAME_BITS 24
+`define MW_SPI_DIV_W 8
+`define MW_SPI_CMD_W 4
+
+// steering modes
+`define MW_STEER_W 2
+`define MW_STEER_NORMAL 2'd0
+`define MW_STEER_HOLDOVER 2'd1
+`define MW_STEER_MEASURE 2'd2
+
+// prediction fields on the solution's host port
+`define MW_PRED_FIELD_W 3
+`define MW_PRED_C0_LO 3'd0
+`define MW_PRED_C0_HI 3'd1
+`define MW_PRED_C1 3'd2
+`define MW_PRED_C2 3'd3
+`define MW_PRED_TREF_LO 3'd4
+`define MW_PRED_TREF_HI 3'd5
+
+// interrupt status bits
+`define MW_IRQ_W 17
+`define MW_IRQ_CADENCE 0
+`define MW_IRQ_PPS_POSTED 1
+`define MW_IRQ_PPS_CLAMP 2
+`define MW_IRQ_PPS_LATE 3
+`define MW_IRQ_EPOCH 4
+`define MW_IRQ_HOLDOVER 5
+`define MW_IRQ_DAC_SAT 6
+`define MW_IRQ_FIFO_DROP 7
+`define MW_IRQ_FIFO_AVAIL 8
+`define MW_IRQ_START_ERR 9
+`define MW_IRQ_DEADLINE 10
+`define MW_IRQ_LOCK_LOST 11
+`define MW_IRQ_OVERRUN 12
+`define MW_IRQ_ACQ_DONE 13
+`define MW_IRQ_STEP 14
+`define MW_IRQ_HANDOVER_DROP 15
+`define MW_IRQ_RUN_ERR 16
+
+// register map, byte addresses
+`define MW_APB_AW 16
+`define MW_ID_VALUE 32'h4d57_0100
+
+`define MW_REG_ID 16'h0000
+`define MW_REG_CTRL 16'h0004
+`define MW_REG_STATUS 16'h0008
+`define MW_REG_IRQ_STATUS 16'h000c
+`define MW_REG_IRQ_ENABLE 16'h0010
+`define MW_REG_TICK_LO 16'h0018
+`define MW_REG_TICK_HI 16'h001c
+
+`define MW_REG_PERIOD 16'h0100
+`define MW_REG_CABLE_PS 16'h0104
+`define MW_REG_USER_PS 16'h0108
+`define MW_REG_WIDTH 16'h010c
+`define MW_REG_STEP 16'h0110
+`define MW_REG_STEP_CTRL 16'h0114
+`define MW_REG_START_LO 16'h0118
+`define MW_REG_START_HI 16'h011c
+`define MW_REG_CORR_PS 16'h0120
+`define MW_REG_EDGE_LO 16'h0124
+`define MW_REG_EDGE_HI 16'h0128
+`define MW_REG_PPS_COUNT 16'h012c
+`define MW_REG_EPOCH_COUNT 16'h0130
+`define MW_REG_TB_STATUS 16'h0134
+
+`define MW_REG_MODE 16'h0200
+`define MW_REG_KP 16'h0204
+`define MW_REG_KI 16'h0208
+`define MW_REG_FILTER 16'h020c
+`define MW_REG_PRESET_LO 16'h0210
+`define MW_REG_PRESET_HI 16'h0214
+`define MW_REG_PRESET_CTRL 16'h0218
+`define MW_REG_DAC_CENTER 16'h021c
+`define MW_REG_DAC_MIN 16'h0220
+`define MW_REG_DAC_MAX 16'h0224
+`define MW_REG_AID_GAIN 16'h0228
+`define MW_REG_AID_REF 16'h022c
+`define MW_REG_HOLD_N 16'h0230
+`define MW_REG_SPI_CFG 16'h0234
+`define MW_REG_DAC_WORD 16'h0238
+`define MW_REG_DISC_STATUS 16'h023c
+`define MW_REG_INTEG_LO 16'h0240
+`define MW_REG_INTEG_HI 16'h0244
+`define MW_REG_DRIFT_LO 16'h0248
+`define MW_REG_DRIFT_HI 16'h024c
+`define MW_REG_BAVG_LO 16'h0250
+`define MW_REG_BAVG_HI 16'h0254
+`define MW_REG_RATE_LO 16'h0258
+`define MW_REG_RATE_HI 16'h025c
+`define MW_REG_CARR_AID 16'h0260
+`define MW_REG_CODE_AID 16'h0264
+
+`define MW_REG_MEDIAN_THRESH 16'h0300
+`define MW_REG_SLEW_LIMIT 16'h0304
+`define MW_REG_RAW_BIAS_LO 16'h0308
+`define MW_REG_RAW_BIAS_HI 16'h030c
+`define MW_REG_BIAS_LO 16'h0310
+`define MW_REG_BIAS_HI 16'h0314
+`define MW_REG_TOFFS_LO 16'h0318
+`define MW_REG_TOFFS_HI 16'h031c
+`define MW_REG_SOL_STATUS 16'h0320
+`define MW_REG_SOL_TICK_LO 16'h0324
+`define MW_REG_SOL_TICK_HI 16'h0328
+`define MW_REG_SOL_COUNT 16'h032c
+
+`define MW_REG_PLL_K1 16'h0400
+`define MW_REG_PLL_K2 16'h0404
+`define MW_REG_PLL_K3 16'h0408
+`define MW_REG_FLL_K1 16'h040c
+`define MW_REG_FLL_K2 16'h0410
+`define MW_REG_DLL_K 16'h0414
+`define MW_REG_LOCK_CFG 16'h0418
+`define MW_REG_CN0_CFG 16'h041c
+`define MW_REG_NAV_RAW 16'h0420
+
+`define MW_REG_ACQ_BASE 16'h0500
+`define MW_REG_ACQ_LAST 16'h05fc
+
+`define MW_REG_FIFO_DATA 16'h0600
+`define MW_REG_FIFO_LEVEL 16'h0604
+`define MW_REG_FIFO_DROPS 16'h0608
+`define MW_REG_FIFO_THRESH 16'h060c
+
+// per-channel window: base + channel * stride + offset
+`define MW_REG_CH_BASE 16'h1000
+`define MW_REG_CH_STRIDE 16'h0100
+`define MW_CH_CTRL 8'h00
+`define MW_CH_CMD 8'h04
+`define MW_CH_INIT_CARR 8'h08
+`define MW_CH_INIT_CODE 8'h0c
+`define MW_CH_INIT_CHIP 8'h10
+`define MW_CH_INIT_FRAC 8'h14
+`define MW_CH_INIT_TX_LO 8'h18
+`define MW_CH_INIT_TX_HI 8'h1c
+`define MW_CH_INIT_START_LO 8'h20
+`define MW_CH_INIT_START_HI 8'h24
+`define MW_CH_STATUS 8'h28
+`define MW_CH_CN0 8'h2c
+`define MW_CH_PRED_C0_LO 8'h30
+`define MW_CH_PRED_C0_HI 8'h34
+`define MW_CH_PRED_C1 8'h38
+`define MW_CH_PRED_C2 8'h3c
+`define MW_CH_PRED_TREF_LO 8'h40
+`define MW_CH_PRED_TREF_HI 8'h44
+`define MW_CH_WEIGHT 8'h48
+`define MW_CH_RESID_LO 8'h4c
+`define MW_CH_RESID_HI 8'h50
+`define MW_CH_RESID_STATUS 8'h54
+`define MW_CH_TXCORR 8'h58
+
+// channel command bits
+`define MW_CMD_START 0
+`define MW_CMD_COMMIT 1
+`define MW_CMD_TXCORR 2
+
+// channel status bits
+`define MW_CHS_RUNNING 0
+`define MW_CHS_LOCK 1
+`define MW_CHS_FLL 2
+`define MW_CHS_BITSYNC 3
+`define MW_CHS_GEN_LSB 4
+`define MW_CHS_START_ERR 8
+`define MW_CHS_DEADLINE 9
+`define MW_CHS_OVERRUN 10
+`define MW_CHS_HO_DROP 11
+`define MW_CHS_PRED 12
+
+`define MW_REG_CODE_BASE 16'h4000
+`define MW_REG_CODE_LAST 16'h45fc
+
+// reset values
+`define MW_RST_PERIOD 10'd1000
+`define MW_RST_WIDTH 24'd8184
+`define MW_RST_DAC_CENTER 20'h80000
+`define MW_RST_DAC_MIN 20'h00000
+`define MW_RST_DAC_MAX 20'hfffff
+`define MW_RST_AID_REF 20'h80000
+`define MW_RST_HOLD_N 16'd10
+`define MW_RST_SPI_DIV 8'd2
+`define MW_RST_SPI_CMD 4'h1
+`define MW_RST_WEIGHT 16'd1
+`define MW_RST_FIFO_THRESH 9'd1
+
+`endif
