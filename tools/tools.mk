@@ -1,0 +1,67 @@
+# Commands of the team's synthesis, layout, simulation and equivalence tools.
+# The Makefile names the steps; every tool invocation stands here.
+
+SYNTH_TOOL ?= gatesyn
+LAYOUT_TOOL ?= laypnr
+SIM_TOOL ?= poppy
+EQUIV_TOOL ?= eqcheck
+
+# simulation, as templates that dv/run_tests.py fills in
+MW_SIM_BUILD = $(SIM_TOOL) sim --lint-only -f {filelist} --top {top} --cache {out}/cache
+MW_SIM_RUN = $(SIM_TOOL) sim -f {filelist} --top {top} --seed {seed} --cache {out}/cache +out={out} {plusargs}
+export MW_SIM_BUILD MW_SIM_RUN
+
+# design rules of the whole design
+define ELAB_RECIPE
+	$(SYNTH_TOOL) lint --top $(TOP) --rules chip --no-latches \
+	  $(foreach m,$(SRAM_MACROS),--ours dv/macros/$(m).v --blackbox $(m)) \
+	  -f $(FILELIST) 2>&1 | tee $(BUILD)/elab/elab.log; test $${PIPESTATUS[0]} -eq 0
+endef
+
+# synthesis at the slow corner
+define SYNTH_RECIPE
+	$(SYNTH_TOOL) tools/synth.tcl $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth > $(BUILD)/synth/synth.log 2>&1 \
+	  || { tail -30 $(BUILD)/synth/synth.log; exit 1; }
+	awk -v top=$(TOP) ' \
+	  $$0 == "=== " top " ===" { in_top = 1 } \
+	  in_top && $$NF == "cells" && !cells { cells = $$1 } \
+	  /^timing: wns / { wns = $$3; tns = $$5; timed = 1 } \
+	  END { if (!timed || cells == "") { print "synth: no timing or cell count in the log"; exit 1 } \
+	        printf "WNS %s ns  TNS %s ns  cells %s\n", (wns < 0 ? wns : 0), tns, cells; \
+	        if (wns < 0) { print "synth: negative slack"; exit 1 } }' $(BUILD)/synth/synth.log
+endef
+
+# reference of the RTL for equivalence
+define REF_RECIPE
+	$(SYNTH_TOOL) ref --top $(TOP) \
+	  --lib $(KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+	  $(foreach m,$(SRAM_MACROS),--lib $(KIT)/sg13g2_sram/lib/$(m)_slow_1p08V_125C.lib) \
+	  -o $(BUILD)/pnr/eq/in/ref.v -f $(FILELIST) > $(BUILD)/pnr/eq/ref.log 2>&1 \
+	  || { tail -20 $(BUILD)/pnr/eq/ref.log; exit 1; }
+endef
+
+# place and route through the stock flow, then equivalence of the routed netlist
+PNR_RESULTS = $(CURDIR)/$(BUILD)/pnr/results/ihp-sg13g2/mw_gpsdo/base
+define PNR_RECIPE
+	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/$(TOP).v NUM_CORES=$$(nproc) \
+	  > $(BUILD)/pnr/flow.log 2>&1 || { tail -40 $(BUILD)/pnr/flow.log; exit 1; }
+	cp $(PNR_RESULTS)/6_final.v $(BUILD)/pnr/eq/in/routed.v
+	printf '%s\n' \
+	  "input_paths: [[in/ref.v, in/ref.v.boxes], [in/routed.v, in/ref.v.boxes]]" \
+	  "verilog_design1_top: $(TOP)" "verilog_design2_top: $(TOP)" \
+	  "liberty_files: [$(KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib$(foreach m,$(SRAM_MACROS),, $(KIT)/sg13g2_sram/lib/$(m)_slow_1p08V_125C.lib)]" \
+	  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: [clk]" \
+	  "ignored_cells: [sg13g2_fill_1, sg13g2_fill_2, sg13g2_decap_4, sg13g2_decap_8, sg13g2_antennanp]" \
+	  "budget_wall_s: 1800" > $(BUILD)/pnr/eq/job.yaml
+	cd $(BUILD)/pnr/eq && $(EQUIV_TOOL) --config job.yaml --log eq.log
+endef
+
+# gate-level simulation of the synthesized netlist from unknown values
+MW_GLS_BUILD = $(SIM_TOOL) sim --lint-only -nospecify $(KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+  $(KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v $(CURDIR)/$(BUILD)/synth/$(TOP).v -f $(GLS_FILELIST) --top {top}
+MW_GLS_RUN = $(SIM_TOOL) sim -nospecify $(KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+  $(KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v $(CURDIR)/$(BUILD)/synth/$(TOP).v -f $(GLS_FILELIST) --top {top} \
+  --seed {seed} +out={out} {plusargs}
+export MW_GLS_BUILD MW_GLS_RUN
