@@ -1,0 +1,177 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import glob
+import json
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+
+KNOWN_ISSUE = re.compile(r"^- ``([^`]+)``:\s*(\S.*)$")
+
+
+def read_tests(root):
+    tests = []
+    lists = sorted(glob.glob(os.path.join(root, "dv/tb/*/tests.list")))
+    for path in lists:
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                words = line.split("#", 1)[0].split()
+                if not words:
+                    continue
+                if len(words) < 5:
+                    sys.exit(f"{path}:{number}: expected name top filelist seed generator")
+                name, top, filelist, seed, generator = words[:5]
+                tests.append(dict(name=name, top=top, filelist=filelist, seed=seed,
+                                  generator=generator, plusargs=words[5:], source=path))
+    names = [test["name"] for test in tests]
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if duplicates:
+        sys.exit("test names listed twice: " + " ".join(duplicates))
+    return tests, lists
+
+
+def read_known_issues(root):
+    path = os.path.join(root, "doc/known_issues.rst")
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                match = KNOWN_ISSUE.match(line.strip())
+                if match:
+                    known[match.group(1)] = match.group(2)
+    return known
+
+
+def command_template(sim, step):
+    variable = f"MW_{sim.upper()}_{step}"
+    value = os.environ.get(variable)
+    if value is None:
+        sys.exit(f"{variable} is not set: run the tests through make")
+    return value
+
+
+def run_step(command, log_path, cwd, deadline, env=None):
+    remaining = deadline - time.monotonic()
+    if remaining <= 0:
+        return "timeout"
+    with open(log_path, "w") as log:
+        log.write("$ " + command + "\n")
+        log.flush()
+        process = subprocess.Popen(["bash", "-c", command], cwd=cwd, env=env, stdout=log,
+                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=remaining)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+    return code
+
+
+def run_test(test, args, root):
+    out = os.path.join(os.path.abspath(args.build_dir), test["name"])
+    os.makedirs(out, exist_ok=True)
+    deadline = time.monotonic() + args.timeout
+    fields = dict(top=test["top"], filelist=test["filelist"], seed=test["seed"], out=out,
+                  root=root, plusargs=" ".join(shlex.quote(p) for p in test["plusargs"]))
+    result = dict(name=test["name"], out=out)
+
+    # stimulus
+    if test["generator"] != "-":
+        env = dict(os.environ)
+        env["PYTHONPATH"] = os.path.join(root, "dv/model") + os.pathsep + env.get("PYTHONPATH", "")
+        command = " ".join(shlex.quote(word) for word in [
+            sys.executable, test["generator"], "--out", out, "--seed", test["seed"]])
+        code = run_step(command, os.path.join(out, "generate.log"), root, deadline, env)
+        if code != 0:
+            result["status"] = "TIMEOUT" if code == "timeout" else "BUILD"
+            result["log"] = os.path.join(out, "generate.log")
+            return result
+
+    # build, then run
+    code = run_step(args.build.format(**fields), os.path.join(out, "build.log"), root, deadline)
+    if code != 0:
+        result["status"] = "TIMEOUT" if code == "timeout" else "BUILD"
+        result["log"] = os.path.join(out, "build.log")
+        return result
+    run_log = os.path.join(out, "run.log")
+    code = run_step(args.run.format(**fields), run_log, root, deadline)
+    result["log"] = run_log
+    if code == "timeout":
+        result["status"] = "TIMEOUT"
+        return result
+    with open(run_log, errors="replace") as handle:
+        passed_line = any(line.strip() == "TEST PASSED" for line in handle)
+    if code == 0 and passed_line:
+        result["status"] = "PASS"
+    elif code >= 128:
+        result["status"] = "CRASH"
+    else:
+        result["status"] = "FAIL"
+    result["exit"] = code
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", default="sim")
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--build-dir")
+    parser.add_argument("--only", action="append", default=[])
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=float, default=600)
+    parser.add_argument("--results")
+    args = parser.parse_args()
+
+    root = os.path.abspath(args.root)
+    args.build_dir = args.build_dir or os.path.join(root, "build", "test")
+    args.build = command_template(args.sim, "BUILD")
+    args.run = command_template(args.sim, "RUN")
+    tests, lists = read_tests(root)
+    if not lists:
+        sys.exit("no dv/tb/*/tests.list found")
+    if args.only:
+        missing = set(args.only) - {test["name"] for test in tests}
+        if missing:
+            sys.exit("no such test: " + " ".join(sorted(missing)))
+        tests = [test for test in tests if test["name"] in args.only]
+    if not tests:
+        sys.exit("the test lists name no test")
+    known = read_known_issues(root)
+
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_test, test, args, root) for test in tests]
+        results = []
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            results.append(result)
+            print(f"{result['status']:8} {result['name']}  ({os.path.relpath(result['log'], root)})",
+                  flush=True)
+
+    results.sort(key=lambda result: result["name"])
+    passed = [r for r in results if r["status"] == "PASS"]
+    failed = [r for r in results if r["status"] != "PASS"]
+    unexpected = [r for r in failed if r["name"] not in known]
+    for result in failed:
+        if result["name"] in known:
+            print(f"known issue: {result['name']} failed ({known[result['name']]})")
+    for result in passed:
+        if result["name"] in known:
+            print(f"known issue: {result['name']} now passes; take it off the known-issues list")
+    for result in unexpected:
+        print(f"failed: {result['name']} ({result['status']}), see {result['log']}")
+    if args.results:
+        with open(args.results, "w") as handle:
+            json.dump(results, handle, indent=1)
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
