@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/mw_loop_engine.v
+dv/tb/loop/tb_loop.sv

@@ -1,0 +1,612 @@
+`include "mw_defs.vh"
+
+module tb_track;
+
+  localparam MAX_SAMPLES = 1 << 18;
+  localparam MAX_EVENTS = 1 << 14;
+  localparam NCH = `MW_NCH;
+
+  localparam EV_START = 1;
+  localparam EV_HO = 2;
+  localparam EV_TXC = 3;
+  localparam EV_AID = 4;
+  localparam EV_ENABLE = 5;
+  localparam EV_EPOCH = 6;
+  localparam EV_CODE_WR = 7;
+  localparam EV_CODE_RD = 8;
+  localparam EV_UPD = 9;
+  localparam EV_RESET = 10;
+
+  localparam OUT_DUMP = 0;
+  localparam OUT_START_ERR = 1;
+  localparam OUT_DEADLINE = 2;
+  localparam OUT_OVERRUN = 3;
+  localparam OUT_HO_DROP = 4;
+
+  logic clk = 0;
+  always #5 clk = ~clk;
+
+  // stimulus
+  string out_dir;
+  logic [1:0] samples[MAX_SAMPLES];
+  int sample_count;
+  longint unsigned tick0;
+  int event_count;
+  int ev_sample[MAX_EVENTS];
+  int ev_offset[MAX_EVENTS];
+  int ev_kind[MAX_EVENTS];
+  logic [63:0] ev_arg[MAX_EVENTS][7];
+
+  // expected results
+  typedef struct {
+    int sample;
+    int offset;
+    int kind;
+    int ch;
+    logic [63:0] value[14];
+  } record_t;
+  record_t expected[$];
+  record_t observed[$];
+
+  int checks = 0;
+  int errors = 0;
+
+  // bank ports
+  logic rst_n = 0;
+  logic smp_valid = 0;
+  logic [1:0] smp_data = 0;
+  logic [`MW_TICK_W-1:0] tick = 0;
+  logic epoch_stb = 0;
+  logic [NCH-1:0] ch_enable = 0;
+  logic s_start_valid = 0;
+  logic [`MW_CH_W-1:0] s_start_ch = 0;
+  logic [`MW_NCO_W-1:0] s_start_carr = 0;
+  logic [`MW_NCO_W-1:0] s_start_code = 0;
+  logic [`MW_CHIP_W-1:0] s_start_chip = 0;
+  logic [`MW_NCO_W-1:0] s_start_frac = 0;
+  logic [`MW_TICK_W-1:0] s_start_tx_tick = 0;
+  logic [`MW_TICK_W-1:0] s_start_tick = 0;
+  logic s_ho_valid = 0;
+  logic [`MW_CH_W-1:0] s_ho_ch = 0;
+  logic [`MW_NCO_W-1:0] s_ho_carr = 0;
+  logic [`MW_NCO_W-1:0] s_ho_code = 0;
+  logic [`MW_CHIP_W-1:0] s_ho_chip = 0;
+  logic [`MW_NCO_W-1:0] s_ho_frac = 0;
+  logic [`MW_TICK_W-1:0] s_ho_tx_tick = 0;
+  logic [`MW_TICK_W-1:0] s_ho_tick = 0;
+  wire ho_drop_evt;
+  logic s_txc_valid = 0;
+  logic [`MW_CH_W-1:0] s_txc_ch = 0;
+  logic [`MW_GEN_W-1:0] s_txc_gen = 0;
+  logic [`MW_STEP_W-1:0] s_txc_ticks = 0;
+  logic aid_valid = 0;
+  logic [`MW_NCO_W-1:0] carr_aid = 0;
+  logic [`MW_NCO_W-1:0] code_aid = 0;
+  logic [`MW_AID_REM_W-1:0] code_aid_rem = 0;
+  logic s_code_wr = 0;
+  logic s_code_rd = 0;
+  logic [`MW_CODE_AW-1:0] s_code_addr = 0;
+  logic [31:0] s_code_wdata = 0;
+  wire s_code_rvalid;
+  wire [31:0] s_code_rdata;
+  logic s_acq_rd = 0;
+  logic [`MW_CODE_AW-1:0] s_acq_addr = 0;
+  wire s_acq_rvalid;
+  wire [31:0] s_acq_rdata;
+  wire [NCH-1:0] dump_pending;
+  logic [`MW_CH_W-1:0] s_dump_sel = 0;
+  logic s_dump_ack = 0;
+  wire [`MW_ACC_W-1:0] s_dump_ie;
+  wire [`MW_ACC_W-1:0] s_dump_qe;
+  wire [`MW_ACC_W-1:0] s_dump_ip;
+  wire [`MW_ACC_W-1:0] s_dump_qp;
+  wire [`MW_ACC_W-1:0] s_dump_il;
+  wire [`MW_ACC_W-1:0] s_dump_ql;
+  wire [`MW_TICK_W-1:0] s_dump_tx_tick;
+  wire [`MW_GEN_W-1:0] s_dump_gen;
+  wire s_dump_first;
+  wire [`MW_NCO_W-1:0] s_dump_init_carr;
+  wire [`MW_NCO_W-1:0] s_dump_init_code;
+  logic s_upd_valid = 0;
+  logic [`MW_CH_W-1:0] s_upd_ch = 0;
+  logic [`MW_GEN_W-1:0] s_upd_gen = 0;
+  logic [`MW_NCO_W-1:0] s_upd_carr = 0;
+  logic [`MW_NCO_W-1:0] s_upd_code = 0;
+  wire latch_done;
+  wire [`MW_TICK_W-1:0] meas_tick;
+  logic [`MW_CH_W-1:0] s_meas_sel = 0;
+  wire s_meas_valid;
+  wire [`MW_GEN_W-1:0] s_meas_gen;
+  wire [`MW_CHIP_W-1:0] s_meas_chip;
+  wire [`MW_NCO_W-1:0] s_meas_frac;
+  wire [`MW_TICK_W-1:0] s_meas_tx_tick;
+  wire [`MW_CARR_CYC_W-1:0] s_meas_carr_cyc;
+  wire [`MW_NCO_W-1:0] s_meas_carr_phase;
+  wire [NCH-1:0] ch_running;
+  wire [NCH*`MW_GEN_W-1:0] ch_gen;
+  wire [NCH-1:0] start_err_evt;
+  wire [NCH-1:0] deadline_evt;
+  wire [NCH-1:0] overrun_evt;
+
+  mw_track_bank u_bank (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .smp_valid        (smp_valid),
+      .smp_data         (smp_data),
+      .tick             (tick),
+      .epoch_stb        (epoch_stb),
+      .ch_enable        (ch_enable),
+      .s_start_valid    (s_start_valid),
+      .s_start_ch       (s_start_ch),
+      .s_start_carr     (s_start_carr),
+      .s_start_code     (s_start_code),
+      .s_start_chip     (s_start_chip),
+      .s_start_frac     (s_start_frac),
+      .s_start_tx_tick  (s_start_tx_tick),
+      .s_start_tick     (s_start_tick),
+      .s_ho_valid       (s_ho_valid),
+      .s_ho_ch          (s_ho_ch),
+      .s_ho_carr        (s_ho_carr),
+      .s_ho_code        (s_ho_code),
+      .s_ho_chip        (s_ho_chip),
+      .s_ho_frac        (s_ho_frac),
+      .s_ho_tx_tick     (s_ho_tx_tick),
+      .s_ho_tick        (s_ho_tick),
+      .ho_drop_evt      (ho_drop_evt),
+      .s_txc_valid      (s_txc_valid),
+      .s_txc_ch         (s_txc_ch),
+      .s_txc_gen        (s_txc_gen),
+      .s_txc_ticks      (s_txc_ticks),
+      .aid_valid        (aid_valid),
+      .carr_aid         (carr_aid),
+      .code_aid         (code_aid),
+      .code_aid_rem     (code_aid_rem),
+      .s_code_wr        (s_code_wr),
+      .s_code_rd        (s_code_rd),
+      .s_code_addr      (s_code_addr),
+      .s_code_wdata     (s_code_wdata),
+      .s_code_rvalid    (s_code_rvalid),
+      .s_code_rdata     (s_code_rdata),
+      .s_acq_rd         (s_acq_rd),
+      .s_acq_addr       (s_acq_addr),
+      .s_acq_rvalid     (s_acq_rvalid),
+      .s_acq_rdata      (s_acq_rdata),
+      .dump_pending     (dump_pending),
+      .s_dump_sel       (s_dump_sel),
+      .s_dump_ack       (s_dump_ack),
+      .s_dump_ie        (s_dump_ie),
+      .s_dump_qe        (s_dump_qe),
+      .s_dump_ip        (s_dump_ip),
+      .s_dump_qp        (s_dump_qp),
+      .s_dump_il        (s_dump_il),
+      .s_dump_ql        (s_dump_ql),
+      .s_dump_tx_tick   (s_dump_tx_tick),
+      .s_dump_gen       (s_dump_gen),
+      .s_dump_first     (s_dump_first),
+      .s_dump_init_carr (s_dump_init_carr),
+      .s_dump_init_code (s_dump_init_code),
+      .s_upd_valid      (s_upd_valid),
+      .s_upd_ch         (s_upd_ch),
+      .s_upd_gen        (s_upd_gen),
+      .s_upd_carr       (s_upd_carr),
+      .s_upd_code       (s_upd_code),
+      .latch_done       (latch_done),
+      .meas_tick        (meas_tick),
+      .s_meas_sel       (s_meas_sel),
+      .s_meas_valid     (s_meas_valid),
+      .s_meas_gen       (s_meas_gen),
+      .s_meas_chip      (s_meas_chip),
+      .s_meas_frac      (s_meas_frac),
+      .s_meas_tx_tick   (s_meas_tx_tick),
+      .s_meas_carr_cyc  (s_meas_carr_cyc),
+      .s_meas_carr_phase(s_meas_carr_phase),
+      .ch_running       (ch_running),
+      .ch_gen           (ch_gen),
+      .start_err_evt    (start_err_evt),
+      .deadline_evt     (deadline_evt),
+      .overrun_evt      (overrun_evt)
+  );
+
+  // stimulus and expected files
+  task automatic load_files();
+    int fd;
+    int code;
+    int kind;
+    record_t entry;
+    if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "no +out=DIR");
+
+    fd = $fopen({out_dir, "/samples.hex"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/samples.hex", out_dir);
+    code = $fscanf(fd, "%d %h\n", sample_count, tick0);
+    if (code != 2 || sample_count > MAX_SAMPLES) $fatal(1, "bad samples.hex header");
+    for (int n = 0; n < sample_count; n++) begin
+      code = $fscanf(fd, "%h\n", samples[n]);
+      if (code != 1) $fatal(1, "samples.hex: short at %0d", n);
+    end
+    $fclose(fd);
+
+    fd = $fopen({out_dir, "/events.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/events.txt", out_dir);
+    event_count = 0;
+    while (!$feof(fd)) begin
+      code = $fscanf(fd, "%d %d %d %h %h %h %h %h %h %h\n", ev_sample[event_count],
+                     ev_offset[event_count], ev_kind[event_count], ev_arg[event_count][0],
+                     ev_arg[event_count][1], ev_arg[event_count][2], ev_arg[event_count][3],
+                     ev_arg[event_count][4], ev_arg[event_count][5], ev_arg[event_count][6]);
+      if (code == 10) event_count++;
+      else if (code > 0) $fatal(1, "events.txt: unparsed line after event %0d", event_count);
+      else break;
+      if (event_count >= MAX_EVENTS) $fatal(1, "too many events");
+    end
+    $fclose(fd);
+
+    fd = $fopen({out_dir, "/expected.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/expected.txt", out_dir);
+    while (!$feof(fd)) begin
+      code = $fscanf(fd, "%d %d %d %d", entry.sample, entry.offset, entry.kind, entry.ch);
+      if (code <= 0) break;
+      if (code != 4) $fatal(1, "expected.txt: unparsed line");
+      for (int i = 0; i < 14; i++) begin
+        code = $fscanf(fd, " %h", entry.value[i]);
+        if (code != 1) $fatal(1, "expected.txt: short line");
+      end
+      expected.push_back(entry);
+    end
+    $fclose(fd);
+  endtask
+
+  // sample frame, tick and events
+  int cycle = 0;
+  int frame_base = 8;
+  int sample_index;
+  int frame_phase;
+  int next_event = 0;
+  int reset_left = 0;
+  bit stimulus_done = 0;
+
+  function automatic void clear_strobes();
+    s_start_valid <= 0;
+    s_ho_valid <= 0;
+    s_txc_valid <= 0;
+    aid_valid <= 0;
+    s_code_wr <= 0;
+    s_code_rd <= 0;
+    s_upd_valid <= 0;
+    epoch_stb <= 0;
+  endfunction
+
+  // code read checks
+  logic [31:0] code_read_expect[$];
+  logic [`MW_CODE_AW-1:0] code_read_addr[$];
+
+  task automatic apply_event(int index);
+    logic [63:0] a[7];
+    a = ev_arg[index];
+    case (ev_kind[index])
+      EV_START: begin
+        s_start_valid <= 1;
+        s_start_ch <= a[0];
+        s_start_carr <= a[1];
+        s_start_code <= a[2];
+        s_start_chip <= a[3];
+        s_start_frac <= a[4];
+        s_start_tx_tick <= a[5];
+        s_start_tick <= a[6];
+      end
+      EV_HO: begin
+        s_ho_valid <= 1;
+        s_ho_ch <= a[0];
+        s_ho_carr <= a[1];
+        s_ho_code <= a[2];
+        s_ho_chip <= a[3];
+        s_ho_frac <= a[4];
+        s_ho_tx_tick <= a[5];
+        s_ho_tick <= a[6];
+      end
+      EV_TXC: begin
+        s_txc_valid <= 1;
+        s_txc_ch <= a[0];
+        s_txc_gen <= a[1];
+        s_txc_ticks <= a[2];
+      end
+      EV_AID: begin
+        aid_valid <= 1;
+        carr_aid <= a[0];
+        code_aid <= a[1];
+        code_aid_rem <= a[2];
+      end
+      EV_ENABLE: ch_enable <= a[0];
+      EV_EPOCH: epoch_stb <= 1;
+      EV_CODE_WR: begin
+        s_code_wr <= 1;
+        s_code_addr <= a[0];
+        s_code_wdata <= a[1];
+      end
+      EV_CODE_RD: begin
+        s_code_rd <= 1;
+        s_code_addr <= a[0];
+        code_read_addr.push_back(a[0]);
+        code_read_expect.push_back(a[1]);
+      end
+      EV_UPD: begin
+        s_upd_valid <= 1;
+        s_upd_ch <= a[0];
+        s_upd_gen <= a[1];
+        s_upd_carr <= a[2];
+        s_upd_code <= a[3];
+      end
+      EV_RESET: reset_left = a[0];
+      default: $fatal(1, "unknown event kind %0d", ev_kind[index]);
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    sample_index = (cycle + 1 - frame_base) / 5;
+    frame_phase = (cycle + 1 - frame_base) % 5;
+    tick <= tick0 + cycle + 1;
+    clear_strobes();
+    if (cycle + 1 >= frame_base && !stimulus_done) begin
+      while (next_event < event_count && ev_sample[next_event] == sample_index &&
+             ev_offset[next_event] == frame_phase) begin
+        apply_event(next_event);
+        next_event++;
+      end
+      if (next_event < event_count && (ev_sample[next_event] < sample_index ||
+          (ev_sample[next_event] == sample_index && ev_offset[next_event] < frame_phase)))
+        $fatal(1, "events.txt out of order at event %0d", next_event);
+      if (reset_left > 0) begin
+        rst_n <= 0;
+        reset_left--;
+      end else rst_n <= 1;
+      if (frame_phase == 0 && sample_index < sample_count) begin
+        smp_valid <= (reset_left == 0);
+        smp_data <= samples[sample_index];
+      end else smp_valid <= 0;
+      if (sample_index >= sample_count) stimulus_done = 1;
+    end else smp_valid <= 0;
+  end
+
+  // loop engine stand-in: round robin over pending dumps
+  int dump_state = 0;
+  int dump_ch = 0;
+  int dump_wait = 0;
+  int pend_sample[NCH];
+  int pend_offset[NCH];
+  logic [NCH-1:0] pending_seen = 0;
+
+  function automatic int position(int at_cycle, output int offset);
+    offset = (at_cycle - frame_base) % 5;
+    return (at_cycle - frame_base) / 5;
+  endfunction
+
+  always @(posedge clk) begin
+    s_dump_ack <= 0;
+    if (!rst_n) begin
+      dump_state <= 0;
+      pending_seen = 0;
+    end else begin
+      for (int c = 0; c < NCH; c++) begin
+        if (dump_pending[c] && !pending_seen[c]) begin
+          int offset;
+          pend_sample[c] = position(cycle, offset);
+          pend_offset[c] = offset;
+        end
+      end
+      pending_seen = dump_pending;
+      case (dump_state)
+        0:
+        if (dump_pending != 0) begin
+          for (int k = 1; k <= NCH; k++) begin
+            if (dump_pending[(dump_ch+k)%NCH]) begin
+              dump_ch <= (dump_ch + k) % NCH;
+              s_dump_sel <= (dump_ch + k) % NCH;
+              break;
+            end
+          end
+          dump_wait <= $urandom_range(3, 0);
+          dump_state <= 1;
+        end
+        1: if (dump_wait == 0) dump_state <= 2;
+ else dump_wait <= dump_wait - 1;
+        2: begin
+          record_t entry;
+          entry.sample = pend_sample[dump_ch];
+          entry.offset = pend_offset[dump_ch];
+          entry.kind = OUT_DUMP;
+          entry.ch = dump_ch;
+          entry.value = '{default: 0};
+          entry.value[0] = s_dump_gen;
+          entry.value[1] = s_dump_first;
+          entry.value[2] = s_dump_ie;
+          entry.value[3] = s_dump_qe;
+          entry.value[4] = s_dump_ip;
+          entry.value[5] = s_dump_qp;
+          entry.value[6] = s_dump_il;
+          entry.value[7] = s_dump_ql;
+          entry.value[8] = s_dump_tx_tick;
+          entry.value[9] = s_dump_init_carr;
+          entry.value[10] = s_dump_init_code;
+          observed.push_back(entry);
+          s_dump_ack <= 1;
+          dump_state <= 3;
+        end
+        default: dump_state <= 0;
+      endcase
+    end
+  end
+
+  // error events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NCH; c++) begin
+        record_t entry;
+        int offset;
+        entry.value = '{default: 0};
+        entry.ch = c;
+        entry.sample = position(cycle, offset);
+        entry.offset = offset;
+        if (start_err_evt[c]) begin
+          entry.kind = OUT_START_ERR;
+          observed.push_back(entry);
+        end
+        if (deadline_evt[c]) begin
+          entry.kind = OUT_DEADLINE;
+          observed.push_back(entry);
+        end
+        if (overrun_evt[c]) begin
+          entry.kind = OUT_OVERRUN;
+          observed.push_back(entry);
+        end
+      end
+      if (ho_drop_evt) begin
+        record_t entry;
+        int offset;
+        entry.value = '{default: 0};
+        entry.ch = 0;
+        entry.kind = OUT_HO_DROP;
+        entry.sample = position(cycle, offset);
+        entry.offset = offset;
+        observed.push_back(entry);
+      end
+    end
+  end
+
+  // epoch latch readout through the measurement mux
+  localparam OUT_LATCH = 5;
+  int latch_state = 0;
+  int latch_ch = 0;
+  int latch_epoch_sample = 0;
+  logic [`MW_TICK_W-1:0] latch_tick;
+
+  always @(posedge clk) begin
+    if (epoch_stb && smp_valid) begin
+      int offset;
+      latch_epoch_sample = position(cycle, offset);
+    end
+    if (!rst_n) latch_state <= 0;
+    else begin
+      case (latch_state)
+        0:
+        if (latch_done) begin
+          latch_tick <= meas_tick;
+          s_meas_sel <= 0;
+          latch_ch <= 0;
+          latch_state <= 1;
+        end
+        1: begin
+          s_meas_sel <= 1;
+          latch_ch <= 0;
+          latch_state <= 2;
+        end
+        default: begin
+          record_t entry;
+          entry.sample = latch_epoch_sample;
+          entry.offset = 0;
+          entry.kind = OUT_LATCH;
+          entry.ch = latch_ch;
+          entry.value = '{default: 0};
+          entry.value[0] = s_meas_valid;
+          entry.value[1] = s_meas_gen;
+          entry.value[2] = s_meas_chip;
+          entry.value[3] = s_meas_frac;
+          entry.value[4] = s_meas_tx_tick;
+          entry.value[5] = s_meas_carr_cyc;
+          entry.value[6] = s_meas_carr_phase;
+          entry.value[7] = latch_tick;
+          entry.value[8] = ch_running[latch_ch];
+          entry.value[9] = ch_gen[latch_ch*`MW_GEN_W+:`MW_GEN_W];
+          observed.push_back(entry);
+          if (latch_ch == NCH - 1) latch_state <= 0;
+          else begin
+            s_meas_sel <= latch_ch + 2;
+            latch_ch <= latch_ch + 1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // code RAM host reads
+  always @(posedge clk) begin
+    if (rst_n && s_code_rvalid) begin
+      checks++;
+      if (code_read_expect.size() == 0) begin
+        errors++;
+        $display("ERROR: code read data without a read");
+      end else begin
+        logic [31:0] want;
+        want = code_read_expect.pop_front();
+        void'(code_read_addr.pop_front());
+        if (s_code_rdata !== want) begin
+          errors++;
+          $display("ERROR: code read got %h, expected %h", s_code_rdata, want);
+        end
+      end
+    end
+  end
+
+  // comparison, one queue per kind and channel in order
+  function automatic string describe(record_t entry);
+    string text;
+    text = $sformatf("kind %0d ch %0d sample %0d.%0d:", entry.kind, entry.ch, entry.sample,
+                     entry.offset);
+    for (int i = 0; i < 11; i++) text = {text, $sformatf(" %0h", entry.value[i])};
+    return text;
+  endfunction
+
+  task automatic compare_all();
+    record_t want_list[$];
+    record_t got_list[$];
+    for (int kind = 0; kind <= OUT_LATCH; kind++) begin
+      for (int c = 0; c < NCH; c++) begin
+        want_list = expected.find(x) with (x.kind == kind && x.ch == c);
+        got_list = observed.find(x) with (x.kind == kind && x.ch == c);
+        if (want_list.size() != got_list.size()) begin
+          errors++;
+          $display("ERROR: kind %0d ch %0d: %0d records, expected %0d", kind, c,
+                   got_list.size(), want_list.size());
+        end
+        for (int i = 0; i < want_list.size() && i < got_list.size(); i++) begin
+          checks++;
+          if (want_list[i].sample != got_list[i].sample ||
+              want_list[i].offset != got_list[i].offset ||
+              want_list[i].value != got_list[i].value) begin
+            errors++;
+            if (errors < 40) begin
+              $display("ERROR: mismatch, record %0d", i);
+              $display("  expected %s", describe(want_list[i]));
+              $display("  observed %s", describe(got_list[i]));
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // end of test and cycle watchdog
+  initial begin
+    load_files();
+    wait (stimulus_done);
+    repeat (200) @(posedge clk);
+    compare_all();
+    if (code_read_expect.size() != 0) begin
+      errors++;
+      $display("ERROR: %0d code reads never answered", code_read_expect.size());
+    end
+    $display("%0d checks, %0d errors", checks, errors);
+    if (checks == 0) $fatal(1, "no check made");
+    if (errors != 0) $fatal(1, "%0d mismatches", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    int limit;
+    wait (sample_count > 0);
+    limit = frame_base + 5 * sample_count + 1000;
+    while (cycle < limit) @(posedge clk);
+    $fatal(1, "watchdog: no end after %0d cycles", limit);
+  end
+
+endmodule
