@@ -1,0 +1,517 @@
+`include "mw_defs.vh"
+
+module tb_discipline;
+
+  localparam WATCHDOG_CLOCKS = 200000;
+  localparam EVENT_WINDOW = 16;
+
+  logic clk = 0;
+  always #5 clk = ~clk;
+
+  logic rst_n;
+
+  // unit inputs
+  logic edge_stb;
+  logic tstep_stb;
+  logic [`MW_STEP_W-1:0] tstep_ticks;
+  logic [`MW_PERIOD_MS_W-1:0] act_period_ms;
+  logic sol_done;
+  logic sol_valid;
+  logic [`MW_BIAS_W-1:0] sol_bias;
+  logic [`MW_STEER_W-1:0] shd_steer;
+  logic [`MW_GAIN_W-1:0] shd_kp;
+  logic [`MW_GAIN_W-1:0] shd_ki;
+  logic [`MW_SHIFT_W-1:0] shd_avg_shift;
+  logic [`MW_SHIFT_W-1:0] shd_rate_shift;
+  logic [`MW_SHIFT_W-1:0] shd_drift_shift;
+  logic [`MW_BIAS_W-1:0] shd_preset;
+  logic shd_preset_arm;
+  logic [`MW_DAC_W-1:0] cfg_dac_center;
+  logic [`MW_DAC_W-1:0] cfg_dac_min;
+  logic [`MW_DAC_W-1:0] cfg_dac_max;
+  logic [`MW_GAIN_W-1:0] cfg_aid_gain;
+  logic [`MW_DAC_W-1:0] cfg_aid_ref;
+  logic [`MW_HOLD_N_W-1:0] cfg_hold_n;
+  logic spi_frame_start;
+  logic [`MW_DAC_W-1:0] spi_frame_word;
+  logic spi_frame_done;
+
+  // unit outputs
+  wire preset_evt;
+  wire m_dac_valid;
+  wire [`MW_DAC_W-1:0] m_dac_word;
+  wire aid_valid;
+  wire [`MW_NCO_W-1:0] carr_aid;
+  wire [`MW_NCO_W-1:0] code_aid;
+  wire [`MW_AID_REM_W-1:0] code_aid_rem;
+  wire disc_done;
+  wire [`MW_BIAS_W-1:0] disc_bias;
+  wire [`MW_RATE_W-1:0] disc_rate;
+  wire holdover;
+  wire [`MW_BIAS_W-1:0] stat_integ;
+  wire [`MW_RATE_W-1:0] stat_drift;
+  wire [`MW_BIAS_W-1:0] stat_bavg;
+  wire [`MW_DAC_W-1:0] stat_dac_word;
+  wire sat_hi;
+  wire sat_lo;
+  wire sat_evt;
+  wire holdover_evt;
+
+  mw_discipline u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .edge_stb       (edge_stb),
+      .tstep_stb      (tstep_stb),
+      .tstep_ticks    (tstep_ticks),
+      .act_period_ms  (act_period_ms),
+      .sol_done       (sol_done),
+      .sol_valid      (sol_valid),
+      .sol_bias       (sol_bias),
+      .shd_steer      (shd_steer),
+      .shd_kp         (shd_kp),
+      .shd_ki         (shd_ki),
+      .shd_avg_shift  (shd_avg_shift),
+      .shd_rate_shift (shd_rate_shift),
+      .shd_drift_shift(shd_drift_shift),
+      .shd_preset     (shd_preset),
+      .shd_preset_arm (shd_preset_arm),
+      .preset_evt     (preset_evt),
+      .cfg_dac_center (cfg_dac_center),
+      .cfg_dac_min    (cfg_dac_min),
+      .cfg_dac_max    (cfg_dac_max),
+      .cfg_aid_gain   (cfg_aid_gain),
+      .cfg_aid_ref    (cfg_aid_ref),
+      .cfg_hold_n     (cfg_hold_n),
+      .m_dac_valid    (m_dac_valid),
+      .m_dac_word     (m_dac_word),
+      .spi_frame_start(spi_frame_start),
+      .spi_frame_word (spi_frame_word),
+      .spi_frame_done (spi_frame_done),
+      .aid_valid      (aid_valid),
+      .carr_aid       (carr_aid),
+      .code_aid       (code_aid),
+      .code_aid_rem   (code_aid_rem),
+      .disc_done      (disc_done),
+      .disc_bias      (disc_bias),
+      .disc_rate      (disc_rate),
+      .holdover       (holdover),
+      .stat_integ     (stat_integ),
+      .stat_drift     (stat_drift),
+      .stat_bavg      (stat_bavg),
+      .stat_dac_word  (stat_dac_word),
+      .sat_hi         (sat_hi),
+      .sat_lo         (sat_lo),
+      .sat_evt        (sat_evt),
+      .holdover_evt   (holdover_evt)
+  );
+
+  // dac spi master
+  // A frame starts in the clock after the word is offered and ends
+  // frame_clocks later. A word offered during a frame waits as pending and
+  // a later one replaces it, as the DAC port does.
+  int frame_clocks = 100;
+  int frame_gap = 4;
+  logic spi_busy;
+  logic spi_pending;
+  logic [`MW_DAC_W-1:0] spi_pending_word;
+  int spi_count;
+  logic [`MW_DAC_W-1:0] last_sent_word;
+  int frames_done;
+
+  always @(posedge clk) begin
+    spi_frame_start <= 1'b0;
+    spi_frame_done  <= 1'b0;
+    if (!rst_n) begin
+      spi_busy    <= 1'b0;
+      spi_pending <= 1'b0;
+      spi_count   <= 0;
+    end else begin
+      if (m_dac_valid) begin
+        spi_pending      <= 1'b1;
+        spi_pending_word <= m_dac_word;
+      end
+      if (spi_busy) begin
+        spi_count <= spi_count + 1;
+        if (spi_count == frame_clocks - 1) begin
+          spi_frame_done <= 1'b1;
+          last_sent_word <= spi_frame_word;
+          frames_done    <= frames_done + 1;
+        end
+        if (spi_count == frame_clocks + frame_gap - 1) spi_busy <= 1'b0;
+      end else if (spi_pending) begin
+        spi_busy        <= 1'b1;
+        spi_count       <= 0;
+        spi_frame_start <= 1'b1;
+        spi_frame_word  <= spi_pending_word;
+        if (!m_dac_valid) spi_pending <= 1'b0;
+      end
+    end
+  end
+
+  // checking
+  int checks = 0;
+  int errors = 0;
+  int line_number = 0;
+  int epoch = 0;
+  string scenario;
+
+  task automatic check(input string name, input logic [127:0] got, input logic [127:0] expected);
+    checks++;
+    if (got !== expected) begin
+      errors++;
+      $display("MISMATCH line %0d epoch %0d %s: got %h expected %h", line_number, epoch, name, got,
+               expected);
+    end
+  endtask
+
+  // expected aid per frame, in order of the frames sent
+  logic [`MW_NCO_W-1:0] aid_carr_queue[$];
+  logic [`MW_NCO_W-1:0] aid_code_queue[$];
+  logic [`MW_AID_REM_W-1:0] aid_rem_queue[$];
+  logic aid_check_enable = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && aid_valid && aid_check_enable) begin
+      if (aid_carr_queue.size() == 0) begin
+        errors++;
+        $display("MISMATCH epoch %0d aid_valid with no frame expected", epoch);
+      end else begin
+        check("carr_aid", carr_aid, aid_carr_queue.pop_front());
+        check("code_aid", code_aid, aid_code_queue.pop_front());
+        check("code_aid_rem", code_aid_rem, aid_rem_queue.pop_front());
+      end
+    end
+  end
+
+  // events seen since the last solution
+  int dac_events;
+  logic [`MW_DAC_W-1:0] dac_event_word;
+  int sat_events;
+  int holdover_events;
+  int preset_events;
+  int done_events;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_dac_valid) begin
+        dac_events++;
+        dac_event_word = m_dac_word;
+      end
+      if (sat_evt) sat_events++;
+      if (holdover_evt) holdover_events++;
+      if (preset_evt) preset_events++;
+      if (disc_done) done_events++;
+    end
+  end
+
+  task automatic clear_events;
+    dac_events = 0;
+    sat_events = 0;
+    holdover_events = 0;
+    preset_events = 0;
+    done_events = 0;
+  endtask
+
+  // closed-loop oscillator, in 2^-64 tick
+  logic signed [127:0] osc_state;
+  logic signed [127:0] osc_gain;
+  logic signed [127:0] osc_double_state;
+  logic signed [127:0] max_loop_error;
+  logic signed [127:0] holdover_start;
+  logic [`MW_DAC_W-1:0] osc_center;
+  int loop_epochs = 0;
+  logic loop_figure = 1'b0;
+  logic holdover_figure = 1'b0;
+
+  function automatic logic signed [127:0] abs128(input logic signed [127:0] value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic logic signed [63:0] measure(input logic signed [127:0] state,
+                                                  input logic signed [63:0] noise);
+    logic signed [127:0] rounded;
+    if (state >= 0) rounded = (state + (128'sd1 <<< 31)) >>> 32;
+    else rounded = -((-state + (128'sd1 <<< 31)) >>> 32);
+    return rounded[63:0] + noise;
+  endfunction
+
+  // 2^-64 tick to ps, for the printed figures
+  function automatic real state_ps(input logic signed [127:0] state);
+    real value;
+    value = $itor(state >>> 32) / 4294967296.0;
+    return value * 12218.963831867;
+  endfunction
+
+  // clocked stimulus
+  task automatic idle(input int clocks);
+    repeat (clocks) @(posedge clk);
+  endtask
+
+  task automatic wait_done(output logic seen);
+    int count;
+    seen  = 1'b0;
+    count = 0;
+    while (done_events == 0 && count < WATCHDOG_CLOCKS) begin
+      @(posedge clk);
+      count++;
+    end
+    if (done_events != 0) seen = 1'b1;
+    idle(EVENT_WINDOW);
+  endtask
+
+  task automatic run_solution(input logic valid, input logic [63:0] bias);
+    logic seen;
+    clear_events();
+    sol_done  <= 1'b1;
+    sol_valid <= valid;
+    sol_bias  <= bias;
+    @(posedge clk);
+    sol_done  <= 1'b0;
+    sol_valid <= 1'b0;
+    epoch++;
+    wait_done(seen);
+    if (!seen) begin
+      $display("MISMATCH line %0d epoch %0d no disc_done within %0d clocks", line_number, epoch,
+               WATCHDOG_CLOCKS);
+      $fatal(1, "TEST FAILED");
+    end
+  endtask
+
+  task automatic check_outputs(input string line);
+    logic [127:0] field[20];
+    int count;
+    count = $sscanf(line, "X %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", field[0],
+                    field[1], field[2], field[3], field[4], field[5], field[6], field[7],
+                    field[8], field[9], field[10], field[11], field[12], field[13], field[14],
+                    field[15], field[16], field[17]);
+    if (count != 18) $fatal(1, "vector line %0d: expected 18 fields: %s", line_number, line);
+    check("done_events", done_events, 1);
+    check("dac_events", dac_events, field[0]);
+    if (field[0] != 0) check("m_dac_word", dac_event_word, field[1]);
+    check("disc_bias", disc_bias, field[2]);
+    check("disc_rate", disc_rate, field[3]);
+    check("holdover", holdover, field[4]);
+    check("stat_integ", stat_integ, field[5]);
+    check("stat_drift", stat_drift, field[6]);
+    check("stat_bavg", stat_bavg, field[7]);
+    check("stat_dac_word", stat_dac_word, field[8]);
+    check("sat_hi", sat_hi, field[9]);
+    check("sat_lo", sat_lo, field[10]);
+    check("sat_evt", sat_events, field[11]);
+    check("holdover_evt", holdover_events, field[12]);
+    check("preset_evt", preset_events, field[13]);
+    if (field[0] != 0) begin
+      aid_carr_queue.push_back(field[14]);
+      aid_code_queue.push_back(field[15]);
+      aid_rem_queue.push_back(field[16]);
+    end
+    check("aid_pending", aid_carr_queue.size(), field[17]);
+  endtask
+
+  task automatic apply_reset(input int clocks);
+    rst_n <= 1'b0;
+    idle(clocks);
+    aid_carr_queue.delete();
+    aid_code_queue.delete();
+    aid_rem_queue.delete();
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic run_vectors(input string path);
+    int file;
+    string line;
+    string op;
+    logic [127:0] a, b, c, d, e, f, g, h, i, j;
+    logic seen;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    while (!$feof(file)) begin
+      line = "";
+      void'($fgets(line, file));
+      line_number++;
+      if (line.len() < 1 || line.substr(0, 0) == "#" || line.substr(0, 0) == "\n") continue;
+      op = line.substr(0, 0);
+      case (op)
+        "R": begin
+          void'($sscanf(line, "R %h", a));
+          apply_reset(a);
+        end
+        "W": begin
+          void'($sscanf(line, "W %h", a));
+          idle(a);
+        end
+        "C": begin
+          void'($sscanf(line, "C %h %h %h %h %h %h", a, b, c, d, e, f));
+          cfg_dac_center <= a;
+          cfg_dac_min <= b;
+          cfg_dac_max <= c;
+          cfg_aid_gain <= d;
+          cfg_aid_ref <= e;
+          cfg_hold_n <= f;
+        end
+        "H": begin
+          void'($sscanf(line, "H %h %h %h %h %h %h %h %h", a, b, c, d, e, f, g, h));
+          shd_steer <= a;
+          shd_kp <= b;
+          shd_ki <= c;
+          shd_avg_shift <= d;
+          shd_rate_shift <= e;
+          shd_drift_shift <= f;
+          shd_preset <= g;
+          shd_preset_arm <= h;
+        end
+        "E": begin
+          // edge, with an optional step; the active period follows in the next clock
+          void'($sscanf(line, "E %h %h %h", a, b, c));
+          edge_stb <= 1'b1;
+          tstep_stb <= a;
+          tstep_ticks <= b;
+          @(posedge clk);
+          edge_stb <= 1'b0;
+          tstep_stb <= 1'b0;
+          act_period_ms <= c;
+          if (a != 0) osc_state = osc_state + ($signed(b[31:0]) <<< 64);
+          if (a != 0) osc_double_state = osc_double_state + ($signed(b[31:0]) <<< 64);
+        end
+        "B": begin
+          // edge and solution in one clock
+          void'($sscanf(line, "B %h %h %h %h", a, b, c, d));
+          edge_stb <= 1'b1;
+          tstep_stb <= a;
+          tstep_ticks <= b;
+          clear_events();
+          sol_done <= 1'b1;
+          sol_valid <= c;
+          sol_bias <= d;
+          @(posedge clk);
+          edge_stb <= 1'b0;
+          tstep_stb <= 1'b0;
+          sol_done <= 1'b0;
+          epoch++;
+          wait_done(seen);
+          if (!seen) $fatal(1, "epoch %0d: no disc_done", epoch);
+        end
+        "S": begin
+          void'($sscanf(line, "S %h %h", a, b));
+          run_solution(a, b);
+        end
+        "O": begin
+          // oscillator set-up: state, gain, double-precision state
+          void'($sscanf(line, "O %h %h %h %h", a, b, c, d));
+          osc_state = a;
+          osc_gain = b;
+          osc_double_state = c;
+          osc_center = d;
+          max_loop_error = 0;
+          loop_figure = 1'b1;
+        end
+        "L": begin
+          // closed-loop epoch: the measurement comes from the testbench oscillator
+          logic [63:0] bias;
+          void'($sscanf(line, "L %h %h %h", a, b, c));
+          bias = measure(osc_state, b);
+          check("closed_loop_bias", bias, c);
+          run_solution(a, bias);
+        end
+        "N": begin
+          // advance the oscillator by one period with the DAC word in force
+          void'($sscanf(line, "N %h %h %h %h", a, b, c, d));
+          osc_state = osc_state + $signed(a) + osc_gain * $signed({1'b0, c[15:0]}) *
+              ($signed({1'b0, last_sent_word}) - $signed({1'b0, osc_center}));
+          osc_double_state = b;
+          loop_epochs++;
+          if (abs128(osc_state - osc_double_state) > max_loop_error)
+            max_loop_error = abs128(osc_state - osc_double_state);
+        end
+        "F": begin
+          // figure: 1 loop error, 2 holdover start, 3 holdover end
+          void'($sscanf(line, "F %h %h", a, b));
+          if (a == 1) begin
+            checks++;
+            $display("FIGURE loop: max |fixed - double| over %0d epochs = %.3f ns (target %.3f ns)",
+                     loop_epochs, state_ps(max_loop_error) / 1000.0, $itor(b) / 1000.0);
+            if (state_ps(max_loop_error) > $itor(b)) begin
+              errors++;
+              $display("MISMATCH loop figure above target");
+            end
+          end else if (a == 2) begin
+            holdover_start = osc_state;
+            loop_epochs = 0;
+          end else begin
+            checks++;
+            $display("FIGURE holdover: time error after %0d epochs = %.3f ns, moved %.3f ns (target %.3f ns)",
+                     loop_epochs, state_ps(osc_state) / 1000.0,
+                     state_ps(osc_state - holdover_start) / 1000.0, $itor(b) / 1000.0);
+            if (state_ps(abs128(osc_state)) > $itor(b)) begin
+              errors++;
+              $display("MISMATCH holdover figure above target");
+            end
+          end
+        end
+        "X": check_outputs(line);
+        "A": begin
+          void'($sscanf(line, "A %h", a));
+          aid_check_enable <= a[0];
+        end
+        "P": begin
+          void'($sscanf(line, "P %h %h", a, b));
+          frame_clocks = a;
+          frame_gap = b;
+        end
+        default: $fatal(1, "vector line %0d: unknown %s", line_number, line);
+      endcase
+    end
+    $fclose(file);
+  endtask
+
+  // watchdog over the whole run
+  longint clocks = 0;
+  longint clock_limit = 64'd400000000;
+  always @(posedge clk) begin
+    clocks++;
+    if (clocks > clock_limit) $fatal(1, "watchdog: %0d clocks without the end of the vectors",
+                                     clocks);
+  end
+
+  initial begin
+    string out;
+    rst_n = 1'b0;
+    edge_stb = 1'b0;
+    tstep_stb = 1'b0;
+    tstep_ticks = '0;
+    act_period_ms = `MW_RST_PERIOD;
+    sol_done = 1'b0;
+    sol_valid = 1'b0;
+    sol_bias = '0;
+    shd_steer = `MW_STEER_NORMAL;
+    shd_kp = '0;
+    shd_ki = '0;
+    shd_avg_shift = '0;
+    shd_rate_shift = '0;
+    shd_drift_shift = '0;
+    shd_preset = '0;
+    shd_preset_arm = 1'b0;
+    cfg_dac_center = `MW_RST_DAC_CENTER;
+    cfg_dac_min = `MW_RST_DAC_MIN;
+    cfg_dac_max = `MW_RST_DAC_MAX;
+    cfg_aid_gain = '0;
+    cfg_aid_ref = `MW_RST_AID_REF;
+    cfg_hold_n = `MW_RST_HOLD_N;
+    last_sent_word = `MW_RST_DAC_CENTER;
+    frames_done = 0;
+    if (!$value$plusargs("out=%s", out)) $fatal(1, "no +out=DIR");
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "discipline";
+    if ($test$plusargs("limit")) void'($value$plusargs("limit=%d", clock_limit));
+    run_vectors({out, "/", scenario, ".vec"});
+    idle(EVENT_WINDOW);
+    if (aid_carr_queue.size() != 0) begin
+      errors++;
+      $display("MISMATCH %0d expected aid frames never came", aid_carr_queue.size());
+    end
+    $display("%0d epochs, %0d checks, %0d mismatches", epoch, checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED");
+    $finish;
+  end
+
+endmodule
