@@ -1,0 +1,417 @@
+Tracking bank
+=============
+
+The tracking bank (``mw_track_bank``) holds twelve channels
+(``mw_track_channel``), the code RAM with its read arbiter, the global code
+aid remainder accumulator, the dump and measurement read muxes and the start
+logic. Each channel keeps its whole state in its own flops and processes a
+sample in the clock of its ``smp_valid``. Samples may arrive in any clock,
+also in consecutive clocks, and every sample is processed in full in its own
+clock, so the sample cadence never changes the result.
+
+Numbers below are unsigned unless stated otherwise. Additions on the NCOs are
+modulo the width of their result. "Clock s" is the clock in which
+``smp_valid`` is high for the sample in question.
+
+Channel state
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Meaning
+   * - P
+     - 32
+     - carrier phase fraction, cycles times 2^32
+   * - C
+     - 32
+     - carrier cycle count
+   * - F
+     - 32
+     - code chip fraction, chips times 2^32
+   * - K
+     - 10
+     - chip index, 0 to 1022
+   * - X
+     - 48
+     - transmit-epoch tick, the transmit time of chip 0 of the current code period in ticks
+   * - WC, WK
+     - 32, 32
+     - carrier and code words in force, aid excluded
+   * - R
+     - 31
+     - dither LFSR
+   * - IE, QE, IP, QP, IL, QL
+     - 18 each
+     - correlator sums, two's complement
+   * - pending words
+     - 32, 32 and a valid flag
+     - next carrier and code words from the loop engine
+   * - pending correction
+     - 32 and a valid flag
+     - signed transmit-epoch correction
+   * - generation G
+     - 4
+     - advanced at every accepted start and every enable clear
+   * - epoch count
+     - 2
+     - code epochs since the start, saturating at 2
+   * - first flag
+     - 1
+     - set at a start, cleared at the first dump
+   * - mode
+     - 2
+     - idle, waiting for the start tick, or running
+
+A channel processes a sample when ``ch_enable`` is high for it in clock s and
+it is running, or it is waiting and the sample's tick is at or after its start
+tick (the start sample). Idle and waiting channels change no NCO, LFSR or sum.
+
+Order of operations in a sample
+-------------------------------
+
+For each processed sample the channel does the following, in this order. Every
+step reads the state as it stood before the sample unless the step says
+otherwise.
+
+1. The replica is formed from P, F, K, the code window and R.
+2. The six products are added to the sums.
+3. If ``epoch_stb`` is high in clock s, the epoch latch takes P, C, F, K and X.
+4. The carrier NCO, the code NCO and R advance.
+5. If the code NCO wrapped from chip 1022 to chip 0 (a code epoch), the sums
+   including this sample are dumped with the X of the period just ended, the
+   sums clear, X advances, pending words are loaded and the deadline is
+   checked.
+
+The replica of a sample therefore uses the phases before that sample's
+advance. The global accumulator advances once in every clock with
+``smp_valid``, whether or not any channel runs.
+
+Carrier NCO
+-----------
+
+The carrier increment is
+
+    INC_C = (WC + carr_aid) mod 2^32
+
+with ``carr_aid`` read as 32 bits. The 64-bit value C times 2^32 plus P
+advances by INC_C at each processed sample, modulo 2^64. That is, P becomes
+(P + INC_C) mod 2^32 and C advances by one when P + INC_C is at least 2^32.
+A start sets P and C to zero.
+
+Code NCO and the aid remainder
+------------------------------
+
+The bank holds one global accumulator A (11 bits, reset to 0 by ``rst_n`` and
+by nothing else). In every clock with ``smp_valid`` it computes, with R_A the
+``code_aid_rem`` in force:
+
+    S = A + R_A, a = 1 if S >= 1540 else 0, A becomes (S - 1540 a) mod 2^11.
+
+The carry a of that clock is shared by every channel that processes the
+sample. The code increment is
+
+    INC_K = (WK + code_aid + a) mod 2^32
+
+and F becomes (F + INC_K) mod 2^32. When F + INC_K is at least 2^32 the chip
+index advances: K becomes K + 1, or 0 when K is 1022. The advance from 1022 to
+0 is the code epoch. A code period is therefore 1023 chips of 2^32 fraction
+units, and at most one chip advance happens in a sample.
+
+At each code epoch X advances by 81,840, plus the pending correction if one
+is valid (see Transmit-epoch correction), modulo 2^48.
+
+Replica and dither
+------------------
+
+Each channel has a 31-bit Fibonacci LFSR R with the polynomial
+x^31 + x^28 + 1. One step computes b = R[30] xor R[27] and sets R to
+{R[29:0], b}. A start sets R to the channel's seed, 0x4D57_0000 + 0x1111
+(c + 1) for channel c (channel 0 is 0x4D57_1111, channel 11 is 0x4D57_CCCC).
+R steps once per processed sample, after the replica has used it. The carrier
+dither is DC = R[7:0] and the code dither is DK = R[23:16].
+
+The carrier table index is
+
+    j = ((P[31:21] + DC) >> 8) mod 8
+
+so the dither is added in units of 2^21 and stays below one table step
+(2^29). The table is
+
+.. list-table::
+   :header-rows: 1
+
+   * - j
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - cos
+     - 2
+     - 1
+     - -1
+     - -2
+     - -2
+     - -1
+     - 1
+     - 2
+   * - sin
+     - 1
+     - 2
+     - 2
+     - 1
+     - -1
+     - -2
+     - -2
+     - -1
+
+The code position of the prompt replica is dithered the same way:
+
+    v = F[31:20] + DK (13 bits), h = v >> 11
+
+so the dither is added in units of 2^20 of the chip fraction, stays below
+2^28 (one sample at the nominal code rate), and h is 0, 1 or 2. The
+replica chips, as offsets from K, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - h
+     - early
+     - prompt
+     - late
+   * - 0
+     - K
+     - K
+     - K - 1
+   * - 1
+     - K + 1
+     - K
+     - K
+   * - 2
+     - K + 1
+     - K + 1
+     - K
+
+Early leads prompt by half a chip and late lags it by half a chip. Chip
+numbers are taken modulo 1023, so K - 1 at K = 0 is chip 1022 and K + 1 at
+K = 1022 is chip 0. The three chips K - 1, K and K + 1 form the window held
+in the channel.
+
+Chip n of channel c is bit (n mod 32) of code RAM word 32 c + (n >> 5). A bit
+of 0 is the chip value +1 and a bit of 1 is -1. Bit 31 of word 31 is never
+used.
+
+Correlators and dumps
+---------------------
+
+The sample value x is +1, +3, -1 or -3 (``smp_data`` bit 1 is the sign, bit 0
+the magnitude). With the table values at j and the chip values e, p and l:
+
+    IE += x cos e, QE += -x sin e, IP += x cos p, QP += -x sin p,
+    IL += x cos l, QL += -x sin l
+
+Each sum is 18-bit two's complement and wraps modulo 2^18 (a nominal period
+of 16,368 samples cannot overflow it).
+
+The sample at which the code epoch occurs is the last sample of its period.
+At that sample the six sums, including that sample's products, are copied to
+the channel's dump register with X as it stood before the sample (the
+transmit-epoch tick of the period that ends), the generation G and the first
+flag. The sums then clear, so the next sample is the first of the new period,
+and the first flag clears. The period that begins at the start sample is
+period 0 and its dump is dump 0, which carries ``s_dump_first`` high. Dump 0
+can hold fewer samples than a full period.
+
+``dump_pending`` bit c rises in clock s + 1. The dump register does not change
+while the bit is set, except that a new dump replaces it. A dump whose clock
+finds the bit set and no acknowledge for the channel in that clock raises
+``overrun_evt`` bit c in clock s + 1. An acknowledge (``s_dump_ack`` with
+``s_dump_sel`` = c) clears the bit in the next clock. An acknowledge in the
+clock of a new dump of the same channel leaves the bit set, with the new dump
+and no overrun.
+
+``s_dump_*`` are registered: they show the dump register of the channel given
+by ``s_dump_sel`` in the previous clock. ``s_dump_gen`` is the generation in
+which the dump was taken. ``s_dump_init_carr`` and ``s_dump_init_code`` are
+the carrier and code words of the record that started the channel's current
+generation.
+
+Loop words and the deadline
+---------------------------
+
+``s_upd_valid`` writes ``s_upd_carr`` and ``s_upd_code`` into channel
+``s_upd_ch``'s pending words, and sets their valid flag, only when
+``s_upd_gen`` equals the channel's generation in the same clock (as shown on
+``ch_gen``). A later update replaces an earlier one that has not been loaded.
+
+At a code epoch the pending words, as they stood before clock s, are loaded
+into WC and WK if their valid flag is set, and the flag clears. The new words
+govern the increments from the next sample on. An update accepted in clock s
+itself waits for the next code epoch. With dump k taken at the code epoch that
+ends period k, the loop engine's update for dump k is loaded at the code epoch
+that ends period k + 1 and governs period k + 2.
+
+The deadline check is armed from the second code epoch after a start. At an
+armed code epoch with no valid pending words, WC and WK are kept and
+``deadline_evt`` bit c is high in clock s + 1. The words then stay in force for
+one more period, and a late update is loaded at the following code epoch.
+
+Aids
+----
+
+``aid_valid`` in clock c loads ``carr_aid``, ``code_aid`` and ``code_aid_rem``
+into the bank's aid registers. They apply to every sample in a clock after c,
+and a sample in clock c still uses the previous values. All three reset to
+zero. When a word load and an aid change first take effect at the same
+sample, that sample's increment uses both.
+
+Starts
+------
+
+A start record (carrier word, code word, chip index, chip fraction,
+transmit-epoch tick, start tick) arrives from the host on ``s_start_*`` or
+from acquisition on ``s_ho_*``. Both words exclude the aid. The chip index
+must be 0 to 1022. A record in clock c is checked in that clock against the
+tick T_c of that clock:
+
+    d = (start tick - T_c) mod 2^48
+
+The record is rejected when d is 2^47 or more (a start tick in the past) or
+when d is less than 64. The 64 ticks leave time to fetch the channel's first
+three code words. A rejected record changes nothing in the channel and raises
+``start_err_evt`` bit c in clock c + 1.
+
+An accepted record takes effect at the end of clock c. The channel stops
+whatever it was doing, G advances by one (modulo 16, seen on ``ch_gen`` from
+clock c + 1), and the channel enters the waiting mode with:
+
+* P = 0, C = 0, F and K from the record, X from the record,
+* WC and WK from the record, also kept as the init words for ``s_dump_init_*``,
+* R = the channel's seed, every sum 0,
+* pending words and pending correction invalid, epoch count 0, first flag set.
+
+The channel then runs from the first sample whose tick is at or after the
+start tick, and that sample is processed as described above with the record's
+state. ``ch_running`` rises in the clock after the start sample. The
+channel's first three code words are fetched within 48 clocks of the record,
+so the start sample always finds them, unless a time step moves the tick past
+the start tick before then, in which case the start waits for the words.
+
+A start record for a channel whose ``ch_enable`` bit is low in clock c, or
+for a channel number above 11, is ignored without an event. A host record in
+clock c replaces a record still waiting on the same channel.
+
+A handover is dropped, with ``ho_drop_evt`` high in clock c + 1, when a host
+record for the same channel arrives in the same clock c, or when the channel
+is waiting on a host record. Otherwise it is checked and taken like a host
+record, and it replaces a waiting handover.
+
+Enable and generation
+---------------------
+
+A channel whose ``ch_enable`` bit is low processes no sample. In the first
+clock with the bit low after it was high (an enable clear), G advances by one
+(seen from the next clock), the channel becomes idle, a waiting start is
+dropped, and the pending words and pending correction become invalid. A
+pending dump stays pending with its old generation. Once the bit is high
+again the channel stays idle until a start is accepted.
+
+G is 0 after reset and is advanced only by an accepted start and by an enable
+clear. A start and an enable clear never fall in one clock, because a start in
+a clock with the bit low is ignored.
+
+Transmit-epoch correction
+-------------------------
+
+``s_txc_valid`` with ``s_txc_ch`` = c and ``s_txc_gen`` equal to the channel's
+generation in that clock stores ``s_txc_ticks`` (32-bit two's complement) as
+the channel's pending correction, replacing one not yet applied. A command
+with another generation is ignored. At the next code epoch whose clock is
+after the command's clock, X becomes (X + 81,840 + the correction,
+sign-extended) mod 2^48 and the correction becomes invalid. A start or an
+enable clear discards it. The dump at that epoch still carries the old X.
+
+Epoch latch
+-----------
+
+In a clock with ``epoch_stb`` every channel copies its P, C, F, K, X and G as
+they stand before any advance in that clock, and ``meas_tick`` takes ``tick``
+of that clock. ``s_meas_valid`` of a channel is high when the channel
+processes that sample, which includes a channel whose start sample it is (it
+then latches the record's state). A code epoch, a word load or a correction at
+the same sample does not reach the latch. ``latch_done`` is high in the clock
+after ``epoch_stb``, and the latched values and ``meas_tick`` hold until the
+next epoch strobe. ``s_meas_*`` are registered: they show the latch of the
+channel given by ``s_meas_sel`` in the previous clock. When ``s_meas_valid``
+is low the other values carry no meaning.
+
+Code RAM and arbiter
+--------------------
+
+The code RAM is a 512 x 32 two-port RAM of which 384 words are used, word w
+of channel c at address 32 c + w. ``s_code_wr`` writes ``s_code_wdata`` to
+``s_code_addr`` in its clock and never waits.
+
+The read port is shared by fourteen requesters in round-robin order: channels
+0 to 11, the host port and the acquisition port. In each clock the arbiter
+grants the first requester at or after its pointer, the RAM reads the word in
+that clock, the data are returned in the next clock, and the pointer moves to
+the requester after the one granted. A request therefore waits for at most 13
+other grants.
+
+The host port takes ``s_code_rd`` with ``s_code_addr`` in a clock in which no
+host read is outstanding, and ``s_code_rvalid`` is high for one clock with
+``s_code_rdata`` at most 15 clocks after that clock. The request is
+outstanding up to and including the ``s_code_rvalid`` clock, so ``s_code_rd``
+may be held high for a whole APB access. The acquisition port
+(``s_acq_rd``, ``s_acq_addr``, ``s_acq_rvalid``, ``s_acq_rdata``) works the
+same way.
+
+A channel holds the word of chip K, the following word and the last chip of
+the preceding word. When the chip index enters a new word, the channel asks
+for the word after it in the next clock. The word arrives within 15 clocks,
+while the channel needs it only after at least 30 more chip advances, which
+take at least 30 samples because a sample advances the code by less than one
+chip. No channel ever waits for a chip. Word 31 holds chips 992 to 1022, so
+the word after word 31 is word 0.
+
+A host write to a word that a running channel still has to fetch reaches the
+channel; a word already fetched keeps its old chips. The order is free, so
+the code of a running channel should be written only while it is idle.
+
+Port timing
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input in clock c
+     - Effect
+   * - ``smp_valid`` (sample clock s)
+     - sample processed in clock s; dump, ``overrun_evt`` and ``deadline_evt`` in clock s + 1
+   * - ``epoch_stb``
+     - ``latch_done`` and the latch readable in clock c + 1
+   * - ``s_dump_sel``, ``s_meas_sel``
+     - selected values in clock c + 1
+   * - ``s_dump_ack``
+     - pending bit low in clock c + 1
+   * - ``s_start_valid``, ``s_ho_valid``
+     - new generation or ``start_err_evt``, ``ho_drop_evt`` in clock c + 1
+   * - ``s_upd_valid``, ``s_txc_valid``
+     - pending in clock c + 1, used at the first code epoch after clock c
+   * - ``aid_valid``
+     - aids used by samples after clock c
+   * - ``ch_enable`` bit low
+     - no sample processed in clock c; generation advanced in clock c + 1 after an enable clear
+   * - ``s_code_rd``, ``s_acq_rd``
+     - read data at most 15 clocks later
+
+Every ``*_evt`` output is a one-clock pulse per channel (``ho_drop_evt`` is
+one bit for the bank).
