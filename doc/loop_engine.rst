@@ -1,0 +1,652 @@
+Loop engine
+===========
+
+The loop engine closes the carrier and code loops of all tracking channels.
+It serves one channel dump at a time on a shared datapath (one pipelined
+multiplier, one iterative CORDIC and the shared iterative divider), keeps
+each channel's loop state in its own flops, and returns a new carrier word
+and code word to the tracking bank. For each channel it also keeps a phase-lock
+detector, a C/N0 estimate and the bit synchronizer, and it writes navigation-bit
+records or raw 1 ms records to the dump FIFO.
+
+The carrier loop is a third-order PLL with a Costas two-quadrant arctangent
+discriminator, assisted by a second-order FLL until phase lock is declared.
+The code loop is a first-order DLL with a normalized early-minus-late envelope
+discriminator, aided by the carrier loop's frequency change divided by 1540.
+
+Every rule below is exact. Integer division written as ``floor(x / y)``
+rounds towards minus infinity, ``x >>> s`` is ``floor(x / 2^s)``, and ``sat``
+clamps to the stated range. No rounding of this chapter is half away from
+zero except the constant tables, whose values are listed.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``dump_pending``
+     - in
+     - NCH
+     - bit c set while channel c holds a dump
+   * - ``m_dump_sel``
+     - out
+     - 4
+     - channel whose dump register the bank shows in the next clock
+   * - ``m_dump_ack``
+     - out
+     - 1
+     - clears ``dump_pending`` of ``m_dump_sel``
+   * - ``m_dump_ie`` to ``m_dump_ql``
+     - in
+     - 18 each
+     - early, prompt and late correlator sums, two's complement
+   * - ``m_dump_tx_tick``
+     - in
+     - 48
+     - transmit-epoch tick of the dump
+   * - ``m_dump_gen``
+     - in
+     - 4
+     - generation the dump was taken in
+   * - ``m_dump_first``
+     - in
+     - 1
+     - first dump of the generation
+   * - ``m_dump_init_carr``, ``m_dump_init_code``
+     - in
+     - 32 each
+     - words of the generation's init record, aid excluded
+   * - ``m_upd_valid``, ``m_upd_ch``, ``m_upd_gen``
+     - out
+     - 1, 4, 4
+     - update strobe, its channel and generation
+   * - ``m_upd_carr``, ``m_upd_code``
+     - out
+     - 32 each
+     - new carrier and code words, aid excluded
+   * - ``ch_gen``
+     - in
+     - 4 NCH
+     - current generation of each channel
+   * - ``cfg_*``
+     - in
+     - 32 each, ``cfg_nav_raw`` NCH
+     - register values (``PLL_K1`` to ``NAV_RAW``)
+   * - ``m_rec_valid``, ``m_rec_first``, ``m_rec_data``
+     - out
+     - 1, 1, 32
+     - record words to the dump FIFO
+   * - ``ch_lock``, ``ch_fll``, ``ch_bitsync``
+     - out
+     - NCH each
+     - phase lock, FLL assist active, bit sync
+   * - ``ch_cn0``
+     - out
+     - 16 NCH
+     - C/N0 in 0.1 dB-Hz
+   * - ``lock_lost_evt``
+     - out
+     - NCH
+     - one-clock pulse when a channel loses phase lock
+
+NCH is a parameter of the module, 12 in the shipped build. A reduced build
+(the formal harness uses three channels) keeps every other width.
+
+Dump service
+------------
+
+The engine serves dumps in round-robin order, one dump at a time. After reset
+the search starts at channel 0. When the engine is idle it takes the first
+channel with its ``dump_pending`` bit set, looking from the search start
+upwards and wrapping after NCH - 1. The search start then moves to the channel
+after the one taken, whether its dump is processed or dropped.
+
+A service runs as follows:
+
+1. Selection clock: ``m_dump_sel`` changes to the channel c taken.
+2. Capture clock (the next one): ``m_dump_ack`` is high with ``m_dump_sel`` = c
+   and the engine captures every ``m_dump_*`` value. If ``m_dump_gen`` differs
+   from ``ch_gen[c]`` in this clock, the dump is dropped. Nothing else of the
+   service happens and the engine is idle in the next clock.
+3. Processing, with the steps of the next sections.
+4. Commit clock: if ``ch_gen[c]`` still equals the dump's generation, the
+   engine writes channel c's new state and raises ``m_upd_valid`` for one
+   clock with ``m_upd_ch`` = c, ``m_upd_gen`` = the dump's generation and the
+   two words. ``lock_lost_evt[c]`` pulses in the same clock if lock was lost.
+   If the generation has changed, the result is dropped: no state is written,
+   no update, event or record is sent.
+5. Record clocks: a record of this dump, if any, follows from the clock after
+   the commit clock, one word a clock with no gap.
+
+From the capture clock to the last record word takes at most 400 clocks, so
+twelve dumps that arrive together are all served within 4,800 clocks. The
+next selection clock is at the earliest the clock after the last record word
+(or after the commit clock, or after a dropping capture clock).
+
+``m_dump_sel`` resets to 0 and holds its value between services. Only channel
+c's state is read and written during c's service.
+
+The outputs ``ch_lock``, ``ch_fll``, ``ch_bitsync`` and ``ch_cn0`` are
+registered copies of each channel's state. They change in the clock after a
+commit, and they read 0 for a channel whose ``ch_gen`` differs from the
+generation of its stored state (from one clock after ``ch_gen`` changes) or
+whose state has not been seeded since reset.
+
+Channel state
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Format
+     - Meaning
+   * - ``valid``, ``gen``
+     - 1, 4 bits
+     - state seeded since reset, and the generation it was seeded for
+   * - ``init_carr``, ``init_code``
+     - 32-bit unsigned
+     - init-record words taken at seeding
+   * - ``a``
+     - 48-bit signed, 24 fractional bits
+     - second PLL integrator, carrier-word LSBs per dump
+   * - ``f``
+     - 48-bit signed, 24 fractional bits
+     - frequency integrator, carrier-word LSBs
+   * - ``rem``
+     - 11-bit unsigned, 0 to 1539
+     - remainder of the carrier-aiding division
+   * - ``dfrac``
+     - 24-bit unsigned, all fractional
+     - DLL fraction carried forward, code-word LSBs
+   * - ``ip_prev``, ``qp_prev``, ``prev_valid``
+     - 18-bit signed, 1 bit
+     - prompt of the previous dump of this generation
+   * - ``li``, ``lq``
+     - 26-bit unsigned, 8 fractional bits
+     - filtered prompt magnitudes of the lock detector
+   * - ``lcount``, ``locked``
+     - 8-bit unsigned, 1 bit
+     - lock detector count and phase lock
+   * - ``ms``
+     - 5-bit, 0 to 19
+     - dump index modulo 20
+   * - ``hist[0..19]``, ``hmax``, ``hbin``
+     - 8-bit unsigned each, 8 bits, 5 bits
+     - bit-edge histogram, running maximum and its bin
+   * - ``bitsync``
+     - 1 bit
+     - bit sync declared; the bit edge is then ``hbin``
+   * - ``nav_i``, ``nav_q``, ``nav_on``
+     - 23-bit signed each, 1 bit
+     - prompt sums of the current bit
+   * - ``si``, ``sq``, ``w``, ``blk_ok``
+     - 17-bit signed, 17-bit signed, 27-bit unsigned, 1 bit
+     - sums of the C/N0 block in progress
+   * - ``nblk``, ``nb``, ``wb``
+     - 8-bit, 30-bit, 26-bit unsigned
+     - blocks in the window, narrowband and wideband power sums
+   * - ``cn0``
+     - 16-bit unsigned
+     - last estimate, 0.1 dB-Hz
+
+Every flop of the state is cleared by reset, so ``valid`` is 0 for every
+channel after reset.
+
+Seeding
+~~~~~~~
+
+A dump seeds its channel's state before it is processed when
+``m_dump_first`` is set, when ``valid`` is 0, or when ``gen`` differs from
+``m_dump_gen``. Seeding sets ``valid`` = 1, ``gen`` = ``m_dump_gen``,
+``init_carr`` = ``m_dump_init_carr`` and ``init_code`` = ``m_dump_init_code``,
+sets ``blk_ok`` to 1 and clears every other state value. The seeded dump is
+then processed like any other. It has no previous prompt.
+
+Output words
+~~~~~~~~~~~~
+
+The words exclude the steering aid, like the init words they start from::
+
+    m_upd_carr = (init_carr + cw) mod 2^32
+    m_upd_code = (init_code + q + di) mod 2^32
+
+with the carrier frequency step ``cw``, the aiding quotient ``q`` and the DLL
+step ``di`` defined below. At a seeded dump with zero discriminators the words
+equal the init words.
+
+Processing of a dump
+--------------------
+
+The steps below run in this order on the captured sums IE, QE, IP, QP, IL, QL
+(18-bit signed) and on the state as it stood before the dump (after seeding).
+``locked`` and ``bitsync`` mean their values before the dump throughout.
+
+CORDIC
+~~~~~~
+
+One vectoring CORDIC gives the arctangents and magnitudes. Its input is a pair
+(x0, y0) of 22-bit signed values. If x0 < 0 both are negated (x0 = -2^21 gives
++2^21), so the result covers two quadrants. Registers x and y are 24-bit
+signed and never overflow, z is 21-bit signed and starts at 0. Iterations
+i = 0 to 15 each do::
+
+    if y >= 0:  x, y, z = x + (y >>> i), y - (x >>> i), z + A[i]
+    else:       x, y, z = x - (y >>> i), y + (x >>> i), z - A[i]
+
+using x and y from before the iteration. The angle table, round(atan(2^-i) /
+(2 pi) 2^20), is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - A[i]
+     - 131072
+     - 77376
+     - 40884
+     - 20753
+     - 10417
+     - 5213
+     - 2607
+     - 1304
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - A[i]
+     - 652
+     - 326
+     - 163
+     - 81
+     - 41
+     - 20
+     - 10
+     - 5
+
+The angle is the final z, with an LSB of 2^-20 cycle, within about +-0.25
+cycle. The magnitude is the final x, which carries the CORDIC gain (about
+1.6468) and is not corrected, because it cancels in the DLL ratio. When x0 and
+y0 are both 0 the angle is forced to 0 and the magnitude is 0. When only x0 is
+0 the iterations run as written and give about +0.25 cycle for y0 > 0 and
+-0.25 cycle for y0 < 0.
+
+Discriminators
+~~~~~~~~~~~~~~
+
+Costas phase error ``ep``: the angle of (16 IP, 16 QP).
+
+FLL frequency error ``ef``: 0 if ``prev_valid`` is 0. Otherwise::
+
+    cross = ip_prev * QP - qp_prev * IP
+    dot   = ip_prev * IP + qp_prev * QP
+
+Let s be the smallest integer s >= 0 for which both ``cross >>> s`` and
+``dot >>> s`` lie in [-2^21, 2^21 - 1]. ``ef`` is the angle of
+(``dot >>> s``, ``cross >>> s``), in 2^-20 cycle per dump. Its range is
++-0.25 cycle per dump (+-250 Hz).
+
+A positive ``ep`` or ``ef`` means the signal's carrier phase is ahead of the
+replica's and the carrier word must increase. The prompt phasor IP + jQP
+turns at the signal's carrier phase minus the replica's.
+
+DLL discriminator ``d``: E is the magnitude of (16 IE, 16 QE) and L the
+magnitude of (16 IL, 16 QL). If E + L = 0 then ``d`` = 0, otherwise::
+
+    d = sign(E - L) * floor(|E - L| * 2^16 / (E + L))
+
+which lies in [-2^16, 2^16] and is positive when the early envelope is
+larger (the replica is late, so the code word must increase). The quotient
+comes from the shared divider.
+
+Gain registers and products
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``PLL_K1``, ``PLL_K2``, ``PLL_K3``, ``FLL_K1``, ``FLL_K2`` and ``DLL_K`` share
+one format. Bits 15:0 hold an unsigned mantissa M and bits 20:16 a shift S.
+The other bits are ignored. The gain product of an error e is::
+
+    P(K, e) = floor(e * M * 2^8 / 2^S)
+
+an exact integer in units of 2^-24 word LSB (below 2^44 in magnitude). A gain
+of M 2^(8-S) therefore moves the word by M 2^(-16-S) LSB per error LSB.
+
+Carrier filter
+~~~~~~~~~~~~~~
+
+The FLL assists while the channel is not phase locked::
+
+    pf1 = P(FLL_K1, ef) if not locked, else 0
+    pf2 = P(FLL_K2, ef) if not locked, else 0
+
+    a  = sat48(a + P(PLL_K3, ep) + pf2)
+    f  = sat48(f + P(PLL_K2, ep) + pf1 + a)      (a as just updated)
+    v  = sat48(f + P(PLL_K1, ep))
+    cw = v >>> 24
+
+``sat48`` clamps to [-2^47, 2^47 - 1] after the exact sum, so ``a`` and ``f``
+saturate at +-2^23 word LSB (+-32 kHz) and never wrap. ``cw`` is a signed
+integer in [-2^23, 2^23 - 1].
+
+Hand-off: when phase lock is declared the FLL terms stop from the next dump.
+The integrators are shared, so they carry the frequency the FLL reached and
+nothing else changes. If lock is lost, the FLL terms return from the next
+dump.
+
+Carrier aiding
+~~~~~~~~~~~~~~
+
+The code Doppler is the carrier frequency change divided by 1540. The division
+remainder is kept per channel in ``rem`` and added to the next dump's
+numerator, so the quotients average exactly to ``cw`` / 1540::
+
+    n   = cw + rem
+    q   = floor(n / 1540)
+    rem = n - 1540 q          (0 to 1539)
+
+The quotient comes from the shared divider.
+
+Code filter
+~~~~~~~~~~~
+
+The DLL is first order. Its step is carried forward with its fraction, so its
+mean is exact as well::
+
+    t     = P(DLL_K, d) + dfrac
+    di    = t >>> 24
+    dfrac = t - di 2^24       (0 to 2^24 - 1)
+
+``di`` is below 2^20 in magnitude.
+
+Phase-lock detector
+~~~~~~~~~~~~~~~~~~~
+
+``LOCK_CFG`` fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``ALPHA``
+     - filter shift
+   * - 11:4
+     - ``RATIO``
+     - unsigned, 4 fractional bits
+   * - 19:12
+     - ``N_LOCK``
+     - passing dumps in a row that declare lock
+   * - 27:20
+     - ``N_LOSS``
+     - failing dumps in a row that lose lock
+   * - 31:28
+     -
+     - ignored
+
+::
+
+    li   = li + ((|IP| * 2^8 - li) >>> ALPHA)
+    lq   = lq + ((|QP| * 2^8 - lq) >>> ALPHA)
+    pass = (li >>> 8) * 16 > RATIO * (lq >>> 8)
+
+The differences are taken exactly (signed) before the shift. When not locked,
+a passing dump adds one to ``lcount`` and a failing dump clears it. When the
+new ``lcount`` is at least ``N_LOCK``, ``locked`` is set and ``lcount`` is
+cleared. When locked, a failing dump adds one and a passing dump clears it.
+When the new ``lcount`` is at least ``N_LOSS``, ``locked`` is cleared,
+``lcount`` is cleared and ``lock_lost_evt`` pulses in the commit clock.
+``ch_fll`` is ``valid`` and not ``locked``.
+
+Bit synchronization
+~~~~~~~~~~~~~~~~~~~
+
+The histogram is updated only when ``locked``, ``prev_valid`` and not
+``bitsync``. The sign of a prompt is bit 17 of IP, so 0 counts as positive. If
+the signs of IP and ``ip_prev`` differ::
+
+    hist[ms] = hist[ms] + 1
+    if hist[ms] > hmax:  hmax = hist[ms], hbin = ms
+    if hmax >= BS_N:     bitsync = 1
+
+``BS_N`` is ``CN0_CFG`` bits 15:8. A tie keeps the earlier bin. The counts
+never exceed ``BS_N``, and an 8-bit count cannot overflow. Once set,
+``bitsync`` stays until the next seeding, and the histogram no longer
+changes. A bit then starts at each dump whose ``ms`` equals ``hbin``.
+
+Navigation-bit sums
+~~~~~~~~~~~~~~~~~~~
+
+When ``bitsync`` holds: at a dump with ``ms`` = ``hbin`` the sums restart
+(``nav_i`` = IP, ``nav_q`` = QP, ``nav_on`` = 1). At any other dump with
+``nav_on`` set, IP and QP are added. At a dump with ``ms`` = (``hbin`` + 19)
+mod 20 and ``nav_on`` set, the bit is complete and a navigation-bit record is
+pushed (unless ``cfg_nav_raw[c]`` is set).
+
+C/N0 estimator
+~~~~~~~~~~~~~~
+
+The estimator is the narrowband-wideband power ratio over blocks of 20 dumps.
+``CN0_CFG`` fields: bits 2:0 ``WIN``, the window being 2^``WIN`` blocks, and
+bits 15:8 ``BS_N`` (above). Other bits are ignored. Per dump::
+
+    i = IP >>> 7,  q = QP >>> 7
+    si = si + i,  sq = sq + q,  w = w + i*i + q*q
+
+A block ends at a dump whose ``ms`` equals E, with E = (``hbin`` + 19) mod 20
+when ``bitsync`` holds and E = 19 otherwise. At a block end, if ``blk_ok`` is
+set::
+
+    nb   = nb + ((si*si + sq*sq) >>> WIN)
+    wb   = wb + (w >>> WIN)
+    nblk = nblk + 1
+
+Then, at every block end, ``si``, ``sq`` and ``w`` are cleared and ``blk_ok``
+is set. If the dump declared bit sync, ``si``, ``sq`` and ``w`` are cleared
+afterwards and ``blk_ok`` is cleared, so the block that straddles the
+realignment is dropped.
+
+When ``nblk`` reaches 2^``WIN``, the estimate is formed and ``nb``, ``wb``
+and ``nblk`` are cleared::
+
+    num = nb - wb
+    den = 20 wb - nb
+
+If num <= 0, ``cn0`` = 0. Otherwise, if den <= 0, ``cn0`` = 65535. Otherwise
+the divider gives Q = floor(num 2^16 / den), which is C/N0 times 1 ms in
+16 fractional bits. If Q = 0, ``cn0`` = 0. Otherwise, with p the position of
+Q's leading one (0 to 46) and m the five bits below it (Q shifted left to fill
+them when p < 5)::
+
+    cn0 = max(0, EXP[p] + MANT[m])
+
+EXP[p] = 300 + round(100 (p - 16) log10 2) and MANT[m] = round(100 log10(1 +
+(2m + 1) / 64)), rounded half away from zero. The table is generated by
+``rtl/gen/mw_cn0_table.py``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - p
+     - EXP[p] for p, p+1, ... p+7
+   * - 0
+     - -182, -152, -121, -91, -61, -31, -1, 29
+   * - 8
+     - 59, 89, 119, 149, 180, 210, 240, 270
+   * - 16
+     - 300, 330, 360, 390, 420, 451, 481, 511
+   * - 24
+     - 541, 571, 601, 631, 661, 691, 721, 752
+   * - 32
+     - 782, 812, 842, 872, 902, 932, 962, 992
+   * - 40
+     - 1022, 1053, 1083, 1113, 1143, 1173, 1203, 1233
+
+.. list-table::
+   :header-rows: 1
+
+   * - m
+     - MANT[m] for m, m+1, ... m+7
+   * - 0
+     - 1, 2, 3, 5, 6, 7, 8, 9
+   * - 8
+     - 10, 11, 12, 13, 14, 15, 16, 17
+   * - 16
+     - 18, 19, 20, 21, 22, 22, 23, 24
+   * - 24
+     - 25, 25, 26, 27, 28, 28, 29, 30
+
+``cn0`` is 0 from seeding until the first window completes. Note that the
+input shift of 7 keeps every sum inside its width but leaves the estimate
+biased at low C/N0 by the quantization of i and q.
+
+End of the dump
+~~~~~~~~~~~~~~~
+
+``ip_prev`` = IP, ``qp_prev`` = QP, ``prev_valid`` = 1, and ``ms`` = (``ms`` +
+1) mod 20. ``ms`` counts served dumps, so a dump lost to an overrun shifts the
+bit phase, and bit sync must then be found again after a restart.
+
+Records
+-------
+
+Every record starts with a header word whose type field is nonzero, so the
+first word of a record is never 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Header field
+   * - 31:28
+     - type: 1 navigation bit, 2 raw 1 ms
+   * - 27:24
+     - channel
+   * - 23:20
+     - generation of the dump
+   * - 19:16
+     - words in the record, header included (4 or 8)
+   * - 15:0
+     - ``m_dump_tx_tick`` bits 47:32
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Navigation-bit record
+     - Raw record
+   * - 0
+     - header
+     - header
+   * - 1
+     - ``m_dump_tx_tick`` bits 31:0
+     - ``m_dump_tx_tick`` bits 31:0
+   * - 2
+     - ``nav_i``, sign-extended
+     - IE, sign-extended
+   * - 3
+     - ``nav_q``, sign-extended
+     - QE
+   * - 4
+     -
+     - IP
+   * - 5
+     -
+     - QP
+   * - 6
+     -
+     - IL
+   * - 7
+     -
+     - QL
+
+A navigation-bit record is pushed at the dump that completes a bit (its
+``m_dump_tx_tick`` is that of the bit's 20th dump), for a channel whose
+``cfg_nav_raw`` bit is 0. A raw record is pushed at every committed dump of a
+channel whose ``cfg_nav_raw`` bit is 1. A dropped dump or result pushes
+nothing. The FIFO takes one word a clock with ``m_rec_first`` on the header
+and has no backpressure (it drops a whole record when it lacks room).
+
+Recommended settings
+--------------------
+
+For 1 ms dumps, a 15 Hz third-order PLL (omega0 = Bn / 0.7845, coefficients
+2.4, 1.1, 1), a 10 Hz second-order FLL (omega0 = Bn / 0.53, coefficient
+1.414) and a 1 Hz DLL with one chip between early and late:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Value
+     - S, M
+     - Gain
+   * - ``PLL_K1``
+     - 0x0006_BC25
+     - 6, 48165
+     - 2.4 omega0
+   * - ``PLL_K2``
+     - 0x000D_D30D
+     - 13, 54029
+     - 1.1 omega0^2 T
+   * - ``PLL_K3``
+     - 0x0013_EAC9
+     - 19, 60105
+     - omega0^3 T^2
+   * - ``FLL_K1``
+     - 0x0007_DACE
+     - 7, 56014
+     - 1.414 omega0 T
+   * - ``FLL_K2``
+     - 0x000D_BAD4
+     - 13, 47828
+     - omega0^2 T^2
+   * - ``DLL_K``
+     - 0x0006_8333
+     - 6, 33587
+     - 4 Bn
+   * - ``LOCK_CFG``
+     - 0x0143_2184
+     - ``ALPHA`` 4, ``RATIO`` 1.5, ``N_LOCK`` 50, ``N_LOSS`` 20
+     -
+   * - ``CN0_CFG``
+     - 0x0000_1403
+     - ``WIN`` 3 (160 ms), ``BS_N`` 20
+     -
+
+The gains convert a phase error in cycles to Hz (PLL), a frequency error in
+Hz to Hz per dump (FLL) and a code error in chips to chips per second (DLL),
+with one carrier-word LSB = 16.368 MHz / 2^32 and one code-word LSB = 16.368
+Mchip/s / 2^32. Other bandwidths scale M accordingly.
+
+Implementation
+--------------
+
+The sequencer steps through each service on one 22 x 18 signed multiplier
+with a registered input and output, a 56-bit accumulator added in 28-bit
+limbs, the 16-iteration CORDIC and one ``mw_div_iter`` (48-bit numerator,
+32-bit denominator). No path has more than one multiplier stage or one carry
+chain of 32 bits. The channel state is held in flops.
