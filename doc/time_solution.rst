@@ -1,0 +1,246 @@
+Time solution
+=============
+
+The time solution (``mw_time_solution``) turns the channel latches of one
+epoch and the host's range predictions into one receiver-clock bias. It reads
+the twelve latches one by one, forms a pseudorange and a residual for each
+usable channel, removes outliers with a median test, takes the weighted mean of
+the remaining residuals as the raw bias, and keeps the output bias continuous
+when the set of satellites changes. One shared multiply-add datapath and one
+iterative divider (``mw_div_iter``) do all the arithmetic, one 32-bit limb per
+clock.
+
+Every value below is a 64-bit two's complement number with 32 integer and 32
+fractional bits in ticks (32.32) unless a width is given. "Wrapped" means
+taken modulo 2^64 and read as signed. The rounding function used throughout is
+
+* ``rnd(v, n)`` = ``floor((v + 2^(n-1)) / 2^n)`` for v >= 0 and
+  ``-floor((-v + 2^(n-1)) / 2^n)`` for v < 0, that is v / 2^n rounded half away
+  from zero, with ``rnd(v, 0) = v``.
+
+Prediction sets
+---------------
+
+Each channel has a staging set and an active set, both in flops. The host
+writes the staging set through ``s_pred_wr`` (field ``s_pred_field`` of channel
+``s_pred_ch``) and reads it back on ``s_pred_rdata``, a combinational mux of
+``s_pred_rd_ch`` and ``s_pred_rd_field``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Format
+   * - c0
+     - 64
+     - 32.32 ticks
+   * - c1
+     - 32
+     - two's complement, LSB 2^-48 tick per tick
+   * - c2
+     - 32
+     - two's complement, LSB 2^-80 tick per tick squared
+   * - t_ref
+     - 48
+     - tick
+   * - active generation
+     - 4
+     - ``ch_gen`` of the channel in the clock of the copy
+   * - active valid
+     - 1
+     - set by the first copy after reset
+
+``s_pred_commit`` marks channel ``s_pred_commit_ch`` for a copy. The copy
+is made in the ``latch_done`` clock of the first epoch whose ``epoch_stb``
+clock (the clock before ``latch_done``) comes after the clock of the commit. A
+commit in the ``epoch_stb`` or ``latch_done`` clock therefore waits for the
+next epoch. The copy takes the staging set as it stands in that clock and tags
+it with the channel's current ``ch_gen``. ``pred_committed[c]`` is high while
+channel c's active set is valid and its tag equals ``ch_gen[c]``. A restart or
+an enable clear of the channel advances ``ch_gen`` and so retires the active
+set, which keeps a reused channel from being compared with the previous
+satellite's range.
+
+Measurement read
+----------------
+
+The solve of an epoch starts in the ``latch_done`` clock. ``meas_tick`` is
+taken as T_s, the tick of the epoch sample. The solution then drives
+``m_meas_sel`` with 0, 1, ..., 11 in consecutive clocks and takes channel c's
+values one clock after it selected c. ``ch_enable``, ``ch_lock``, ``ch_gen``
+and ``ch_weight`` are sampled in the same clock as the values of that channel.
+
+Channel c is *measured* when all of these hold:
+
+* ``ch_enable[c]`` and ``ch_lock[c]`` are high,
+* ``m_meas_valid`` is high and ``m_meas_gen`` equals ``ch_gen[c]``,
+* the active set is valid and its generation tag equals ``m_meas_gen``.
+
+A measured channel is *eligible* when its weight is nonzero and, in
+single-satellite mode, c equals the active ``SINGLE_CH``. The active copies of
+``MODE.SINGLE`` and ``MODE.SINGLE_CH`` (``shd_single``, ``shd_single_ch``) are
+taken in every ``edge_stb`` clock. Single-satellite mode needs no other rule.
+The count is then one, the median test does not run, and the weighted mean of
+one residual is that residual.
+
+Pseudorange and residual
+------------------------
+
+For a measured channel with chip index K, chip fraction F and transmit-epoch
+tick X:
+
+#. The integer part is ``N = (T_s - X - 80 K) mod 2^32``, and the pseudorange
+   is ``pr = N * 2^32 - 80 F``, wrapped. Only the low 32 bits of the tick
+   difference matter, because a pseudorange is far below 2^31 ticks.
+#. ``dt = (T_s - t_ref) mod 2^48`` read as signed and clamped to
+   -2^31 ... 2^31 - 1.
+#. ``m2 = c2 * dt`` (exact, LSB 2^-80 tick per tick).
+#. ``c1e = c1 + rnd(m2, 32)`` (exact, at most 34 bits, LSB 2^-48 tick per
+   tick).
+#. ``m1 = c1e * dt`` (exact, fits in 64 bits).
+#. ``rho = c0 + rnd(m1, 16)``, wrapped.
+#. The residual is ``r = pr - rho``, wrapped.
+
+This is the quadratic c0 + c1 dt + c2 dt^2 in Horner form. Rounding c2 dt to
+2^-48 tick per tick costs at most 2^-18 tick (0.05 ps) at the largest dt.
+
+Median test
+-----------
+
+Let n be the number of eligible channels. When n >= 3 and ``MEDIAN_THRESH``
+(``cfg_median_thresh``) is not zero, the eligible residuals are ranked by
+signed value. The median m is the middle value for odd n. For even n it is
+``rnd(a + b, 1)``, with a and b the two middle values and the sum exact. A
+channel is rejected when ``|r - m| > MEDIAN_THRESH * 2^16`` (the threshold has
+16 fractional bits, the difference is exact). A value exactly at the threshold
+is kept. With fewer than three eligible channels, or a zero threshold, nothing
+is rejected. The ranking is done by counting, for each eligible channel, the
+eligible channels with a smaller residual, so ties need no rule.
+
+The used set U is the eligible channels that were not rejected. The epoch is
+valid when U is not empty. Note that with an even count the two middle values
+themselves can lie farther than the threshold from their mean, so every
+channel can be rejected.
+
+Weighted bias
+-------------
+
+For a set S of channels with weights w (16-bit unsigned) and residuals r, the
+weighted mean is
+
+* ``A = sum(w * r)`` (exact, signed, below 2^84),
+* ``W = sum(w)`` (below 2^20),
+* ``q = floor(|A| / W)`` and ``e = |A| - q W``,
+* ``mean(S)`` is q, plus one when ``2 e >= W``, with the sign of A applied.
+
+The quotient comes from ``mw_div_iter`` with a 96-bit numerator and a 32-bit
+denominator, so the magnitude is rounded half up and the result is rounded half
+away from zero. The raw bias of the epoch is ``raw = mean(U)`` with the
+current weights.
+
+Set-change continuity
+---------------------
+
+The solution keeps, from the last valid epoch, each channel's residual
+``p[c]``, used flag ``pu[c]`` and generation ``pg[c]`` (the ``m_meas_gen`` it
+was measured with), and that epoch's raw bias ``praw``. Invalid epochs leave
+all of them unchanged, so after an outage the last valid epoch stands in for
+epoch k-1. A flag records whether any valid epoch has been solved since reset.
+
+At a valid epoch k the old set is O = {c : pu[c]} and the common set is
+C = {c in U and in O : pg[c] equals the channel's ``m_meas_gen`` at k}. A
+channel whose generation changed is therefore treated as newly added, which
+covers a channel reused for another satellite. The set has changed when C
+differs from U or from O. The step is
+
+* 0 when the set has not changed,
+* ``(raw - mean_k(C)) + (mean_p(C) - praw)`` when the set has changed and C is
+  not empty, where ``mean_k(C)`` uses the residuals of epoch k and
+  ``mean_p(C)`` the kept residuals p, both with the weights of epoch k,
+* ``raw - praw`` when C is empty,
+
+all wrapped. The transition offset is then
+
+* ``toffs = 0`` at the first valid epoch since reset, whatever the step,
+  because no earlier raw bias exists and the initial clock error must appear
+  in the output,
+* otherwise ``x = sat(toffs + step)``, the exact sum saturated to
+  -2^63 ... 2^63 - 1, and ``toffs = slew(x)``.
+
+``slew(x)`` moves x towards zero by ``L = SLEW_LIMIT * 2^16``: it is x - L when
+x > L, x + L when x < -L and 0 otherwise. A zero ``SLEW_LIMIT`` keeps the
+offset forever. The offset also decays at epochs without a set change. The
+output bias is ``b = raw - toffs``, wrapped.
+
+The first valid epoch after the loop entered holdover is a set change with C
+empty. The solution sets a mark in every clock where ``holdover`` is high and
+was low in the clock before, and clears it at the end of every valid epoch. A
+valid epoch that starts with the mark set uses C empty.
+
+At the end of a valid epoch, p, pu, pg and praw take the values of epoch k
+(``p[c] = 0`` for a channel not measured).
+
+Time steps
+----------
+
+A time step moves T by D ticks in the ``tstep_stb`` clock. Every residual and
+raw bias formed on the old time scale and used later is corrected by adding
+``D * 2^32``, wrapped. In the solution these are:
+
+* the kept residuals p and ``praw``, for every step after the epoch they come
+  from was latched,
+* the results of an epoch whose ``epoch_stb`` clock is at or before the step
+  and whose ``sol_done`` comes after it (the epoch being solved).
+
+The epoch being solved is computed entirely on its own time scale. The kept
+values it reads are corrected only by steps before its ``epoch_stb`` clock.
+The sum of the steps from its ``epoch_stb`` clock up to the clock before
+``sol_done`` is added at the end to ``sol_raw_bias``, ``sol_bias``, the
+per-channel residuals that are reported and the values kept for the next
+epoch. A step in the ``sol_done`` clock itself is left to the units that use
+the result, in the same way as a step after it. The transition offset is a
+difference and is never corrected.
+
+Results
+-------
+
+``sol_done`` is high for one clock once per ``latch_done``, valid or not,
+about 800 clocks after it. The ports hold until the next ``sol_done``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Value
+   * - ``sol_valid``
+     - U not empty
+   * - ``sol_raw_bias``
+     - raw, corrected for steps during the solve; held at an invalid epoch
+   * - ``sol_bias``
+     - b, corrected likewise; held at an invalid epoch
+   * - ``sol_toffs``
+     - toffs; held at an invalid epoch
+   * - ``sol_used``, ``sol_count``
+     - U and its size; zero at an invalid epoch
+   * - ``sol_tick``
+     - T_s
+   * - ``res_rd_data``
+     - residual of channel ``res_rd_ch`` at the last epoch, 0 if not measured
+   * - ``res_rd_status``
+     - bit 0 used, bit 1 measured, bit 2 rejected by the median test
+
+``res_rd_data`` and ``res_rd_status`` are combinational. They change while an
+epoch is solved and are consistent from ``sol_done`` until the next
+``latch_done``. A ``latch_done`` that arrives while a solve is running is
+ignored. It cannot happen with periods of 10 ms or more.
+
+Order within an epoch
+---------------------
+
+#. Apply waiting commits, take T_s, clear the step sum of the epoch.
+#. Read the twelve channels, form the residuals of measured channels.
+#. Median test, used set, count.
+#. ``mean(U)``, then ``mean_k(C)`` and ``mean_p(C)`` when C is needed.
+#. Step, transition offset, output bias.
+#. Add the step sum of the epoch, update the kept values, raise ``sol_done``.
