@@ -242,4 +242,43 @@
 `define MW_RST_WEIGHT 16'd1
 `define MW_RST_FIFO_THRESH 9'd1
 
+// register fields
+`define MW_CTRL_RUN 0
+`define MW_STS_RUNNING 0
+`define MW_STS_HOLDOVER 1
+`define MW_STS_DAC_HIGH 2
+`define MW_STS_DAC_LOW 3
+`define MW_STS_FIFO_NOT_EMPTY 4
+`define MW_STS_SPI_BUSY 5
+`define MW_STS_PERIOD_LSB 8
+`define MW_TBS_PERIOD_LSB 0
+`define MW_TBS_CLAMP 16
+`define MW_ARM 0
+`define MW_START_HI_W 16
+`define MW_MODE_STEER_LSB 0
+`define MW_MODE_SINGLE 4
+`define MW_MODE_SINGLE_CH_LSB 8
+`define MW_FILTER_AVG_LSB 0
+`define MW_FILTER_RATE_LSB 8
+`define MW_FILTER_DRIFT_LSB 16
+`define MW_SPI_CFG_DIV_LSB 0
+`define MW_SPI_CFG_CMD_LSB 8
+`define MW_DS_HOLDOVER 0
+`define MW_DS_DAC_HIGH 1
+`define MW_DS_DAC_LOW 2
+`define MW_DS_AUTO_HOLDOVER 3
+`define MW_DS_MEASURE 4
+`define MW_SOLS_USED_LSB 0
+`define MW_SOLS_COUNT_LSB 16
+`define MW_SOLS_VALID 24
+`define MW_RES_USED 0
+`define MW_RES_MEASURED 1
+`define MW_RES_REJECTED 2
+`define MW_RES_STATUS_W 3
+`define MW_CH_CTRL_ENABLE 0
+`define MW_CHS_STICKY_LSB 8
+`define MW_CHS_STICKY_W 4
+`define MW_CODE_LAST_WORD 31
+`define MW_CODE_LAST_BIT 31
+
 `endif
