@@ -59,7 +59,9 @@ module mw_regs_apb (
       write_reg   <= s_apb_pwrite;
       addr_reg    <= {s_apb_paddr[`MW_APB_AW-1:2], 2'b00};
       wdata_reg   <= s_apb_pwdata;
-      prdata_reg  <= (capture_read & ~read_waits) ? read_data : 32'd0;
+      if (~hold) begin
+        prdata_reg <= capture_read ? read_data : 32'd0;
+      end
     end else if (wait_reg) begin
       pready_reg <= read_done;
       wait_reg   <= ~read_done;

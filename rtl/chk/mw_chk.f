@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/chk/mw_regs_chk.sv
