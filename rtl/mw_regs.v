@@ -199,6 +199,8 @@ module mw_regs (
   wire bus_in_code = (bus_addr >= `MW_REG_CODE_BASE) & (bus_addr <= `MW_REG_CODE_LAST);
   wire [`MW_CODE_AW-1:0] bus_code_index = bus_addr[2+:`MW_CODE_AW];
 
+  reg [`MW_CODE_WORDS-1:0] code_written_reg;
+
   // address of the write being completed
   wire [7:0] write_offset = write_addr[7:0];
   wire [`MW_CH_W-1:0] write_ch = write_addr[8+:`MW_CH_W];
@@ -402,7 +404,6 @@ module mw_regs (
 
   // hardware-kept status
   reg [`MW_STEER_W-1:0] act_steer_reg;
-  reg auto_holdover_reg;
   reg clamp_reg;
   reg [31:0] sol_epochs_reg;
 
@@ -411,16 +412,14 @@ module mw_regs (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      act_steer_reg     <= `MW_STEER_NORMAL;
-      auto_holdover_reg <= 1'b0;
-      clamp_reg         <= 1'b0;
-      sol_epochs_reg    <= 32'd0;
+      act_steer_reg  <= `MW_STEER_NORMAL;
+      clamp_reg      <= 1'b0;
+      sol_epochs_reg <= 32'd0;
     end else begin
       if (edge_stb) begin
         act_steer_reg <= steer_mode;
       end
-      auto_holdover_reg <= holdover_evt | (auto_holdover_reg & holdover);
-      clamp_reg         <= clamp_evt | (clamp_reg & ~target_valid);
+      clamp_reg <= clamp_evt | (clamp_reg & ~target_valid);
       if (sol_done) begin
         sol_epochs_reg <= sol_epochs_reg + 32'd1;
       end
@@ -500,7 +499,7 @@ module mw_regs (
     disc_status_word[`MW_DS_HOLDOVER] = holdover;
     disc_status_word[`MW_DS_DAC_HIGH] = sat_hi;
     disc_status_word[`MW_DS_DAC_LOW] = sat_lo;
-    disc_status_word[`MW_DS_AUTO_HOLDOVER] = auto_holdover_reg;
+    disc_status_word[`MW_DS_AUTO_HOLDOVER] = holdover & (act_steer_reg == `MW_STEER_NORMAL);
     disc_status_word[`MW_DS_MEASURE] = (act_steer_reg == `MW_STEER_MEASURE);
 
     sol_status_word = 32'd0;
@@ -824,7 +823,7 @@ module mw_regs (
 
   assign access_error = ~mapped | (s_apb_pwrite & read_only) | (~s_apb_pwrite & write_only)
                         | (s_apb_pwrite & ~bus_in_ch & (bus_addr == `MW_REG_PERIOD) & ~period_ok);
-  assign read_waits = bus_in_code;
+  assign read_waits = bus_in_code & code_written_reg[bus_code_index];
 
   always @(*) begin
     if (bus_in_ch) begin
@@ -862,10 +861,20 @@ module mw_regs (
   assign m_pred_wdata     = write_data;
 
   // code ram window; bit 31 of a channel's last word holds no chip
+
+  // a word not written since reset reads as zero without touching the ram
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      code_written_reg <= {`MW_CODE_WORDS{1'b0}};
+    end else if (m_code_wr) begin
+      code_written_reg[write_code_index] <= 1'b1;
+    end
+  end
+
   wire write_last_word = (write_code_index[4:0] == `MW_CODE_LAST_WORD);
 
   assign m_code_wr = write_done & write_in_code;
-  assign m_code_rd = capture_read & bus_in_code;
+  assign m_code_rd = capture_read & read_waits;
   assign m_code_addr = m_code_wr ? write_code_index : bus_code_index;
   assign m_code_wdata = write_last_word ? (write_data & ~(32'd1 << `MW_CODE_LAST_BIT)) : write_data;
 
