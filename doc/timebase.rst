@@ -295,11 +295,13 @@ taken at the frame start and hold for the whole frame.
 
 A word given with ``s_dac_valid`` in clock c is written to a one-deep pending
 register at the end of clock c, replacing any word already pending. A frame
-starts in the first clock in which the pending register is full and no frame
-or gap is in progress. In that clock ``frame_start`` is high, ``frame_word``
-takes the pending word (and holds it until the next frame start) and the
-pending register empties. A word that arrives while the master is idle
-therefore starts its frame one clock later. ``busy`` is high while a word is
+starts in the first clock in which the pending register is full and the
+master is either idle or in the last clock of a gap (clock s + 50h of the
+previous frame). In that clock ``frame_start`` is high, ``frame_word`` shows
+the pending word (and holds it until the next frame start) and the pending
+register empties, unless a new word arrives in that same clock and becomes
+the pending word. A word that arrives while the master is idle therefore
+starts its frame one clock later. ``busy`` is high while a word is
 pending or a frame or its gap is in progress. After reset ``m_spi_cs_n`` is
 high and ``m_spi_sclk`` and ``m_spi_mosi`` are low.
 

@@ -7,23 +7,23 @@ module mw_timebase (
     input wire       s_sample_valid,
     input wire [1:0] s_sample_data,
 
-    output wire                   smp_valid,
-    output wire [            1:0] smp_data,
-    output wire [`MW_TICK_W-1:0]  tick,
-    output wire                   cadence_evt,
+    output wire                  smp_valid,
+    output wire [           1:0] smp_data,
+    output wire [`MW_TICK_W-1:0] tick,
+    output wire                  cadence_evt,
 
-    input  wire                   run_req,
-    input  wire [`MW_TICK_W-1:0]  start_tick,
-    output wire                   running,
-    output wire                   run_err_evt,
+    input  wire                  run_req,
+    input  wire [`MW_TICK_W-1:0] start_tick,
+    output wire                  running,
+    output wire                  run_err_evt,
 
     input  wire [`MW_PERIOD_MS_W-1:0] shd_period_ms,
-    input  wire [      `MW_PS_W-1:0] shd_cable_ps,
-    input  wire [      `MW_PS_W-1:0] shd_user_ps,
-    input  wire [   `MW_WIDTH_W-1:0] shd_width,
-    input  wire [    `MW_STEP_W-1:0] shd_step,
-    input  wire                      shd_step_arm,
-    output wire                      step_evt,
+    input  wire [       `MW_PS_W-1:0] shd_cable_ps,
+    input  wire [       `MW_PS_W-1:0] shd_user_ps,
+    input  wire [    `MW_WIDTH_W-1:0] shd_width,
+    input  wire [     `MW_STEP_W-1:0] shd_step,
+    input  wire                       shd_step_arm,
+    output wire                       step_evt,
 
     output wire [`MW_PERIOD_MS_W-1:0] act_period_ms,
     output wire [   `MW_WIDTH_W-1:0] act_width,
@@ -31,10 +31,10 @@ module mw_timebase (
     output wire        epoch_stb,
     output wire [31:0] epoch_count,
 
-    input wire                    disc_done,
-    input wire [  `MW_BIAS_W-1:0] disc_bias,
-    input wire [  `MW_RATE_W-1:0] disc_rate,
-    input wire                    disc_holdover,
+    input wire                  disc_done,
+    input wire [`MW_BIAS_W-1:0] disc_bias,
+    input wire [`MW_RATE_W-1:0] disc_rate,
+    input wire                  disc_holdover,
 
     input  wire                   edge_stb,
     output wire                   m_target_valid,
@@ -45,5 +45,591 @@ module mw_timebase (
     output wire                  tstep_stb,
     output wire [`MW_STEP_W-1:0] tstep_ticks
 );
+
+  localparam DIST_W = 36;
+  localparam OFS_W = 96;
+  localparam FORM_W = 8;
+  localparam RP_W = 76;
+  localparam PS_PROD_W = 84;
+  localparam PTICK_W = 27;
+  localparam QUARTER_W = 25;
+
+  localparam [31:0] RUN_LEAD = 32'd81840;
+  localparam [PTICK_W-1:0] TICKS_PER_MS = 27'd81840;
+  localparam [QUARTER_W-1:0] TICKS_PER_QUARTER_MS = 25'd20460;
+  localparam [QUARTER_W-1:0] SETTLE_MARGIN = 25'd82096;
+  localparam [DIST_W-1:0] AHEAD_MIN = 36'd130;
+  localparam [50:0] PS_TO_TICK = 51'h5_5d0c_1f9e_0006;
+
+  // formation schedule, clocks after the start
+  localparam [FORM_W-1:0] F_MUL = 8'd1;
+  localparam [FORM_W-1:0] F_ADD_RP = 8'd66;
+  localparam [FORM_W-1:0] F_SUB_CABLE = 8'd69;
+  localparam [FORM_W-1:0] F_ADD_USER = 8'd72;
+  localparam [FORM_W-1:0] F_CMP_HIGH = 8'd75;
+  localparam [FORM_W-1:0] F_CMP_LOW = 8'd78;
+  localparam [FORM_W-1:0] F_CLAMP = 8'd81;
+  localparam [FORM_W-1:0] F_TARGET_LO = 8'd82;
+  localparam [FORM_W-1:0] F_TARGET_HI = 8'd83;
+  localparam [FORM_W-1:0] F_EDGE_OFS = 8'd84;
+  localparam [FORM_W-1:0] F_AHEAD = 8'd126;
+  localparam [FORM_W-1:0] F_SEND = 8'd127;
+  localparam [FORM_W-1:0] F_END = 8'd128;
+
+  // sample framing and cadence
+  reg       smp_valid_reg;
+  reg [1:0] smp_data_reg;
+  reg [2:0] gap_reg;
+  reg       first_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      smp_valid_reg <= 1'b0;
+      smp_data_reg  <= 2'b00;
+      gap_reg       <= 3'd0;
+      first_reg     <= 1'b1;
+    end else begin
+      smp_valid_reg <= s_sample_valid;
+      smp_data_reg  <= s_sample_data;
+      if (smp_valid_reg) begin
+        gap_reg <= 3'd1;
+      end else if (gap_reg != 3'd7) begin
+        gap_reg <= gap_reg + 3'd1;
+      end
+      if (smp_valid_reg) begin
+        first_reg <= 1'b0;
+      end else if (run_req) begin
+        first_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign smp_valid = smp_valid_reg;
+  assign smp_data = smp_data_reg;
+  assign cadence_evt = smp_valid_reg && !first_reg && !run_req && (gap_reg != 3'd5);
+
+  // state shared below
+  reg               running_reg;
+  reg               due_reg;
+  reg               init_wait_reg;
+  reg               edge_seen_reg;
+  reg               settled_reg;
+  reg               solved_reg;
+  reg               recheck_reg;
+  reg               forming_reg;
+  reg  [FORM_W-1:0] form_count_reg;
+  reg               drop_reg;
+  reg  [      31:0] bnd_lo_reg;
+  reg  [      15:0] bnd_hi_reg;
+  reg               bnd_carry_reg;
+  reg  [DIST_W-1:0] dist_reg;
+
+  wire              step_now = edge_stb && shd_step_arm && running_reg;
+
+  // tick counter; the high part picks from neighbours kept one apart so that
+  // a step never chains the 32-bit low sum into a high-part adder
+  reg  [      31:0] tick_lo_reg;
+  reg  [      15:0] tick_hi_reg;
+  reg  [      15:0] hi_plus_reg;
+  reg  [      15:0] hi_minus_reg;
+
+  wire              lo_carry = &tick_lo_reg;
+  wire [      32:0] step_sum = {1'b0, tick_lo_reg} + {1'b0, shd_step} + 33'd1;
+  wire [      15:0] hi_plus2 = hi_plus_reg + 16'd1;
+  wire [      15:0] hi_minus2 = hi_minus_reg - 16'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tick_lo_reg  <= 32'd0;
+      tick_hi_reg  <= 16'd0;
+      hi_plus_reg  <= 16'd1;
+      hi_minus_reg <= 16'hffff;
+    end else if (step_now) begin
+      tick_lo_reg <= step_sum[31:0];
+      case ({
+        shd_step[`MW_STEP_W-1], step_sum[32]
+      })
+        2'b01: begin
+          tick_hi_reg  <= hi_plus_reg;
+          hi_plus_reg  <= hi_plus2;
+          hi_minus_reg <= tick_hi_reg;
+        end
+        2'b10: begin
+          tick_hi_reg  <= hi_minus_reg;
+          hi_plus_reg  <= tick_hi_reg;
+          hi_minus_reg <= hi_minus2;
+        end
+        default: begin
+        end
+      endcase
+    end else begin
+      tick_lo_reg <= tick_lo_reg + 32'd1;
+      if (lo_carry) begin
+        tick_hi_reg  <= hi_plus_reg;
+        hi_plus_reg  <= hi_plus2;
+        hi_minus_reg <= tick_hi_reg;
+      end
+    end
+  end
+
+  assign tick = {tick_hi_reg, tick_lo_reg};
+  assign tstep_stb = step_now;
+  assign step_evt = step_now;
+  assign tstep_ticks = shd_step;
+
+  // active copies and period-derived constants
+  reg  [`MW_PERIOD_MS_W-1:0] act_period_reg;
+  reg  [       `MW_PS_W-1:0] act_cable_reg;
+  reg  [       `MW_PS_W-1:0] act_user_reg;
+  reg  [    `MW_WIDTH_W-1:0] act_width_reg;
+  reg  [        PTICK_W-1:0] period_ticks_reg;
+  reg  [        PTICK_W-1:0] period_ticks_m1_reg;
+  reg  [      QUARTER_W-1:0] quarter_reg;
+  reg  [      QUARTER_W-1:0] settle_thr_reg;
+  reg  [               31:0] quarter_neg_reg;
+
+  reg                        chk1_reg;
+  reg                        chk2_reg;
+  wire                       run_take = run_req && !running_reg && !chk1_reg && !chk2_reg;
+  wire                       copy_now = run_take || edge_stb;
+  wire [`MW_PERIOD_MS_W-1:0] period_next = copy_now ? shd_period_ms : act_period_reg;
+  wire [        PTICK_W-1:0] period_next_w = {{(PTICK_W - `MW_PERIOD_MS_W) {1'b0}}, period_next};
+  wire [        PTICK_W-1:0] period_ticks_next = period_next_w * TICKS_PER_MS;
+  wire [      QUARTER_W-1:0] quarter_next = period_next_w[QUARTER_W-1:0] * TICKS_PER_QUARTER_MS;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      act_period_reg      <= `MW_RST_PERIOD;
+      act_cable_reg       <= {`MW_PS_W{1'b0}};
+      act_user_reg        <= {`MW_PS_W{1'b0}};
+      act_width_reg       <= `MW_RST_WIDTH;
+      period_ticks_reg    <= 27'd81840000;
+      period_ticks_m1_reg <= 27'd81839999;
+      quarter_reg         <= 25'd20460000;
+      settle_thr_reg      <= 25'd20542096;
+      quarter_neg_reg     <= 32'hfec7_cf20;
+    end else begin
+      if (copy_now) begin
+        act_period_reg <= shd_period_ms;
+        act_cable_reg  <= shd_cable_ps;
+        act_user_reg   <= shd_user_ps;
+        act_width_reg  <= shd_width;
+      end
+      period_ticks_reg    <= period_ticks_next;
+      period_ticks_m1_reg <= period_ticks_next - 27'd1;
+      quarter_reg         <= quarter_next;
+      settle_thr_reg      <= quarter_next + SETTLE_MARGIN;
+      quarter_neg_reg     <= 32'd0 - {{(32 - QUARTER_W) {1'b0}}, quarter_next};
+    end
+  end
+
+  assign act_period_ms = act_period_reg;
+  assign act_width = act_width_reg;
+
+  // start check: START - T(R) over two limbs
+  reg  [31:0] run_diff_lo_reg;
+  reg         run_borrow_reg;
+  reg  [15:0] run_tick_hi_reg;
+  reg  [15:0] run_diff_hi_reg;
+  reg         run_lo_ok_reg;
+  wire [32:0] run_lo_sum = {1'b0, start_tick[31:0]} - {1'b0, tick_lo_reg};
+  wire [15:0] run_hi_sum = bnd_hi_reg - run_tick_hi_reg - {15'd0, run_borrow_reg};
+  wire        run_ok = !run_diff_hi_reg[15] && ((run_diff_hi_reg != 16'd0) || run_lo_ok_reg);
+  wire        run_start = chk2_reg && run_ok;
+
+  assign run_err_evt = chk2_reg && !run_ok;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk1_reg        <= 1'b0;
+      chk2_reg        <= 1'b0;
+      run_diff_lo_reg <= 32'd0;
+      run_borrow_reg  <= 1'b0;
+      run_tick_hi_reg <= 16'd0;
+      run_diff_hi_reg <= 16'd0;
+      run_lo_ok_reg   <= 1'b0;
+    end else begin
+      chk1_reg <= run_take;
+      chk2_reg <= chk1_reg;
+      if (run_take) begin
+        run_diff_lo_reg <= run_lo_sum[31:0];
+        run_borrow_reg  <= run_lo_sum[32];
+        run_tick_hi_reg <= tick_hi_reg;
+      end
+      if (chk1_reg) begin
+        run_diff_hi_reg <= run_hi_sum;
+        run_lo_ok_reg   <= run_diff_lo_reg >= RUN_LEAD;
+      end
+    end
+  end
+
+  // boundary and distance to it
+
+  wire [DIST_W-1:0] settle_thr_w = {{(DIST_W - QUARTER_W) {1'b0}}, settle_thr_reg};
+  wire dist_short = $signed(dist_reg) < $signed(settle_thr_w);
+  wire               bnd_reached = init_wait_reg ? (tick == {bnd_hi_reg, bnd_lo_reg}) :
+                                   (dist_reg[DIST_W-1] || (dist_reg == {DIST_W{1'b0}}));
+  wire epoch_fire = running_reg && due_reg && smp_valid_reg && bnd_reached && !recheck_reg;
+  wire adv_active = running_reg && !due_reg && edge_seen_reg && !settled_reg && !recheck_reg;
+  wire advance_do = adv_active && dist_short;
+  wire settle_do = adv_active && !dist_short;
+  wire recheck_skip = recheck_reg && due_reg && dist_short;
+  wire form_start = running_reg && edge_seen_reg && settled_reg && solved_reg && !forming_reg;
+
+  wire [DIST_W-1:0] step_ext = {{(DIST_W - `MW_STEP_W) {shd_step[`MW_STEP_W-1]}}, shd_step};
+  wire [ DIST_W-1:0] dist_addend = step_now ? ~step_ext :
+                                   advance_do ? {{(DIST_W - PTICK_W) {1'b0}}, period_ticks_m1_reg} :
+                                   {DIST_W{1'b1}};
+  wire [32:0] bnd_lo_sum = {1'b0, bnd_lo_reg} + {{(33 - PTICK_W) {1'b0}}, period_ticks_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bnd_lo_reg    <= 32'd0;
+      bnd_hi_reg    <= 16'd0;
+      bnd_carry_reg <= 1'b0;
+      dist_reg      <= {DIST_W{1'b0}};
+      init_wait_reg <= 1'b0;
+    end else if (run_take) begin
+      bnd_lo_reg    <= start_tick[31:0];
+      bnd_hi_reg    <= start_tick[47:32];
+      bnd_carry_reg <= 1'b0;
+    end else begin
+      bnd_hi_reg <= bnd_hi_reg + {15'd0, bnd_carry_reg};
+      if (advance_do) begin
+        bnd_lo_reg    <= bnd_lo_sum[31:0];
+        bnd_carry_reg <= bnd_lo_sum[32];
+      end else begin
+        bnd_carry_reg <= 1'b0;
+      end
+      if (run_start) begin
+        init_wait_reg <= 1'b1;
+      end else if (init_wait_reg) begin
+        if (bnd_reached) begin
+          init_wait_reg <= 1'b0;
+          dist_reg      <= {DIST_W{1'b1}};
+        end
+      end else begin
+        dist_reg <= dist_reg + dist_addend;
+      end
+    end
+  end
+
+  // epoch and pulse cycle flags
+  reg [31:0] epoch_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      running_reg     <= 1'b0;
+      due_reg         <= 1'b0;
+      edge_seen_reg   <= 1'b0;
+      settled_reg     <= 1'b0;
+      solved_reg      <= 1'b0;
+      recheck_reg     <= 1'b0;
+      epoch_count_reg <= 32'd0;
+    end else begin
+      recheck_reg <= step_now;
+      if (epoch_fire) begin
+        epoch_count_reg <= epoch_count_reg + 32'd1;
+      end
+
+      if (run_start) begin
+        running_reg <= 1'b1;
+      end
+
+      if (run_start || settle_do) begin
+        due_reg <= 1'b1;
+      end else if (epoch_fire || recheck_skip) begin
+        due_reg <= 1'b0;
+      end
+
+      if (run_start || edge_stb || (drop_reg && form_count_reg == F_END)) begin
+        edge_seen_reg <= 1'b1;
+      end else if (form_start) begin
+        edge_seen_reg <= 1'b0;
+      end
+
+      if (settle_do) begin
+        settled_reg <= 1'b1;
+      end else if (form_start || run_start) begin
+        settled_reg <= 1'b0;
+      end
+
+      if (disc_done || recheck_skip) begin
+        solved_reg <= 1'b1;
+      end else if (form_start || run_start) begin
+        solved_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign running = running_reg;
+  assign epoch_stb = epoch_fire;
+  assign epoch_count = epoch_count_reg;
+
+  // kept loop outputs, corrected by each step
+  reg  [`MW_BIAS_W-1:0] bias_reg;
+  reg  [`MW_RATE_W-1:0] rate_reg;
+  reg                   hold_reg;
+
+  wire [          31:0] step_add = step_now ? shd_step : 32'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bias_reg <= {`MW_BIAS_W{1'b0}};
+      rate_reg <= {`MW_RATE_W{1'b0}};
+      hold_reg <= 1'b0;
+    end else if (disc_done) begin
+      bias_reg <= {disc_bias[63:32] + step_add, disc_bias[31:0]};
+      rate_reg <= disc_rate;
+      hold_reg <= disc_holdover;
+    end else if (step_now) begin
+      bias_reg[63:32] <= bias_reg[63:32] + shd_step;
+    end
+  end
+
+  // target formation operands
+  reg [     `MW_BIAS_W-1:0] op_bias_reg;
+  reg [     `MW_RATE_W-1:0] op_rate_reg;
+  reg                       op_hold_reg;
+  reg [`MW_PERIOD_MS_W-1:0] op_period_reg;
+  reg [       `MW_PS_W-1:0] op_cable_reg;
+  reg [       `MW_PS_W-1:0] op_user_reg;
+  reg [      QUARTER_W-1:0] op_quarter_reg;
+  reg [               31:0] op_quarter_neg_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      forming_reg        <= 1'b0;
+      form_count_reg     <= {FORM_W{1'b0}};
+      op_bias_reg        <= {`MW_BIAS_W{1'b0}};
+      op_rate_reg        <= {`MW_RATE_W{1'b0}};
+      op_hold_reg        <= 1'b0;
+      op_period_reg      <= {`MW_PERIOD_MS_W{1'b0}};
+      op_cable_reg       <= {`MW_PS_W{1'b0}};
+      op_user_reg        <= {`MW_PS_W{1'b0}};
+      op_quarter_reg     <= {QUARTER_W{1'b0}};
+      op_quarter_neg_reg <= 32'd0;
+    end else if (form_start) begin
+      forming_reg        <= 1'b1;
+      form_count_reg     <= 8'd1;
+      op_bias_reg        <= bias_reg;
+      op_rate_reg        <= rate_reg;
+      op_hold_reg        <= hold_reg;
+      op_period_reg      <= act_period_reg;
+      op_cable_reg       <= act_cable_reg;
+      op_user_reg        <= act_user_reg;
+      op_quarter_reg     <= quarter_reg;
+      op_quarter_neg_reg <= quarter_neg_reg;
+    end else if (forming_reg) begin
+      if (form_count_reg == F_END) begin
+        forming_reg    <= 1'b0;
+        form_count_reg <= {FORM_W{1'b0}};
+      end else begin
+        form_count_reg <= form_count_reg + 8'd1;
+      end
+    end
+  end
+
+  // serial products: r P, and cable and user delay in ticks
+  wire                 mul_start = forming_reg && (form_count_reg == F_MUL);
+  wire [     RP_W-1:0] rp_product;
+  wire [PS_PROD_W-1:0] cable_product;
+  wire [PS_PROD_W-1:0] user_product;
+
+  mw_timebase_mul #(
+      .A_W     (`MW_PERIOD_MS_W + 1),
+      .B_W     (`MW_RATE_W),
+      .B_SIGNED(1)
+  ) u_mul_rate (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (mul_start),
+      .a      ({1'b0, op_period_reg}),
+      .b      (op_rate_reg),
+      .product(rp_product)
+  );
+
+  mw_timebase_mul #(
+      .A_W     (`MW_PS_W),
+      .B_W     (51),
+      .B_SIGNED(0)
+  ) u_mul_cable (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (mul_start),
+      .a      (op_cable_reg),
+      .b      (PS_TO_TICK),
+      .product(cable_product)
+  );
+
+  mw_timebase_mul #(
+      .A_W     (`MW_PS_W),
+      .B_W     (51),
+      .B_SIGNED(0)
+  ) u_mul_user (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (mul_start),
+      .a      (op_user_reg),
+      .b      (PS_TO_TICK),
+      .product(user_product)
+  );
+
+  // offset sum, clamp compares and target, one 32-bit limb a clock
+  wire [OFS_W-1:0] bias_w = {{16{op_bias_reg[63]}}, op_bias_reg, 16'd0};
+  wire [OFS_W-1:0] rp_w = op_hold_reg ? {OFS_W{1'b0}} : {{(OFS_W - RP_W) {rp_product[RP_W-1]}}, rp_product};
+  wire [OFS_W-1:0] cable_w = {{28{cable_product[PS_PROD_W-1]}}, cable_product[PS_PROD_W-1:16]};
+  wire [OFS_W-1:0] user_w = {{28{user_product[PS_PROD_W-1]}}, user_product[PS_PROD_W-1:16]};
+  wire [OFS_W-1:0] quarter_w = {{(48 - QUARTER_W) {1'b0}}, op_quarter_reg, 48'd0};
+  wire [OFS_W-1:0] quarter_neg_w = {{16{op_quarter_neg_reg[31]}}, op_quarter_neg_reg, 48'd0};
+
+  reg [OFS_W-1:0] offset_reg;
+  reg limb_carry_reg;
+  reg above_reg;
+  reg below_reg;
+  reg clamped_reg;
+  reg [31:0] target_lo_reg;
+  reg [15:0] target_hi_reg;
+  reg [47:0] target_frac_reg;
+  reg target_carry_reg;
+  reg [DIST_W-1:0] edge_ofs_reg;
+  reg [DIST_W-1:0] ahead_reg;
+  reg target_valid_reg;
+  reg clamp_evt_reg;
+
+  reg [OFS_W-1:0] limb_x;
+  reg [OFS_W-1:0] limb_y;
+  reg limb_sub;
+  reg [1:0] limb_index;
+  reg limb_active;
+  reg limb_to_offset;
+
+  always @(*) begin
+    limb_x         = offset_reg;
+    limb_y         = {OFS_W{1'b0}};
+    limb_sub       = 1'b0;
+    limb_index     = 2'd0;
+    limb_active    = 1'b0;
+    limb_to_offset = 1'b1;
+    if (forming_reg) begin
+      if (form_count_reg >= F_ADD_RP && form_count_reg < F_SUB_CABLE) begin
+        limb_x      = bias_w;
+        limb_y      = rp_w;
+        limb_index  = form_count_reg[1:0] - F_ADD_RP[1:0];
+        limb_active = 1'b1;
+      end else if (form_count_reg >= F_SUB_CABLE && form_count_reg < F_ADD_USER) begin
+        limb_y      = cable_w;
+        limb_sub    = 1'b1;
+        limb_index  = form_count_reg[1:0] - F_SUB_CABLE[1:0];
+        limb_active = 1'b1;
+      end else if (form_count_reg >= F_ADD_USER && form_count_reg < F_CMP_HIGH) begin
+        limb_y      = user_w;
+        limb_index  = form_count_reg[1:0] - F_ADD_USER[1:0];
+        limb_active = 1'b1;
+      end else if (form_count_reg >= F_CMP_HIGH && form_count_reg < F_CMP_LOW) begin
+        limb_x         = quarter_w;
+        limb_y         = offset_reg;
+        limb_sub       = 1'b1;
+        limb_index     = form_count_reg[1:0] - F_CMP_HIGH[1:0];
+        limb_active    = 1'b1;
+        limb_to_offset = 1'b0;
+      end else if (form_count_reg >= F_CMP_LOW && form_count_reg < F_CLAMP) begin
+        limb_y         = quarter_w;
+        limb_index     = form_count_reg[1:0] - F_CMP_LOW[1:0];
+        limb_active    = 1'b1;
+        limb_to_offset = 1'b0;
+      end
+    end
+  end
+
+  wire [31:0] limb_x_word = limb_index == 2'd0 ? limb_x[31:0] : limb_index == 2'd1 ? limb_x[63:32] : limb_x[95:64];
+  wire [31:0] limb_y_word = limb_index == 2'd0 ? limb_y[31:0] : limb_index == 2'd1 ? limb_y[63:32] : limb_y[95:64];
+  wire limb_cin = (limb_index == 2'd0) ? limb_sub : limb_carry_reg;
+  wire [32:0] limb_sum = {1'b0, limb_x_word} + {1'b0, limb_y_word ^ {32{limb_sub}}} + {32'd0, limb_cin};
+
+  wire [32:0] target_lo_sum = {1'b0, bnd_lo_reg} + {1'b0, offset_reg[79:48]};
+  wire [15:0] target_hi_sum = bnd_hi_reg + offset_reg[95:80] + {15'd0, target_carry_reg};
+  wire [DIST_W-1:0] ahead_sum = dist_reg + edge_ofs_reg;
+  wire ahead_ok = $signed(ahead_reg) >= $signed(AHEAD_MIN);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offset_reg       <= {OFS_W{1'b0}};
+      limb_carry_reg   <= 1'b0;
+      above_reg        <= 1'b0;
+      below_reg        <= 1'b0;
+      clamped_reg      <= 1'b0;
+      target_lo_reg    <= 32'd0;
+      target_hi_reg    <= 16'd0;
+      target_frac_reg  <= 48'd0;
+      target_carry_reg <= 1'b0;
+      edge_ofs_reg     <= {DIST_W{1'b0}};
+      ahead_reg        <= {DIST_W{1'b0}};
+      target_valid_reg <= 1'b0;
+      clamp_evt_reg    <= 1'b0;
+      drop_reg         <= 1'b0;
+    end else begin
+      target_valid_reg <= 1'b0;
+      clamp_evt_reg    <= 1'b0;
+      if (limb_active) begin
+        limb_carry_reg <= limb_sum[32];
+        if (limb_to_offset) begin
+          case (limb_index)
+            2'd0: offset_reg[31:0] <= limb_sum[31:0];
+            2'd1: offset_reg[63:32] <= limb_sum[31:0];
+            default: offset_reg[95:64] <= limb_sum[31:0];
+          endcase
+        end else if (limb_index == 2'd2) begin
+          if (form_count_reg < F_CMP_LOW) begin
+            above_reg <= limb_sum[31];
+          end else begin
+            below_reg <= limb_sum[31];
+          end
+        end
+      end
+      if (forming_reg) begin
+        case (form_count_reg)
+          F_CLAMP: begin
+            clamped_reg <= above_reg || below_reg;
+            if (above_reg) begin
+              offset_reg <= quarter_w;
+            end else if (below_reg) begin
+              offset_reg <= quarter_neg_w;
+            end
+          end
+          F_TARGET_LO: begin
+            target_lo_reg    <= target_lo_sum[31:0];
+            target_carry_reg <= target_lo_sum[32];
+            target_frac_reg  <= offset_reg[47:0];
+          end
+          F_TARGET_HI: begin
+            target_hi_reg <= target_hi_sum;
+          end
+          F_EDGE_OFS: begin
+            edge_ofs_reg <= {{(DIST_W - 34) {offset_reg[81]}}, offset_reg[81:48]} +
+                            {{(DIST_W - 1) {1'b0}}, offset_reg[47]};
+          end
+          F_AHEAD: begin
+            ahead_reg <= ahead_sum;
+          end
+          F_SEND: begin
+            target_valid_reg <= ahead_ok;
+            clamp_evt_reg    <= ahead_ok && clamped_reg;
+            drop_reg         <= !ahead_ok;
+          end
+          F_END: begin
+            drop_reg <= 1'b0;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  assign m_target_valid = target_valid_reg;
+  assign m_target_tick = {target_hi_reg, target_lo_reg};
+  assign m_target_frac = target_frac_reg;
+  assign clamp_evt = clamp_evt_reg;
 
 endmodule
