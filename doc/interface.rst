@@ -111,20 +111,39 @@ first access clock (no wait state) except the code RAM window, whose reads
 wait for the RAM arbiter (at most 16 access clocks) and whose writes take no
 wait state.
 
-``pslverr`` is high with ``pready`` for an address that is not mapped, for a
-write to a read-only register and for a read of a write-only register. Such a
-transfer changes nothing. Reserved addresses, including the acquisition
-region 0x0500 to 0x05FC, are unmapped.
+The block takes a transfer in its setup clock. Read data, and every side
+effect of a read (a FIFO pop, a snapshot, a code RAM request), are taken in
+that clock, so a read returns the value of the setup clock and ``prdata``
+changes only in reset or in a clock with ``pready`` high. A write takes
+effect at the end of the access clock that completes it, so its new value is
+seen from the next clock. A channel command, ``CTRL.RUN``, a prediction staging write and a code
+RAM write are passed to their unit in that completing clock. A transfer whose
+setup clock fell in reset is taken in its first access clock after reset and
+completes one clock later.
 
-Registers that hold more than 32 bits are read as a low and a high word.
-Reading the low word captures the whole value in a snapshot, and reading the
-high word returns the snapshot's high part. A write of a multi-word register
-takes effect word by word.
+``pslverr`` is high with ``pready`` for an address that is not mapped, for a
+write to a read-only register, for a read of a write-only register and for a
+``PERIOD`` write outside the range. Such a transfer changes nothing and has
+no side effect. Reserved addresses are unmapped. They include the acquisition
+region 0x0500 to 0x05FC, window offsets above 0x58, the windows of channels 12
+to 15 (0x1C00 to 0x1FFC) and 0x4600 to 0x4FFC.
+
+Read-only values that hold more than 32 bits are read as a low and a high
+word. Reading the low word captures the rest of the value in a snapshot of its
+own, and reading the high word returns that snapshot. Each such register
+(``TICK``, ``EDGE``, ``INTEG``, ``DRIFT``, ``BAVG``, ``RATE``, ``RAW_BIAS``,
+``BIAS``, ``TOFFS``, ``SOL_TICK`` and each channel's ``RESID``) has its own
+snapshot, which is 0 after reset. Read-write multi-word registers
+(``START``, ``PRESET``, ``INIT_TX``, ``INIT_START``, ``PRED_C0``,
+``PRED_TREF``) have no snapshot. Each word is read as it stands and written on
+its own.
 
 Event status bits in ``IRQ_STATUS`` are set by the hardware and cleared by
 writing one. If an event and a clearing write meet in one clock, the bit stays
-set. ``irq`` is the OR of the status bits that are enabled in ``IRQ_ENABLE``,
-registered.
+set. An event is seen in ``IRQ_STATUS`` from the clock after it. ``irq`` is
+the OR of the status bits that are enabled in ``IRQ_ENABLE``, registered from
+the values being written, so in every clock out of reset ``irq`` equals the
+OR of ``IRQ_STATUS`` and ``IRQ_ENABLE`` as they read in that clock.
 
 DAC port
 ~~~~~~~~
@@ -218,9 +237,18 @@ Shadow registers
 own active copy in the clock of a pulse edge (``edge_stb``). A write that
 completes in that same clock is not copied and belongs to the following edge.
 Before the first edge after reset, the active copies hold the reset values,
-except that ``CTRL.RUN`` also copies every shadow register. ``STEP_CTRL.ARM``
-and ``PRESET_CTRL.ARM`` are one-shot: the hardware clears them in the clock
-where their value is applied, and the ``STEP`` interrupt reports the step.
+except that ``CTRL.RUN`` also copies ``PERIOD``, ``CABLE_PS``, ``USER_PS`` and
+``WIDTH`` (Time base and PPS). ``STEP_CTRL.ARM`` and ``PRESET_CTRL.ARM`` are
+one-shot. The hardware clears ``STEP_CTRL.ARM`` in the edge clock that applies
+the step (``tstep_stb``) and ``PRESET_CTRL.ARM`` in the edge clock that takes
+the preset (``preset_evt``). A write of either register that completes in
+that clock wins over the clear, because it belongs to the following edge. The
+``STEP`` interrupt reports the step.
+
+A shadow register reads back the value written. The units treat a few values
+specially, as the register tables state (``WIDTH`` 0 acts as 1,
+``MODE.STEER`` 3 acts as 2, ``SPI_CFG.DIV`` 0 acts as 1), and the register
+still reads the written value.
 
 Global
 ~~~~~~
@@ -242,12 +270,12 @@ Global
      - ``CTRL``
      - RW
      - 0
-     - bit 0 ``RUN``: writing 1 starts the epoch schedule at ``START`` (reads 1 while running); writing 0 does nothing
+     - bit 0 ``RUN``: writing 1 starts the epoch schedule at ``START`` (reads 1 while running, as ``STATUS`` bit 0); writing 0 does nothing
    * - 0x0008
      - ``STATUS``
      - RO
      - 0
-     - bit 0 running, bit 1 holdover, bit 2 DAC high limit, bit 3 DAC low limit, bit 4 FIFO not empty, bit 5 SPI busy, bits 17:8 ``ACTIVE_PERIOD`` in ms
+     - bit 0 running, bit 1 holdover, bit 2 DAC high limit, bit 3 DAC low limit, bit 4 FIFO not empty (``FIFO_LEVEL`` nonzero), bit 5 SPI busy (a word pending or a frame in progress), bits 17:8 ``ACTIVE_PERIOD`` in ms
    * - 0x000C
      - ``IRQ_STATUS``
      - W1C
@@ -262,7 +290,7 @@ Global
      - ``TICK_LO``
      - RO
      - 0
-     - T bits 31:0 in the clock of the read; captures ``TICK_HI``
+     - T bits 31:0 in the setup clock of the read; captures ``TICK_HI``
    * - 0x001C
      - ``TICK_HI``
      - RO
@@ -344,7 +372,7 @@ Time base and PPS
      - ``PERIOD``
      - SH
      - 1000
-     - bits 9:0 pulse period in ms, 10 to 1000; a write outside the range is refused with ``pslverr``
+     - bits 9:0 pulse period in ms, 10 to 1000; a write whose whole 32-bit value is outside the range is refused with ``pslverr``
    * - 0x0104
      - ``CABLE_PS``
      - SH
@@ -384,7 +412,7 @@ Time base and PPS
      - ``CORR_PS``
      - RO
      - 0
-     - posted correction, signed ps, sign-extended
+     - correction captured by the last ``EDGE_LO`` read, signed ps, sign-extended
    * - 0x0124
      - ``EDGE_LO``
      - RO
@@ -409,7 +437,7 @@ Time base and PPS
      - ``TB_STATUS``
      - RO
      - 0
-     - bits 9:0 active period in ms, bit 16 offset clamped at the last target
+     - bits 9:0 active period in ms, bit 16 offset clamped at the last target (set with ``PPS_CLAMP``, cleared when a later target is formed without a clamp)
 
 Disciplining loop
 ~~~~~~~~~~~~~~~~~
@@ -426,7 +454,7 @@ Disciplining loop
      - ``MODE``
      - SH
      - 0
-     - bits 1:0 ``STEER`` (0 steering, 1 holdover, 2 measure-only, 3 acts as 2), bit 4 ``SINGLE`` (single-satellite), bits 11:8 ``SINGLE_CH``
+     - bits 1:0 ``STEER`` (0 steering, 1 holdover, 2 measure-only, 3 acts as 2 and reads 3), bit 4 ``SINGLE`` (single-satellite), bits 11:8 ``SINGLE_CH``
    * - 0x0204
      - ``KP``
      - SH
@@ -501,7 +529,7 @@ Disciplining loop
      - ``DISC_STATUS``
      - RO
      - 0
-     - bit 0 holdover, bit 1 high limit, bit 2 low limit, bit 3 automatic holdover, bit 4 measure-only
+     - bit 0 holdover, bit 1 high limit, bit 2 low limit, bit 3 automatic holdover (holdover while the ``MODE.STEER`` copied at the last edge is steering), bit 4 measure-only (the ``MODE.STEER`` copied at the last edge is 2 or 3)
    * - 0x0240, 0x0244
      - ``INTEG_LO``, ``INTEG_HI``
      - RO
@@ -583,7 +611,7 @@ Time solution
      - ``SOL_COUNT``
      - RO
      - 0
-     - epochs solved since reset
+     - epochs solved (``sol_done``) since reset, wrapping
 
 Loop engine
 ~~~~~~~~~~~
@@ -650,7 +678,7 @@ Dump FIFO
      - ``FIFO_DATA``
      - RO
      - 0
-     - reading pops the oldest word; an empty FIFO reads 0 and pops nothing
+     - reading pops the oldest word in the setup clock of the read; an empty FIFO reads 0 and pops nothing
    * - 0x0604
      - ``FIFO_LEVEL``
      - RO
@@ -689,7 +717,7 @@ Channel c (0 to 11) has a window at 0x1000 + 0x100 c. Offsets:
      - ``CH_CMD``
      - WO
      - 
-     - bit 0 ``START`` from the init record, bit 1 ``COMMIT`` the prediction staging set, bit 2 ``TXCORR`` apply ``TXCORR``
+     - bit 0 ``START`` from the init record, bit 1 ``COMMIT`` the prediction staging set, bit 2 ``TXCORR`` apply ``TXCORR``; the commands of one write are issued together, in the clock where the write completes
    * - 0x08
      - ``INIT_CARR``
      - RW
@@ -724,7 +752,7 @@ Channel c (0 to 11) has a window at 0x1000 + 0x100 c. Offsets:
      - ``CH_STATUS``
      - RO
      - 0
-     - bit 0 running, bit 1 phase lock, bit 2 FLL active, bit 3 bit sync, bits 7:4 generation, bit 8 start rejected, bit 9 deadline missed, bit 10 dump overrun, bit 11 handover dropped, bit 12 prediction committed; bits 11:8 are sticky and clear at the next start
+     - bit 0 running, bit 1 phase lock, bit 2 FLL active, bit 3 bit sync, bits 7:4 generation, bit 8 start rejected, bit 9 deadline missed, bit 10 dump overrun, bit 11 handover dropped, bit 12 prediction committed; bits 11:8 are sticky and clear in the clock where a ``CH_CMD.START`` write completes, and an event in that clock leaves its bit set
    * - 0x2C
      - ``CH_CN0``
      - RO
@@ -759,7 +787,7 @@ Channel c (0 to 11) has a window at 0x1000 + 0x100 c. Offsets:
      - ``RESID_LO``, ``RESID_HI``
      - RO
      - 0
-     - residual at the last epoch, 32.32
+     - residual at the last epoch, 32.32; ``RESID_LO`` captures ``RESID_HI``
    * - 0x54
      - ``RESID_STATUS``
      - RO
@@ -776,8 +804,11 @@ Code RAM window
 
 Addresses 0x4000 to 0x45FC hold the 384 code words, word w of channel c at
 0x4000 + 4 (32 c + w). Bit i of word w is chip 32 w + i. Word 31 holds chips
-992 to 1022 in bits 30:0, and its bit 31 is ignored. Writes take no wait
-state. Reads wait for the arbiter.
+992 to 1022 in bits 30:0, and its bit 31 is written as zero and reads as
+zero. Writes take no wait state. Reads of a written word wait for the
+arbiter. A word not written since reset reads as zero without a wait state
+and without a RAM access, because the register block keeps one written flag
+per word.
 
 The prediction
 ~~~~~~~~~~~~~~
@@ -858,13 +889,31 @@ holds until the next strobe of the same kind unless stated otherwise.
      - one word a clock; ``m_rec_first`` marks a record's first word
    * - ``s_start_*``
      - registers, tracking bank
-     - a host start with its init record
+     - a host start with its init record, in the clock where the ``CH_CMD`` write completes
    * - ``s_ho_*``
      - acquisition, tracking bank
      - a handover start; tied off until acquisition is built
    * - ``s_txc_*``
      - registers, tracking bank
-     - a transmit-epoch correction with the generation current at the command
+     - a transmit-epoch correction with the generation current at the command, in the clock where the ``CH_CMD`` write completes
+   * - ``run_req``
+     - registers, time base
+     - in the clock where a write of ``CTRL.RUN`` = 1 completes
+   * - ``shd_*``, ``cfg_*``
+     - registers, all
+     - register values, new from the clock after the completing clock of the write
+   * - ``s_pred_wr``, ``s_pred_commit`` and their values
+     - registers, time solution
+     - in the clock where the prediction write or the ``CH_CMD`` write completes
+   * - ``s_pred_rd_*``, ``s_pred_rdata``, ``res_rd_ch``, ``res_rd_*``
+     - registers read the time solution
+     - combinational, sampled in the setup clock of the read
+   * - ``s_code_wr``, ``s_code_rd``, ``s_code_rvalid``
+     - registers, tracking bank
+     - a write in its completing clock; a read request in the setup clock of the read, answered by ``s_code_rvalid`` for one clock at most 15 clocks later
+   * - ``s_pop``
+     - registers, dump FIFO
+     - in the setup clock of a ``FIFO_DATA`` read while the FIFO is not empty
 
 Where requests meet
 -------------------
