@@ -629,35 +629,35 @@ zero, so software must program them before it starts a channel.
    * - 0x0400
      - ``PLL_K1``
      - RW
-     - PLL proportional gain
+     - PLL proportional gain, bits 15:0 mantissa and bits 20:16 shift
    * - 0x0404
      - ``PLL_K2``
      - RW
-     - PLL first integrator gain
+     - PLL first integrator gain, bits 15:0 mantissa and bits 20:16 shift
    * - 0x0408
      - ``PLL_K3``
      - RW
-     - PLL second integrator gain
+     - PLL second integrator gain, bits 15:0 mantissa and bits 20:16 shift
    * - 0x040C
      - ``FLL_K1``
      - RW
-     - FLL proportional gain
+     - FLL proportional gain, bits 15:0 mantissa and bits 20:16 shift
    * - 0x0410
      - ``FLL_K2``
      - RW
-     - FLL integrator gain
+     - FLL integrator gain, bits 15:0 mantissa and bits 20:16 shift
    * - 0x0414
      - ``DLL_K``
      - RW
-     - DLL gain
+     - DLL gain, bits 15:0 mantissa and bits 20:16 shift
    * - 0x0418
      - ``LOCK_CFG``
      - RW
-     - lock detector settings
+     - lock detector settings, bits 27:0
    * - 0x041C
      - ``CN0_CFG``
      - RW
-     - C/N0 estimator settings
+     - C/N0 estimator settings, bits 2:0 ``WIN`` and bits 15:8 ``BS_N``
    * - 0x0420
      - ``NAV_RAW``
      - RW

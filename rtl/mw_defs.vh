@@ -280,5 +280,11 @@
 `define MW_CHS_STICKY_W 4
 `define MW_CODE_LAST_WORD 31
 `define MW_CODE_LAST_BIT 31
+`define MW_LOOP_GAIN_USED_W 21
+`define MW_LOCK_CFG_USED_W 28
+`define MW_CN0_WIN_LSB 0
+`define MW_CN0_WIN_W 3
+`define MW_CN0_BS_N_LSB 8
+`define MW_CN0_BS_N_W 8
 
 `endif

@@ -159,6 +159,12 @@ module mw_regs (
   localparam [`MW_APB_AW-1:0] CH_REGION_END = `MW_REG_CH_BASE + `MW_NCH * `MW_REG_CH_STRIDE;
   localparam [`MW_APB_AW-1:0] CH_REGION_MASK = ~(`MW_REG_CH_BASE - 16'd1);
 
+  // loop engine configuration bits that are kept
+  localparam [31:0] LOOP_GAIN_MASK = (32'd1 << `MW_LOOP_GAIN_USED_W) - 32'd1;
+  localparam [31:0] LOCK_CFG_MASK = (32'd1 << `MW_LOCK_CFG_USED_W) - 32'd1;
+  localparam [31:0] CN0_CFG_MASK = (((32'd1 << `MW_CN0_WIN_W) - 32'd1) << `MW_CN0_WIN_LSB)
+                                   | (((32'd1 << `MW_CN0_BS_N_W) - 32'd1) << `MW_CN0_BS_N_LSB);
+
   // apb front end
   wire                  capture_read;
   wire                  access_error;
@@ -325,14 +331,14 @@ module mw_regs (
         end
         `MW_REG_MEDIAN_THRESH: median_thresh_reg <= write_data;
         `MW_REG_SLEW_LIMIT:    slew_limit_reg <= write_data;
-        `MW_REG_PLL_K1:        pll_k1_reg <= write_data;
-        `MW_REG_PLL_K2:        pll_k2_reg <= write_data;
-        `MW_REG_PLL_K3:        pll_k3_reg <= write_data;
-        `MW_REG_FLL_K1:        fll_k1_reg <= write_data;
-        `MW_REG_FLL_K2:        fll_k2_reg <= write_data;
-        `MW_REG_DLL_K:         dll_k_reg <= write_data;
-        `MW_REG_LOCK_CFG:      lock_cfg_reg <= write_data;
-        `MW_REG_CN0_CFG:       cn0_cfg_reg <= write_data;
+        `MW_REG_PLL_K1:        pll_k1_reg <= write_data & LOOP_GAIN_MASK;
+        `MW_REG_PLL_K2:        pll_k2_reg <= write_data & LOOP_GAIN_MASK;
+        `MW_REG_PLL_K3:        pll_k3_reg <= write_data & LOOP_GAIN_MASK;
+        `MW_REG_FLL_K1:        fll_k1_reg <= write_data & LOOP_GAIN_MASK;
+        `MW_REG_FLL_K2:        fll_k2_reg <= write_data & LOOP_GAIN_MASK;
+        `MW_REG_DLL_K:         dll_k_reg <= write_data & LOOP_GAIN_MASK;
+        `MW_REG_LOCK_CFG:      lock_cfg_reg <= write_data & LOCK_CFG_MASK;
+        `MW_REG_CN0_CFG:       cn0_cfg_reg <= write_data & CN0_CFG_MASK;
         `MW_REG_NAV_RAW:       nav_raw_reg <= write_data[`MW_NCH-1:0];
         `MW_REG_FIFO_THRESH:   fifo_thresh_reg <= write_data[`MW_FIFO_LEVEL_W-1:0];
         `MW_REG_IRQ_ENABLE:    irq_enable_reg <= write_data[`MW_IRQ_W-1:0];

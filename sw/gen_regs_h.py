@@ -23,6 +23,8 @@ FIELDS = {
     "SOLS_COUNT": ("SOLS_COUNT_LSB", "CH_W"),
     "CHS_GEN": ("CHS_GEN_LSB", "GEN_W"),
     "CHS_STICKY": ("CHS_STICKY_LSB", "CHS_STICKY_W"),
+    "CN0_WIN": ("CN0_WIN_LSB", "CN0_WIN_W"),
+    "CN0_BS_N": ("CN0_BS_N_LSB", "CN0_BS_N_W"),
 }
 
 # registers whose value field starts at bit 0: register -> width define
@@ -36,10 +38,12 @@ VALUE_MASKS = {
     "IRQ_ALL": "IRQ_W",
     "INIT_CHIP": "CHIP_W",
     "WEIGHT": "WEIGHT_W",
-    "CN0": "CN0_W",
+    "CH_CN0": "CN0_W",
     "CORR_PS": "CORR_PS_W",
     "NAV_RAW": "NCH",
     "RES_STATUS": "RES_STATUS_W",
+    "LOOP_GAIN": "LOOP_GAIN_USED_W",
+    "LOCK_CFG": "LOCK_CFG_USED_W",
 }
 
 BIT_PREFIXES = ("IRQ_", "CMD_", "CHS_", "CTRL_", "STS_", "TBS_", "DS_", "SOLS_", "RES_")

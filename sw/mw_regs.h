@@ -250,6 +250,10 @@
 #define MW_CHS_GEN_MASK (0xfu << 4u)
 #define MW_CHS_STICKY_SHIFT 8u
 #define MW_CHS_STICKY_MASK (0xfu << 8u)
+#define MW_CN0_WIN_SHIFT 0u
+#define MW_CN0_WIN_MASK (0x7u << 0u)
+#define MW_CN0_BS_N_SHIFT 8u
+#define MW_CN0_BS_N_MASK (0xffu << 8u)
 
 /* value masks */
 #define MW_PERIOD_MASK 0x3ffu
@@ -261,10 +265,12 @@
 #define MW_IRQ_ALL_MASK 0x1ffffu
 #define MW_INIT_CHIP_MASK 0x3ffu
 #define MW_WEIGHT_MASK 0xffffu
-#define MW_CN0_MASK 0xffffu
+#define MW_CH_CN0_MASK 0xffffu
 #define MW_CORR_PS_MASK 0xffffu
 #define MW_NAV_RAW_MASK 0xfffu
 #define MW_RES_STATUS_MASK 0x7u
+#define MW_LOOP_GAIN_MASK 0x1fffffu
+#define MW_LOCK_CFG_MASK 0xfffffffu
 
 /* reset values */
 #define MW_RST_PERIOD 0x3e8u
