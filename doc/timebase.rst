@@ -322,16 +322,16 @@ a record of at most 8 words. A record is accepted or dropped whole, at its
 first word. With F = 256 - ``level`` the free words in that clock and p = 1
 when the same clock pops a word (0 otherwise), the record is accepted when
 F + p >= 8 and dropped otherwise. The remaining words of a dropped record, and
-words without a first word since reset, are discarded. At a drop
-``drop_evt`` is high in the clock of the first word, and ``drop_count`` adds
-one, saturating at 2^32 - 1. Because a record holds at most 8 words, an
+words without a first word since reset, are discarded. For a drop whose
+first word arrives in clock c, ``drop_evt`` is high in clock c + 1, and
+``drop_count`` shows one more from clock c + 1, saturating at 2^32 - 1. Because a record holds at most 8 words, an
 accepted record always fits, and a word that would still find the FIFO full
 without a pop is discarded and never overwrites a held word.
 
-``avail_evt`` is high for one clock in the first clock in which ``level`` is
-at or above the threshold (``cfg_thresh``, with 0 taken as 1) after a clock in
-which it was below, or after reset. ``level``, ``drop_count`` and the
-events are registered and clear at reset. The RAM contents are not reset and
+``avail_evt`` is high in clock c + 1 when ``level`` is at or above the
+threshold (``cfg_thresh``, with 0 taken as 1) in clock c and was below it in
+clock c - 1. ``level``, ``drop_count`` and the events are registered and
+clear at reset. The RAM contents are not reset and
 a word is read only after it has been written.
 
 Checks and proofs
