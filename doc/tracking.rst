@@ -288,8 +288,9 @@ when d is less than 64. The 64 ticks leave time to fetch the channel's first
 three code words. A rejected record changes nothing in the channel and raises
 ``start_err_evt`` bit c in clock c + 1.
 
-An accepted record takes effect at the end of clock c. The channel stops
-whatever it was doing, G advances by one (modulo 16, seen on ``ch_gen`` from
+An accepted record takes effect at the end of clock c, so a sample in clock c
+is still processed by the previous run. The channel then stops whatever it
+was doing, G advances by one (modulo 16, seen on ``ch_gen`` from
 clock c + 1), and the channel enters the waiting mode with:
 
 * P = 0, C = 0, F and K from the record, X from the record,

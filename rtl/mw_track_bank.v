@@ -11,24 +11,24 @@ module mw_track_bank (
 
     input wire [`MW_NCH-1:0] ch_enable,
 
-    input  wire                   s_start_valid,
-    input  wire [   `MW_CH_W-1:0] s_start_ch,
-    input  wire [  `MW_NCO_W-1:0] s_start_carr,
-    input  wire [  `MW_NCO_W-1:0] s_start_code,
-    input  wire [ `MW_CHIP_W-1:0] s_start_chip,
-    input  wire [  `MW_NCO_W-1:0] s_start_frac,
-    input  wire [ `MW_TICK_W-1:0] s_start_tx_tick,
-    input  wire [ `MW_TICK_W-1:0] s_start_tick,
+    input wire                  s_start_valid,
+    input wire [  `MW_CH_W-1:0] s_start_ch,
+    input wire [ `MW_NCO_W-1:0] s_start_carr,
+    input wire [ `MW_NCO_W-1:0] s_start_code,
+    input wire [`MW_CHIP_W-1:0] s_start_chip,
+    input wire [ `MW_NCO_W-1:0] s_start_frac,
+    input wire [`MW_TICK_W-1:0] s_start_tx_tick,
+    input wire [`MW_TICK_W-1:0] s_start_tick,
 
-    input  wire                   s_ho_valid,
-    input  wire [   `MW_CH_W-1:0] s_ho_ch,
-    input  wire [  `MW_NCO_W-1:0] s_ho_carr,
-    input  wire [  `MW_NCO_W-1:0] s_ho_code,
-    input  wire [ `MW_CHIP_W-1:0] s_ho_chip,
-    input  wire [  `MW_NCO_W-1:0] s_ho_frac,
-    input  wire [ `MW_TICK_W-1:0] s_ho_tx_tick,
-    input  wire [ `MW_TICK_W-1:0] s_ho_tick,
-    output wire                   ho_drop_evt,
+    input  wire                  s_ho_valid,
+    input  wire [  `MW_CH_W-1:0] s_ho_ch,
+    input  wire [ `MW_NCO_W-1:0] s_ho_carr,
+    input  wire [ `MW_NCO_W-1:0] s_ho_code,
+    input  wire [`MW_CHIP_W-1:0] s_ho_chip,
+    input  wire [ `MW_NCO_W-1:0] s_ho_frac,
+    input  wire [`MW_TICK_W-1:0] s_ho_tx_tick,
+    input  wire [`MW_TICK_W-1:0] s_ho_tick,
+    output wire                  ho_drop_evt,
 
     input wire                  s_txc_valid,
     input wire [  `MW_CH_W-1:0] s_txc_ch,
@@ -40,32 +40,32 @@ module mw_track_bank (
     input wire [    `MW_NCO_W-1:0] code_aid,
     input wire [`MW_AID_REM_W-1:0] code_aid_rem,
 
-    input  wire                    s_code_wr,
-    input  wire                    s_code_rd,
-    input  wire [`MW_CODE_AW-1:0]  s_code_addr,
-    input  wire [            31:0] s_code_wdata,
-    output wire                    s_code_rvalid,
-    output wire [            31:0] s_code_rdata,
+    input  wire                   s_code_wr,
+    input  wire                   s_code_rd,
+    input  wire [`MW_CODE_AW-1:0] s_code_addr,
+    input  wire [           31:0] s_code_wdata,
+    output wire                   s_code_rvalid,
+    output wire [           31:0] s_code_rdata,
 
-    input  wire                    s_acq_rd,
-    input  wire [`MW_CODE_AW-1:0]  s_acq_addr,
-    output wire                    s_acq_rvalid,
-    output wire [            31:0] s_acq_rdata,
+    input  wire                   s_acq_rd,
+    input  wire [`MW_CODE_AW-1:0] s_acq_addr,
+    output wire                   s_acq_rvalid,
+    output wire [           31:0] s_acq_rdata,
 
-    output wire [    `MW_NCH-1:0] dump_pending,
-    input  wire [   `MW_CH_W-1:0] s_dump_sel,
-    input  wire                   s_dump_ack,
-    output wire [   `MW_ACC_W-1:0] s_dump_ie,
-    output wire [   `MW_ACC_W-1:0] s_dump_qe,
-    output wire [   `MW_ACC_W-1:0] s_dump_ip,
-    output wire [   `MW_ACC_W-1:0] s_dump_qp,
-    output wire [   `MW_ACC_W-1:0] s_dump_il,
-    output wire [   `MW_ACC_W-1:0] s_dump_ql,
-    output wire [  `MW_TICK_W-1:0] s_dump_tx_tick,
-    output wire [   `MW_GEN_W-1:0] s_dump_gen,
-    output wire                    s_dump_first,
-    output wire [   `MW_NCO_W-1:0] s_dump_init_carr,
-    output wire [   `MW_NCO_W-1:0] s_dump_init_code,
+    output wire [   `MW_NCH-1:0] dump_pending,
+    input  wire [  `MW_CH_W-1:0] s_dump_sel,
+    input  wire                  s_dump_ack,
+    output wire [ `MW_ACC_W-1:0] s_dump_ie,
+    output wire [ `MW_ACC_W-1:0] s_dump_qe,
+    output wire [ `MW_ACC_W-1:0] s_dump_ip,
+    output wire [ `MW_ACC_W-1:0] s_dump_qp,
+    output wire [ `MW_ACC_W-1:0] s_dump_il,
+    output wire [ `MW_ACC_W-1:0] s_dump_ql,
+    output wire [`MW_TICK_W-1:0] s_dump_tx_tick,
+    output wire [ `MW_GEN_W-1:0] s_dump_gen,
+    output wire                  s_dump_first,
+    output wire [ `MW_NCO_W-1:0] s_dump_init_carr,
+    output wire [ `MW_NCO_W-1:0] s_dump_init_code,
 
     input wire                 s_upd_valid,
     input wire [ `MW_CH_W-1:0] s_upd_ch,
@@ -73,22 +73,413 @@ module mw_track_bank (
     input wire [`MW_NCO_W-1:0] s_upd_carr,
     input wire [`MW_NCO_W-1:0] s_upd_code,
 
-    output wire                       latch_done,
-    output wire [     `MW_TICK_W-1:0] meas_tick,
-    input  wire [       `MW_CH_W-1:0] s_meas_sel,
-    output wire                       s_meas_valid,
-    output wire [      `MW_GEN_W-1:0] s_meas_gen,
-    output wire [     `MW_CHIP_W-1:0] s_meas_chip,
-    output wire [      `MW_NCO_W-1:0] s_meas_frac,
-    output wire [     `MW_TICK_W-1:0] s_meas_tx_tick,
-    output wire [ `MW_CARR_CYC_W-1:0] s_meas_carr_cyc,
-    output wire [      `MW_NCO_W-1:0] s_meas_carr_phase,
+    output wire                      latch_done,
+    output wire [    `MW_TICK_W-1:0] meas_tick,
+    input  wire [      `MW_CH_W-1:0] s_meas_sel,
+    output wire                      s_meas_valid,
+    output wire [     `MW_GEN_W-1:0] s_meas_gen,
+    output wire [    `MW_CHIP_W-1:0] s_meas_chip,
+    output wire [     `MW_NCO_W-1:0] s_meas_frac,
+    output wire [    `MW_TICK_W-1:0] s_meas_tx_tick,
+    output wire [`MW_CARR_CYC_W-1:0] s_meas_carr_cyc,
+    output wire [     `MW_NCO_W-1:0] s_meas_carr_phase,
 
-    output wire [            `MW_NCH-1:0] ch_running,
-    output wire [`MW_NCH*`MW_GEN_W-1:0]  ch_gen,
-    output wire [            `MW_NCH-1:0] start_err_evt,
-    output wire [            `MW_NCH-1:0] deadline_evt,
-    output wire [            `MW_NCH-1:0] overrun_evt
+    output wire [          `MW_NCH-1:0] ch_running,
+    output wire [`MW_NCH*`MW_GEN_W-1:0] ch_gen,
+    output wire [          `MW_NCH-1:0] start_err_evt,
+    output wire [          `MW_NCH-1:0] deadline_evt,
+    output wire [          `MW_NCH-1:0] overrun_evt
 );
+
+  localparam NCH = `MW_NCH;
+  localparam NREQ = NCH + 2;
+  localparam REQ_HOST = NCH;
+  localparam REQ_ACQ = NCH + 1;
+  localparam TICK_W = `MW_TICK_W;
+  localparam NCO_W = `MW_NCO_W;
+  localparam ACC_W = `MW_ACC_W;
+  localparam GEN_W = `MW_GEN_W;
+  localparam CHIP_W = `MW_CHIP_W;
+  localparam WORD_AW = CHIP_W - 5;
+  localparam [TICK_W-1:0] START_LEAD = 64;
+  localparam [`MW_AID_REM_W:0] AID_DIV = `MW_AID_DIV;
+  localparam integer SEED_BASE = 32'h4d57_0000;
+  localparam integer SEED_STEP = 32'h0000_1111;
+
+  // aid registers and the code aid remainder accumulator
+  reg [NCO_W-1:0] carr_aid_reg;
+  reg [NCO_W-1:0] code_aid_reg;
+  reg [`MW_AID_REM_W-1:0] aid_rem_reg;
+  reg [`MW_AID_REM_W-1:0] rem_acc_reg;
+
+  wire [`MW_AID_REM_W:0] rem_sum = {1'b0, rem_acc_reg} + {1'b0, aid_rem_reg};
+  wire rem_carry = rem_sum >= AID_DIV;
+  wire [`MW_AID_REM_W-1:0] rem_left = rem_carry ? rem_sum[`MW_AID_REM_W-1:0] - AID_DIV[`MW_AID_REM_W-1:0] :
+      rem_sum[`MW_AID_REM_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      carr_aid_reg <= {NCO_W{1'b0}};
+      code_aid_reg <= {NCO_W{1'b0}};
+      aid_rem_reg  <= {`MW_AID_REM_W{1'b0}};
+      rem_acc_reg  <= {`MW_AID_REM_W{1'b0}};
+    end else begin
+      if (aid_valid) begin
+        carr_aid_reg <= carr_aid;
+        code_aid_reg <= code_aid;
+        aid_rem_reg  <= code_aid_rem;
+      end
+      if (smp_valid) begin
+        rem_acc_reg <= rem_left;
+      end
+    end
+  end
+
+  // start tick lead check, carry-select on the high part
+  function start_ok;
+    input [TICK_W-1:0] start_tick;
+    input [TICK_W-1:0] now;
+    reg [32:0] lo;
+    reg [TICK_W-33:0] hi0;
+    reg [TICK_W-33:0] hi1;
+    reg [TICK_W-1:0] lead;
+    begin
+      lo = {1'b0, start_tick[31:0]} - {1'b0, now[31:0]};
+      hi0 = start_tick[TICK_W-1:32] - now[TICK_W-1:32];
+      hi1 = start_tick[TICK_W-1:32] + ~now[TICK_W-1:32];
+      lead = {lo[32] ? hi1 : hi0, lo[31:0]};
+      start_ok = !lead[TICK_W-1] && (lead >= START_LEAD);
+    end
+  endfunction
+
+  wire host_ok = start_ok(s_start_tick, tick);
+  wire ho_ok = start_ok(s_ho_tick, tick);
+
+  wire [NCH-1:0] waiting_host;
+  wire [NCH-1:0] host_hit;
+  wire [NCH-1:0] ho_hit;
+  wire [NCH-1:0] ho_drop_hit;
+  wire [NCH-1:0] load_host;
+  wire [NCH-1:0] load_ho;
+  wire [NCH-1:0] start_err;
+
+  genvar c;
+  generate
+    for (c = 0; c < NCH; c = c + 1) begin : g_start
+      assign host_hit[c] = s_start_valid && (s_start_ch == c) && ch_enable[c];
+      assign ho_hit[c] = s_ho_valid && (s_ho_ch == c) && ch_enable[c];
+      assign ho_drop_hit[c] = ho_hit[c] && ((s_start_valid && (s_start_ch == c)) || waiting_host[c]);
+      assign load_host[c] = host_hit[c] && host_ok;
+      assign load_ho[c] = ho_hit[c] && !ho_drop_hit[c] && ho_ok;
+      assign start_err[c] = (host_hit[c] && !host_ok) || (ho_hit[c] && !ho_drop_hit[c] && !ho_ok);
+    end
+  endgenerate
+
+  reg [NCH-1:0] start_err_reg;
+  reg ho_drop_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_err_reg <= {NCH{1'b0}};
+      ho_drop_reg   <= 1'b0;
+    end else begin
+      start_err_reg <= start_err;
+      ho_drop_reg   <= |ho_drop_hit;
+    end
+  end
+
+  // code ram read port
+  wire [NREQ-1:0] rd_req;
+  wire [NREQ-1:0] rd_gnt;
+  wire [NCH*WORD_AW-1:0] ch_code_addr;
+  wire [31:0] ram_rd_data;
+
+  reg host_req_reg;
+  reg host_busy_reg;
+  reg [`MW_CODE_AW-1:0] host_addr_reg;
+  reg acq_req_reg;
+  reg acq_busy_reg;
+  reg [`MW_CODE_AW-1:0] acq_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_req_reg  <= 1'b0;
+      host_busy_reg <= 1'b0;
+      acq_req_reg   <= 1'b0;
+      acq_busy_reg  <= 1'b0;
+    end else begin
+      host_busy_reg <= rd_gnt[REQ_HOST];
+      acq_busy_reg  <= rd_gnt[REQ_ACQ];
+      if (rd_gnt[REQ_HOST]) begin
+        host_req_reg <= 1'b0;
+      end else if (s_code_rd && !host_req_reg && !host_busy_reg) begin
+        host_req_reg <= 1'b1;
+      end
+      if (rd_gnt[REQ_ACQ]) begin
+        acq_req_reg <= 1'b0;
+      end else if (s_acq_rd && !acq_req_reg && !acq_busy_reg) begin
+        acq_req_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_code_rd && !host_req_reg && !host_busy_reg) begin
+      host_addr_reg <= s_code_addr;
+    end
+    if (s_acq_rd && !acq_req_reg && !acq_busy_reg) begin
+      acq_addr_reg <= s_acq_addr;
+    end
+  end
+
+  assign rd_req[REQ_HOST] = host_req_reg;
+  assign rd_req[REQ_ACQ]  = acq_req_reg;
+
+  mw_track_arbiter #(
+      .N    (NREQ),
+      .PTR_W(4)
+  ) u_arbiter (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (rd_req),
+      .gnt  (rd_gnt)
+  );
+
+  reg [`MW_CODE_AW-1:0] rd_addr;
+  integer r;
+  always @(*) begin
+    rd_addr = {`MW_CODE_AW{1'b0}};
+    for (r = 0; r < NCH; r = r + 1) begin
+      if (rd_gnt[r]) begin
+        rd_addr = {r[3:0], ch_code_addr[r*WORD_AW+:WORD_AW]};
+      end
+    end
+    if (rd_gnt[REQ_HOST]) begin
+      rd_addr = host_addr_reg;
+    end
+    if (rd_gnt[REQ_ACQ]) begin
+      rd_addr = acq_addr_reg;
+    end
+  end
+
+  mw_ram_2p #(
+      .DEPTH     (`MW_CODE_DEPTH),
+      .WIDTH     (32),
+      .ADDR_WIDTH(`MW_CODE_AW)
+  ) u_code_ram (
+      .clk    (clk),
+      .wr_en  (s_code_wr),
+      .wr_addr(s_code_addr),
+      .wr_data(s_code_wdata),
+      .rd_en  (|rd_gnt),
+      .rd_addr(rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  assign s_code_rvalid = host_busy_reg;
+  assign s_code_rdata  = ram_rd_data;
+  assign s_acq_rvalid  = acq_busy_reg;
+  assign s_acq_rdata   = ram_rd_data;
+
+  // channels
+  wire [NCH-1:0] dump_ack;
+  wire [NCH*ACC_W-1:0] ch_dump_ie;
+  wire [NCH*ACC_W-1:0] ch_dump_qe;
+  wire [NCH*ACC_W-1:0] ch_dump_ip;
+  wire [NCH*ACC_W-1:0] ch_dump_qp;
+  wire [NCH*ACC_W-1:0] ch_dump_il;
+  wire [NCH*ACC_W-1:0] ch_dump_ql;
+  wire [NCH*TICK_W-1:0] ch_dump_tx_tick;
+  wire [NCH*GEN_W-1:0] ch_dump_gen;
+  wire [NCH-1:0] ch_dump_first;
+  wire [NCH*NCO_W-1:0] ch_init_carr;
+  wire [NCH*NCO_W-1:0] ch_init_code;
+  wire [NCH-1:0] ch_meas_valid;
+  wire [NCH*GEN_W-1:0] ch_meas_gen;
+  wire [NCH*CHIP_W-1:0] ch_meas_chip;
+  wire [NCH*NCO_W-1:0] ch_meas_frac;
+  wire [NCH*TICK_W-1:0] ch_meas_tx_tick;
+  wire [NCH*`MW_CARR_CYC_W-1:0] ch_meas_carr_cyc;
+  wire [NCH*NCO_W-1:0] ch_meas_carr_phase;
+  wire [NCH*GEN_W-1:0] gen;
+
+  generate
+    for (c = 0; c < NCH; c = c + 1) begin : g_channel
+      wire [GEN_W-1:0] channel_gen = gen[c*GEN_W+:GEN_W];
+      wire upd_we = s_upd_valid && (s_upd_ch == c) && (s_upd_gen == channel_gen);
+      wire txc_we = s_txc_valid && (s_txc_ch == c) && (s_txc_gen == channel_gen);
+      localparam integer SEED_VALUE = SEED_BASE + SEED_STEP * (c + 1);
+      localparam [30:0] SEED = SEED_VALUE[30:0];
+
+      mw_track_channel #(
+          .SEED(SEED)
+      ) u_channel (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .smp_valid      (smp_valid),
+          .smp_data       (smp_data),
+          .tick           (tick),
+          .epoch_stb      (epoch_stb),
+          .enable         (ch_enable[c]),
+          .carr_aid       (carr_aid_reg),
+          .code_aid       (code_aid_reg),
+          .code_carry     (rem_carry),
+          .start_load     (load_host[c] || load_ho[c]),
+          .start_host     (load_host[c]),
+          .start_carr     (load_host[c] ? s_start_carr : s_ho_carr),
+          .start_code     (load_host[c] ? s_start_code : s_ho_code),
+          .start_chip     (load_host[c] ? s_start_chip : s_ho_chip),
+          .start_frac     (load_host[c] ? s_start_frac : s_ho_frac),
+          .start_tx_tick  (load_host[c] ? s_start_tx_tick : s_ho_tx_tick),
+          .start_tick     (load_host[c] ? s_start_tick : s_ho_tick),
+          .upd_we         (upd_we),
+          .upd_carr       (s_upd_carr),
+          .upd_code       (s_upd_code),
+          .txc_we         (txc_we),
+          .txc_ticks      (s_txc_ticks),
+          .m_code_req     (rd_req[c]),
+          .m_code_addr    (ch_code_addr[c*WORD_AW+:WORD_AW]),
+          .m_code_gnt     (rd_gnt[c]),
+          .code_rdata     (ram_rd_data),
+          .dump_ack       (dump_ack[c]),
+          .dump_pending   (dump_pending[c]),
+          .dump_ie        (ch_dump_ie[c*ACC_W+:ACC_W]),
+          .dump_qe        (ch_dump_qe[c*ACC_W+:ACC_W]),
+          .dump_ip        (ch_dump_ip[c*ACC_W+:ACC_W]),
+          .dump_qp        (ch_dump_qp[c*ACC_W+:ACC_W]),
+          .dump_il        (ch_dump_il[c*ACC_W+:ACC_W]),
+          .dump_ql        (ch_dump_ql[c*ACC_W+:ACC_W]),
+          .dump_tx_tick   (ch_dump_tx_tick[c*TICK_W+:TICK_W]),
+          .dump_gen       (ch_dump_gen[c*GEN_W+:GEN_W]),
+          .dump_first     (ch_dump_first[c]),
+          .init_carr      (ch_init_carr[c*NCO_W+:NCO_W]),
+          .init_code      (ch_init_code[c*NCO_W+:NCO_W]),
+          .meas_valid     (ch_meas_valid[c]),
+          .meas_gen       (ch_meas_gen[c*GEN_W+:GEN_W]),
+          .meas_chip      (ch_meas_chip[c*CHIP_W+:CHIP_W]),
+          .meas_frac      (ch_meas_frac[c*NCO_W+:NCO_W]),
+          .meas_tx_tick   (ch_meas_tx_tick[c*TICK_W+:TICK_W]),
+          .meas_carr_cyc  (ch_meas_carr_cyc[c*`MW_CARR_CYC_W+:`MW_CARR_CYC_W]),
+          .meas_carr_phase(ch_meas_carr_phase[c*NCO_W+:NCO_W]),
+          .running        (ch_running[c]),
+          .waiting_host   (waiting_host[c]),
+          .gen            (gen[c*GEN_W+:GEN_W]),
+          .deadline_evt   (deadline_evt[c]),
+          .overrun_evt    (overrun_evt[c])
+      );
+
+      assign dump_ack[c] = s_dump_ack && (s_dump_sel == c);
+    end
+  endgenerate
+
+  // dump read mux
+  reg [ACC_W-1:0] dump_ie_reg;
+  reg [ACC_W-1:0] dump_qe_reg;
+  reg [ACC_W-1:0] dump_ip_reg;
+  reg [ACC_W-1:0] dump_qp_reg;
+  reg [ACC_W-1:0] dump_il_reg;
+  reg [ACC_W-1:0] dump_ql_reg;
+  reg [TICK_W-1:0] dump_tx_tick_reg;
+  reg [GEN_W-1:0] dump_gen_reg;
+  reg dump_first_reg;
+  reg [NCO_W-1:0] dump_init_carr_reg;
+  reg [NCO_W-1:0] dump_init_code_reg;
+
+  wire dump_sel_ok = s_dump_sel < NCH;
+  wire [`MW_CH_W-1:0] dump_idx = dump_sel_ok ? s_dump_sel : {`MW_CH_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dump_ie_reg <= {ACC_W{1'b0}};
+      dump_qe_reg <= {ACC_W{1'b0}};
+      dump_ip_reg <= {ACC_W{1'b0}};
+      dump_qp_reg <= {ACC_W{1'b0}};
+      dump_il_reg <= {ACC_W{1'b0}};
+      dump_ql_reg <= {ACC_W{1'b0}};
+      dump_tx_tick_reg <= {TICK_W{1'b0}};
+      dump_gen_reg <= {GEN_W{1'b0}};
+      dump_first_reg <= 1'b0;
+      dump_init_carr_reg <= {NCO_W{1'b0}};
+      dump_init_code_reg <= {NCO_W{1'b0}};
+    end else begin
+      dump_ie_reg <= ch_dump_ie[dump_idx*ACC_W+:ACC_W];
+      dump_qe_reg <= ch_dump_qe[dump_idx*ACC_W+:ACC_W];
+      dump_ip_reg <= ch_dump_ip[dump_idx*ACC_W+:ACC_W];
+      dump_qp_reg <= ch_dump_qp[dump_idx*ACC_W+:ACC_W];
+      dump_il_reg <= ch_dump_il[dump_idx*ACC_W+:ACC_W];
+      dump_ql_reg <= ch_dump_ql[dump_idx*ACC_W+:ACC_W];
+      dump_tx_tick_reg <= ch_dump_tx_tick[dump_idx*TICK_W+:TICK_W];
+      dump_gen_reg <= ch_dump_gen[dump_idx*GEN_W+:GEN_W];
+      dump_first_reg <= ch_dump_first[dump_idx];
+      dump_init_carr_reg <= ch_init_carr[dump_idx*NCO_W+:NCO_W];
+      dump_init_code_reg <= ch_init_code[dump_idx*NCO_W+:NCO_W];
+    end
+  end
+
+  // measurement read mux and latch strobe
+  reg latch_done_reg;
+  reg [TICK_W-1:0] meas_tick_reg;
+  reg meas_valid_reg;
+  reg [GEN_W-1:0] meas_gen_reg;
+  reg [CHIP_W-1:0] meas_chip_reg;
+  reg [NCO_W-1:0] meas_frac_reg;
+  reg [TICK_W-1:0] meas_tx_tick_reg;
+  reg [`MW_CARR_CYC_W-1:0] meas_carr_cyc_reg;
+  reg [NCO_W-1:0] meas_carr_phase_reg;
+
+  wire meas_sel_ok = s_meas_sel < NCH;
+  wire [`MW_CH_W-1:0] meas_idx = meas_sel_ok ? s_meas_sel : {`MW_CH_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      latch_done_reg <= 1'b0;
+      meas_tick_reg <= {TICK_W{1'b0}};
+      meas_valid_reg <= 1'b0;
+      meas_gen_reg <= {GEN_W{1'b0}};
+      meas_chip_reg <= {CHIP_W{1'b0}};
+      meas_frac_reg <= {NCO_W{1'b0}};
+      meas_tx_tick_reg <= {TICK_W{1'b0}};
+      meas_carr_cyc_reg <= {`MW_CARR_CYC_W{1'b0}};
+      meas_carr_phase_reg <= {NCO_W{1'b0}};
+    end else begin
+      latch_done_reg <= epoch_stb;
+      if (epoch_stb) begin
+        meas_tick_reg <= tick;
+      end
+      meas_valid_reg <= meas_sel_ok && ch_meas_valid[meas_idx];
+      meas_gen_reg <= ch_meas_gen[meas_idx*GEN_W+:GEN_W];
+      meas_chip_reg <= ch_meas_chip[meas_idx*CHIP_W+:CHIP_W];
+      meas_frac_reg <= ch_meas_frac[meas_idx*NCO_W+:NCO_W];
+      meas_tx_tick_reg <= ch_meas_tx_tick[meas_idx*TICK_W+:TICK_W];
+      meas_carr_cyc_reg <= ch_meas_carr_cyc[meas_idx*`MW_CARR_CYC_W+:`MW_CARR_CYC_W];
+      meas_carr_phase_reg <= ch_meas_carr_phase[meas_idx*NCO_W+:NCO_W];
+    end
+  end
+
+  // outputs
+  assign ho_drop_evt = ho_drop_reg;
+  assign start_err_evt = start_err_reg;
+  assign ch_gen = gen;
+
+  assign s_dump_ie = dump_ie_reg;
+  assign s_dump_qe = dump_qe_reg;
+  assign s_dump_ip = dump_ip_reg;
+  assign s_dump_qp = dump_qp_reg;
+  assign s_dump_il = dump_il_reg;
+  assign s_dump_ql = dump_ql_reg;
+  assign s_dump_tx_tick = dump_tx_tick_reg;
+  assign s_dump_gen = dump_gen_reg;
+  assign s_dump_first = dump_first_reg;
+  assign s_dump_init_carr = dump_init_carr_reg;
+  assign s_dump_init_code = dump_init_code_reg;
+
+  assign latch_done = latch_done_reg;
+  assign meas_tick = meas_tick_reg;
+  assign s_meas_valid = meas_valid_reg;
+  assign s_meas_gen = meas_gen_reg;
+  assign s_meas_chip = meas_chip_reg;
+  assign s_meas_frac = meas_frac_reg;
+  assign s_meas_tx_tick = meas_tx_tick_reg;
+  assign s_meas_carr_cyc = meas_carr_cyc_reg;
+  assign s_meas_carr_phase = meas_carr_phase_reg;
 
 endmodule

@@ -1,0 +1,533 @@
+`include "mw_defs.vh"
+
+module mw_track_channel #(
+    parameter NCO_W = `MW_NCO_W,
+    parameter CYC_W = `MW_CARR_CYC_W,
+    parameter CHIP_W = `MW_CHIP_W,
+    parameter TICK_W = `MW_TICK_W,
+    parameter TICK_LO_W = 32,
+    parameter ACC_W = `MW_ACC_W,
+    parameter GEN_W = `MW_GEN_W,
+    parameter TXC_W = `MW_STEP_W,
+    parameter CODE_TICKS = `MW_TICKS_PER_MS,
+    parameter [30:0] SEED = 31'h4d57_1111
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire              smp_valid,
+    input wire [       1:0] smp_data,
+    input wire [TICK_W-1:0] tick,
+    input wire              epoch_stb,
+    input wire              enable,
+
+    input wire [NCO_W-1:0] carr_aid,
+    input wire [NCO_W-1:0] code_aid,
+    input wire             code_carry,
+
+    input wire              start_load,
+    input wire              start_host,
+    input wire [ NCO_W-1:0] start_carr,
+    input wire [ NCO_W-1:0] start_code,
+    input wire [CHIP_W-1:0] start_chip,
+    input wire [ NCO_W-1:0] start_frac,
+    input wire [TICK_W-1:0] start_tx_tick,
+    input wire [TICK_W-1:0] start_tick,
+
+    input wire             upd_we,
+    input wire [NCO_W-1:0] upd_carr,
+    input wire [NCO_W-1:0] upd_code,
+
+    input wire             txc_we,
+    input wire [TXC_W-1:0] txc_ticks,
+
+    output wire              m_code_req,
+    output wire [CHIP_W-6:0] m_code_addr,
+    input  wire              m_code_gnt,
+    input  wire [      31:0] code_rdata,
+
+    input  wire              dump_ack,
+    output wire              dump_pending,
+    output wire [ ACC_W-1:0] dump_ie,
+    output wire [ ACC_W-1:0] dump_qe,
+    output wire [ ACC_W-1:0] dump_ip,
+    output wire [ ACC_W-1:0] dump_qp,
+    output wire [ ACC_W-1:0] dump_il,
+    output wire [ ACC_W-1:0] dump_ql,
+    output wire [TICK_W-1:0] dump_tx_tick,
+    output wire [ GEN_W-1:0] dump_gen,
+    output wire              dump_first,
+    output wire [ NCO_W-1:0] init_carr,
+    output wire [ NCO_W-1:0] init_code,
+
+    output wire              meas_valid,
+    output wire [ GEN_W-1:0] meas_gen,
+    output wire [CHIP_W-1:0] meas_chip,
+    output wire [ NCO_W-1:0] meas_frac,
+    output wire [TICK_W-1:0] meas_tx_tick,
+    output wire [ CYC_W-1:0] meas_carr_cyc,
+    output wire [ NCO_W-1:0] meas_carr_phase,
+
+    output wire             running,
+    output wire             waiting_host,
+    output wire [GEN_W-1:0] gen,
+    output wire             deadline_evt,
+    output wire             overrun_evt
+);
+
+  localparam WORD_AW = CHIP_W - 5;
+  localparam [CHIP_W-1:0] LAST_CHIP = {{(CHIP_W - 1) {1'b1}}, 1'b0};
+  localparam TICK_HI_W = TICK_W - TICK_LO_W;
+  localparam [TICK_W-1:0] CODE_TICKS_W = CODE_TICKS;
+  localparam [WORD_AW-1:0] WORD_ONE = {{(WORD_AW - 1) {1'b0}}, 1'b1};
+  localparam [CHIP_W-1:0] CHIP_ONE = {{(CHIP_W - 1) {1'b0}}, 1'b1};
+  localparam [GEN_W-1:0] GEN_ONE = {{(GEN_W - 1) {1'b0}}, 1'b1};
+
+  localparam [1:0] MODE_IDLE = 2'd0;
+  localparam [1:0] MODE_WAIT = 2'd1;
+  localparam [1:0] MODE_RUN = 2'd2;
+
+  localparam [1:0] DEST_PREV = 2'd0;
+  localparam [1:0] DEST_CUR = 2'd1;
+  localparam [1:0] DEST_NEXT = 2'd2;
+
+  // control state
+  reg [1:0] mode_reg;
+  reg host_reg;
+  reg enable_reg;
+  reg [GEN_W-1:0] gen_reg;
+  reg [1:0] epochs_reg;
+  reg first_reg;
+  reg pend_valid_reg;
+  reg txc_valid_reg;
+  reg dump_pending_reg;
+  reg deadline_evt_reg;
+  reg overrun_evt_reg;
+  reg meas_valid_reg;
+
+  // nco and replica state
+  reg [NCO_W-1:0] carr_phase_reg;
+  reg [CYC_W-1:0] carr_cyc_reg;
+  reg carr_cyc_carry_reg;
+  reg [NCO_W-1:0] code_frac_reg;
+  reg [CHIP_W-1:0] chip_reg;
+  reg [CHIP_W-1:0] chip_inc_reg;
+  reg [TICK_W-1:0] tx_tick_reg;
+  reg [NCO_W-1:0] carr_word_reg;
+  reg [NCO_W-1:0] code_word_reg;
+  reg [30:0] lfsr_reg;
+  reg [TICK_W-1:0] start_tick_reg;
+  reg [NCO_W-1:0] init_carr_reg;
+  reg [NCO_W-1:0] init_code_reg;
+
+  reg [NCO_W-1:0] pend_carr_reg;
+  reg [NCO_W-1:0] pend_code_reg;
+  reg [TXC_W-1:0] txc_reg;
+
+  reg [ACC_W-1:0] acc_reg[0:5];
+  reg [ACC_W-1:0] dump_acc_reg[0:5];
+  reg [TICK_W-1:0] dump_tx_reg;
+  reg [GEN_W-1:0] dump_gen_reg;
+  reg dump_first_reg;
+
+  reg [GEN_W-1:0] meas_gen_reg;
+  reg [CHIP_W-1:0] meas_chip_reg;
+  reg [NCO_W-1:0] meas_frac_reg;
+  reg [TICK_W-1:0] meas_tx_reg;
+  reg [CYC_W-1:0] meas_cyc_reg;
+  reg [NCO_W-1:0] meas_phase_reg;
+
+  // code window and fetch
+  reg [31:0] word_cur_reg;
+  reg [31:0] word_next_reg;
+  reg prev_last_reg;
+  reg init_ready_reg;
+  reg req_reg;
+  reg [1:0] req_dest_reg;
+  reg [WORD_AW-1:0] req_addr_reg;
+  reg [WORD_AW-1:0] base_word_reg;
+  reg rd_busy_reg;
+  reg [1:0] rd_dest_reg;
+  reg rd_drop_reg;
+
+  // start condition
+  wire [TICK_LO_W:0] since_lo = {1'b0, tick[TICK_LO_W-1:0]} - {1'b0, start_tick_reg[TICK_LO_W-1:0]};
+  wire [TICK_HI_W-1:0] since_hi0 = tick[TICK_W-1:TICK_LO_W] - start_tick_reg[TICK_W-1:TICK_LO_W];
+  wire [TICK_HI_W-1:0] since_hi1 = tick[TICK_W-1:TICK_LO_W] + ~start_tick_reg[TICK_W-1:TICK_LO_W];
+  wire since_neg = since_lo[TICK_LO_W] ? since_hi1[TICK_HI_W-1] : since_hi0[TICK_HI_W-1];
+
+  wire enable_clear = enable_reg && !enable;
+  wire start_now = (mode_reg == MODE_WAIT) && !since_neg && init_ready_reg;
+  wire advance = smp_valid && enable && ((mode_reg == MODE_RUN) || start_now);
+
+  // carrier nco
+  // the increment wraps modulo 2^NCO_W first, so its own carry is taken back out of the sum
+  wire [NCO_W:0] carr_sum = {1'b0, carr_phase_reg} + {1'b0, carr_word_reg} + {1'b0, carr_aid};
+  wire [NCO_W:0] carr_inc = {1'b0, carr_word_reg} + {1'b0, carr_aid};
+  wire carr_step = carr_sum[NCO_W] ^ carr_inc[NCO_W];
+
+  // code nco
+  wire [NCO_W:0] code_sum = {1'b0, code_frac_reg} + {1'b0, code_word_reg} + {1'b0, code_aid} +
+      {{NCO_W{1'b0}}, code_carry};
+  wire [NCO_W:0] code_inc = {1'b0, code_word_reg} + {1'b0, code_aid} + {{NCO_W{1'b0}}, code_carry};
+  wire chip_step = code_sum[NCO_W] ^ code_inc[NCO_W];
+  wire at_last_chip = chip_reg == LAST_CHIP;
+  wire code_epoch = advance && chip_step && at_last_chip;
+
+  // transmit-epoch tick, carry-select on the high part
+  wire [TXC_W-1:0] txc_add = txc_valid_reg ? txc_reg : {TXC_W{1'b0}};
+  wire [TICK_W-1:0] txc_ext = {{(TICK_W - TXC_W) {txc_add[TXC_W-1]}}, txc_add};
+  wire [TICK_LO_W+1:0] tx_lo_sum = {2'b00, tx_tick_reg[TICK_LO_W-1:0]} +
+      {2'b00, CODE_TICKS_W[TICK_LO_W-1:0]} + {2'b00, txc_ext[TICK_LO_W-1:0]};
+  wire [TICK_HI_W-1:0] tx_hi_base = tx_tick_reg[TICK_W-1:TICK_LO_W] +
+      CODE_TICKS_W[TICK_W-1:TICK_LO_W] + txc_ext[TICK_W-1:TICK_LO_W];
+  wire [TICK_HI_W-1:0] tx_hi_plus1 = tx_tick_reg[TICK_W-1:TICK_LO_W] +
+      CODE_TICKS_W[TICK_W-1:TICK_LO_W] + txc_ext[TICK_W-1:TICK_LO_W] + {{(TICK_HI_W - 1) {1'b0}}, 1'b1};
+  wire [TICK_HI_W-1:0] tx_hi_plus2 = tx_tick_reg[TICK_W-1:TICK_LO_W] +
+      CODE_TICKS_W[TICK_W-1:TICK_LO_W] + txc_ext[TICK_W-1:TICK_LO_W] + {{(TICK_HI_W - 2) {1'b0}}, 2'd2};
+  reg [TICK_HI_W-1:0] tx_hi_next;
+  always @(*) begin
+    case (tx_lo_sum[TICK_LO_W+1:TICK_LO_W])
+      2'd0: tx_hi_next = tx_hi_base;
+      2'd1: tx_hi_next = tx_hi_plus1;
+      default: tx_hi_next = tx_hi_plus2;
+    endcase
+  end
+  wire [TICK_W-1:0] tx_tick_next = {tx_hi_next, tx_lo_sum[TICK_LO_W-1:0]};
+
+  // dither and carrier table index
+  wire [7:0] carr_dither = lfsr_reg[7:0];
+  wire [7:0] code_dither = lfsr_reg[23:16];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [10:0] carr_index_sum = carr_phase_reg[NCO_W-1:NCO_W-11] + {3'b000, carr_dither};
+  wire [12:0] code_pos = {1'b0, code_frac_reg[NCO_W-1:NCO_W-12]} + {5'b00000, code_dither};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] carr_index = carr_index_sum[10:8];
+  wire [1:0] half_chip = code_pos[12:11];
+
+  // chip window
+  wire [4:0] bit_index = chip_reg[4:0];
+  wire [4:0] bit_prev = bit_index - 5'd1;
+  wire [4:0] bit_next = bit_index + 5'd1;
+  wire word_last = (bit_index == 5'd31) || at_last_chip;
+  wire chip_prev = (bit_index == 5'd0) ? prev_last_reg : word_cur_reg[bit_prev];
+  wire chip_cur = word_cur_reg[bit_index];
+  wire chip_next = word_last ? word_next_reg[0] : word_cur_reg[bit_next];
+
+  reg chip_early;
+  reg chip_prompt;
+  reg chip_late;
+  always @(*) begin
+    case (half_chip)
+      2'd0: begin
+        chip_early  = chip_cur;
+        chip_prompt = chip_cur;
+        chip_late   = chip_prev;
+      end
+      2'd1: begin
+        chip_early  = chip_next;
+        chip_prompt = chip_cur;
+        chip_late   = chip_cur;
+      end
+      default: begin
+        chip_early  = chip_next;
+        chip_prompt = chip_next;
+        chip_late   = chip_cur;
+      end
+    endcase
+  end
+
+  // products: magnitudes 1, 2, 3 or 6 with a sign per accumulator
+  wire cos_big = (carr_index == 3'd0) || (carr_index == 3'd3) || (carr_index == 3'd4) ||
+      (carr_index == 3'd7);
+  wire cos_neg = (carr_index >= 3'd2) && (carr_index <= 3'd5);
+  wire sin_neg = carr_index[2];
+  wire sample_neg = smp_data[1];
+  wire [2:0] sample_mag = smp_data[0] ? 3'd3 : 3'd1;
+  wire [ACC_W-1:0] mag_i = {
+    {(ACC_W - 4) {1'b0}}, cos_big ? {sample_mag, 1'b0} : {1'b0, sample_mag}
+  };
+  wire [ACC_W-1:0] mag_q = {
+    {(ACC_W - 4) {1'b0}}, cos_big ? {1'b0, sample_mag} : {sample_mag, 1'b0}
+  };
+
+  wire [5:0] prod_neg;
+  assign prod_neg[0] = sample_neg ^ cos_neg ^ chip_early;
+  assign prod_neg[1] = ~(sample_neg ^ sin_neg ^ chip_early);
+  assign prod_neg[2] = sample_neg ^ cos_neg ^ chip_prompt;
+  assign prod_neg[3] = ~(sample_neg ^ sin_neg ^ chip_prompt);
+  assign prod_neg[4] = sample_neg ^ cos_neg ^ chip_late;
+  assign prod_neg[5] = ~(sample_neg ^ sin_neg ^ chip_late);
+
+  wire [6*ACC_W-1:0] acc_next;
+  genvar g;
+  generate
+    for (g = 0; g < 6; g = g + 1) begin : g_acc
+      wire [ACC_W-1:0] magnitude = (g % 2 == 0) ? mag_i : mag_q;
+      wire [ACC_W-1:0] addend = prod_neg[g] ? ~magnitude : magnitude;
+      assign acc_next[g*ACC_W+:ACC_W] = acc_reg[g] + addend + {{(ACC_W - 1) {1'b0}}, prod_neg[g]};
+
+      always @(posedge clk) begin
+        if (start_load || code_epoch) begin
+          acc_reg[g] <= {ACC_W{1'b0}};
+        end else if (advance) begin
+          acc_reg[g] <= acc_next[g*ACC_W+:ACC_W];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (code_epoch) begin
+          dump_acc_reg[g] <= acc_next[g*ACC_W+:ACC_W];
+        end
+      end
+    end
+  endgenerate
+
+  // mode, generation and enable
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mode_reg <= MODE_IDLE;
+      host_reg <= 1'b0;
+      enable_reg <= 1'b0;
+      gen_reg <= {GEN_W{1'b0}};
+    end else begin
+      enable_reg <= enable;
+      if (!enable) begin
+        mode_reg <= MODE_IDLE;
+      end else if (start_load) begin
+        mode_reg <= MODE_WAIT;
+        host_reg <= start_host;
+      end else if (advance) begin
+        mode_reg <= MODE_RUN;
+      end
+      if (enable_clear || (start_load && enable)) begin
+        gen_reg <= gen_reg + GEN_ONE;
+      end
+    end
+  end
+
+  // per-run flags
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epochs_reg <= 2'd0;
+      first_reg <= 1'b0;
+      pend_valid_reg <= 1'b0;
+      txc_valid_reg <= 1'b0;
+      deadline_evt_reg <= 1'b0;
+    end else begin
+      deadline_evt_reg <= code_epoch && (epochs_reg != 2'd0) && !pend_valid_reg;
+      if (!enable || start_load) begin
+        epochs_reg <= 2'd0;
+        first_reg <= start_load;
+        pend_valid_reg <= 1'b0;
+        txc_valid_reg <= 1'b0;
+      end else begin
+        if (code_epoch) begin
+          first_reg <= 1'b0;
+          if (epochs_reg != 2'd2) begin
+            epochs_reg <= epochs_reg + 2'd1;
+          end
+        end
+        if (upd_we) begin
+          pend_valid_reg <= 1'b1;
+        end else if (code_epoch) begin
+          pend_valid_reg <= 1'b0;
+        end
+        if (txc_we) begin
+          txc_valid_reg <= 1'b1;
+        end else if (code_epoch) begin
+          txc_valid_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (upd_we) begin
+      pend_carr_reg <= upd_carr;
+      pend_code_reg <= upd_code;
+    end
+    if (txc_we) begin
+      txc_reg <= txc_ticks;
+    end
+  end
+
+  // nco state
+  always @(posedge clk) begin
+    carr_cyc_carry_reg <= 1'b0;
+    if (start_load) begin
+      carr_phase_reg <= {NCO_W{1'b0}};
+      carr_cyc_reg <= {CYC_W{1'b0}};
+      code_frac_reg <= start_frac;
+      chip_reg <= start_chip;
+      chip_inc_reg <= (start_chip == LAST_CHIP) ? {CHIP_W{1'b0}} : start_chip + CHIP_ONE;
+      tx_tick_reg <= start_tx_tick;
+      carr_word_reg <= start_carr;
+      code_word_reg <= start_code;
+      init_carr_reg <= start_carr;
+      init_code_reg <= start_code;
+      start_tick_reg <= start_tick;
+      lfsr_reg <= SEED;
+    end else begin
+      carr_cyc_reg <= carr_cyc_reg + {{(CYC_W - 1) {1'b0}}, carr_cyc_carry_reg};
+      if (advance) begin
+        carr_phase_reg <= carr_sum[NCO_W-1:0];
+        carr_cyc_carry_reg <= carr_step;
+        code_frac_reg <= code_sum[NCO_W-1:0];
+        lfsr_reg <= {lfsr_reg[29:0], lfsr_reg[30] ^ lfsr_reg[27]};
+        if (chip_step) begin
+          chip_reg <= chip_inc_reg;
+          chip_inc_reg <= (chip_inc_reg == LAST_CHIP) ? {CHIP_W{1'b0}} : chip_inc_reg + CHIP_ONE;
+        end
+        if (code_epoch) begin
+          tx_tick_reg <= tx_tick_next;
+          if (pend_valid_reg) begin
+            carr_word_reg <= pend_carr_reg;
+            code_word_reg <= pend_code_reg;
+          end
+        end
+      end
+    end
+  end
+
+  // dump register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dump_pending_reg <= 1'b0;
+      overrun_evt_reg  <= 1'b0;
+    end else begin
+      overrun_evt_reg <= code_epoch && dump_pending_reg && !dump_ack;
+      if (code_epoch) begin
+        dump_pending_reg <= 1'b1;
+      end else if (dump_ack) begin
+        dump_pending_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (code_epoch) begin
+      dump_tx_reg <= tx_tick_reg;
+      dump_gen_reg <= gen_reg;
+      dump_first_reg <= first_reg;
+    end
+  end
+
+  // epoch latch
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      meas_valid_reg <= 1'b0;
+    end else if (epoch_stb) begin
+      meas_valid_reg <= advance;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (epoch_stb) begin
+      meas_gen_reg <= gen_reg;
+      meas_chip_reg <= chip_reg;
+      meas_frac_reg <= code_frac_reg;
+      meas_tx_reg <= tx_tick_reg;
+      meas_cyc_reg <= carr_cyc_reg + {{(CYC_W - 1) {1'b0}}, carr_cyc_carry_reg};
+      meas_phase_reg <= carr_phase_reg;
+    end
+  end
+
+  // code fetch: three words after a start, then one word ahead
+  wire enter_word = advance && chip_step && word_last;
+  wire [WORD_AW-1:0] start_word = start_chip[CHIP_W-1:5];
+  wire [WORD_AW-1:0] entered_word = chip_inc_reg[CHIP_W-1:5];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_reg <= 1'b0;
+      rd_busy_reg <= 1'b0;
+      rd_drop_reg <= 1'b0;
+      init_ready_reg <= 1'b0;
+    end else begin
+      rd_busy_reg <= m_code_gnt;
+      rd_drop_reg <= m_code_gnt && (start_load || !enable);
+      if (m_code_gnt) begin
+        rd_dest_reg <= req_dest_reg;
+      end
+
+      if (!enable) begin
+        req_reg <= 1'b0;
+        init_ready_reg <= 1'b0;
+      end else if (start_load) begin
+        req_reg <= 1'b1;
+        req_dest_reg <= DEST_PREV;
+        req_addr_reg <= start_word - WORD_ONE;
+        base_word_reg <= start_word;
+        init_ready_reg <= 1'b0;
+      end else begin
+        if (m_code_gnt) begin
+          case (req_dest_reg)
+            DEST_PREV: begin
+              req_dest_reg <= DEST_CUR;
+              req_addr_reg <= base_word_reg;
+            end
+            DEST_CUR: begin
+              req_dest_reg <= DEST_NEXT;
+              req_addr_reg <= base_word_reg + WORD_ONE;
+            end
+            default: req_reg <= 1'b0;
+          endcase
+        end
+        if (enter_word) begin
+          req_reg <= 1'b1;
+          req_dest_reg <= DEST_NEXT;
+          req_addr_reg <= entered_word + WORD_ONE;
+        end else if (rd_busy_reg && !rd_drop_reg && (rd_dest_reg == DEST_NEXT)) begin
+          init_ready_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enter_word) begin
+      word_cur_reg  <= word_next_reg;
+      prev_last_reg <= chip_cur;
+    end else if (rd_busy_reg && !rd_drop_reg && !start_load) begin
+      case (rd_dest_reg)
+        DEST_PREV:
+        prev_last_reg <= (base_word_reg == {WORD_AW{1'b0}}) ? code_rdata[30] : code_rdata[31];
+        DEST_CUR: word_cur_reg <= code_rdata;
+        default: word_next_reg <= code_rdata;
+      endcase
+    end
+  end
+
+  // outputs
+  assign m_code_req = req_reg;
+  assign m_code_addr = req_addr_reg;
+
+  assign dump_pending = dump_pending_reg;
+  assign dump_ie = dump_acc_reg[0];
+  assign dump_qe = dump_acc_reg[1];
+  assign dump_ip = dump_acc_reg[2];
+  assign dump_qp = dump_acc_reg[3];
+  assign dump_il = dump_acc_reg[4];
+  assign dump_ql = dump_acc_reg[5];
+  assign dump_tx_tick = dump_tx_reg;
+  assign dump_gen = dump_gen_reg;
+  assign dump_first = dump_first_reg;
+  assign init_carr = init_carr_reg;
+  assign init_code = init_code_reg;
+
+  assign meas_valid = meas_valid_reg;
+  assign meas_gen = meas_gen_reg;
+  assign meas_chip = meas_chip_reg;
+  assign meas_frac = meas_frac_reg;
+  assign meas_tx_tick = meas_tx_reg;
+  assign meas_carr_cyc = meas_cyc_reg;
+  assign meas_carr_phase = meas_phase_reg;
+
+  assign running = mode_reg == MODE_RUN;
+  assign waiting_host = (mode_reg == MODE_WAIT) && host_reg;
+  assign gen = gen_reg;
+  assign deadline_evt = deadline_evt_reg;
+  assign overrun_evt = overrun_evt_reg;
+
+endmodule
