@@ -105,48 +105,48 @@ module tb_discipline;
       .holdover_evt   (holdover_evt)
   );
 
-  // dac spi master
-  // A frame starts in the clock after the word is offered and ends
-  // frame_clocks later. A word offered during a frame waits as pending and
-  // a later one replaces it, as the DAC port does.
-  int frame_clocks = 100;
-  int frame_gap = 4;
+  // dac spi master, frame timing of the time base chapter with h clocks per half period
+  int spi_half = 2;
   logic spi_busy;
   logic spi_pending;
   logic [`MW_DAC_W-1:0] spi_pending_word;
   int spi_count;
-  logic [`MW_DAC_W-1:0] last_sent_word;
-  int frames_done;
+  logic spi_next_start;
 
   always @(posedge clk) begin
-    spi_frame_start <= 1'b0;
-    spi_frame_done  <= 1'b0;
     if (!rst_n) begin
-      spi_busy    <= 1'b0;
-      spi_pending <= 1'b0;
-      spi_count   <= 0;
+      spi_busy = 1'b0;
+      spi_pending = 1'b0;
+      spi_count = 0;
+      spi_frame_start <= 1'b0;
+      spi_frame_done <= 1'b0;
+      spi_frame_word <= '0;
     end else begin
+      if (spi_frame_start) spi_pending = 1'b0;
       if (m_dac_valid) begin
-        spi_pending      <= 1'b1;
-        spi_pending_word <= m_dac_word;
+        spi_pending = 1'b1;
+        spi_pending_word = m_dac_word;
       end
       if (spi_busy) begin
-        spi_count <= spi_count + 1;
-        if (spi_count == frame_clocks - 1) begin
-          spi_frame_done <= 1'b1;
-          last_sent_word <= spi_frame_word;
-          frames_done    <= frames_done + 1;
-        end
-        if (spi_count == frame_clocks + frame_gap - 1) spi_busy <= 1'b0;
-      end else if (spi_pending) begin
-        spi_busy        <= 1'b1;
-        spi_count       <= 0;
-        spi_frame_start <= 1'b1;
-        spi_frame_word  <= spi_pending_word;
-        if (!m_dac_valid) spi_pending <= 1'b0;
+        spi_count++;
+        if (spi_count > 50 * spi_half) spi_busy = 1'b0;
       end
+      spi_next_start = spi_pending && (!spi_busy || spi_count == 50 * spi_half);
+      if (spi_next_start) begin
+        spi_busy  = 1'b1;
+        spi_count = 0;
+        spi_frame_word <= spi_pending_word;
+      end
+      spi_frame_start <= spi_next_start;
+      spi_frame_done <= spi_busy && spi_count == 1 + 49 * spi_half;
     end
   end
+
+  wire spi_idle = !spi_busy && !spi_pending;
+
+  // word at the DAC output
+  logic [`MW_DAC_W-1:0] last_sent_word = `MW_RST_DAC_CENTER;
+  always @(posedge clk) if (spi_frame_done) last_sent_word <= spi_frame_word;
 
   // checking
   int checks = 0;
@@ -164,22 +164,34 @@ module tb_discipline;
     end
   endtask
 
-  // expected aid per frame, in order of the frames sent
-  logic [`MW_NCO_W-1:0] aid_carr_queue[$];
-  logic [`MW_NCO_W-1:0] aid_code_queue[$];
-  logic [`MW_AID_REM_W-1:0] aid_rem_queue[$];
-  logic aid_check_enable = 1'b1;
+  // aid words change only with a frame end
+  logic [`MW_NCO_W-1:0] aid_carr_seen;
+  logic [`MW_NCO_W-1:0] aid_code_seen;
+  logic [`MW_AID_REM_W-1:0] aid_rem_seen;
+  int aid_changes = 0;
 
   always @(posedge clk) begin
-    if (rst_n && aid_valid && aid_check_enable) begin
-      if (aid_carr_queue.size() == 0) begin
-        errors++;
-        $display("MISMATCH epoch %0d aid_valid with no frame expected", epoch);
-      end else begin
-        check("carr_aid", carr_aid, aid_carr_queue.pop_front());
-        check("code_aid", code_aid, aid_code_queue.pop_front());
-        check("code_aid_rem", code_aid_rem, aid_rem_queue.pop_front());
-      end
+    if (rst_n && !aid_valid && (carr_aid !== aid_carr_seen || code_aid !== aid_code_seen ||
+                                code_aid_rem !== aid_rem_seen) && aid_changes > 0) begin
+      errors++;
+      $display("MISMATCH epoch %0d aid words changed without aid_valid", epoch);
+    end
+    if (rst_n) begin
+      aid_carr_seen <= carr_aid;
+      aid_code_seen <= code_aid;
+      aid_rem_seen  <= code_aid_rem;
+      aid_changes   <= 1;
+    end else aid_changes <= 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && spi_frame_done && !aid_valid) begin
+      errors++;
+      $display("MISMATCH epoch %0d aid_valid missing in the frame-done clock", epoch);
+    end
+    if (rst_n && aid_valid && !spi_frame_done) begin
+      errors++;
+      $display("MISMATCH epoch %0d aid_valid outside a frame-done clock", epoch);
     end
   end
 
@@ -257,11 +269,17 @@ module tb_discipline;
     end
     if (done_events != 0) seen = 1'b1;
     idle(EVENT_WINDOW);
+    count = 0;
+    while (!spi_idle && count < WATCHDOG_CLOCKS) begin
+      @(posedge clk);
+      count++;
+    end
+    idle(2);
   endtask
 
-  task automatic run_solution(input logic valid, input logic [63:0] bias);
+  task automatic run_solution(input logic valid, input logic [63:0] bias, input int edge_delay,
+                              input logic step_arm, input logic [31:0] step);
     logic seen;
-    clear_events();
     sol_done  <= 1'b1;
     sol_valid <= valid;
     sol_bias  <= bias;
@@ -269,6 +287,17 @@ module tb_discipline;
     sol_done  <= 1'b0;
     sol_valid <= 1'b0;
     epoch++;
+    if (edge_delay > 0) begin
+      idle(edge_delay - 1);
+      if (done_events != 0) $fatal(1, "line %0d: disc_done before the edge meant to meet the processing",
+                                   line_number);
+      edge_stb <= 1'b1;
+      tstep_stb <= step_arm;
+      tstep_ticks <= step;
+      @(posedge clk);
+      edge_stb <= 1'b0;
+      tstep_stb <= 1'b0;
+    end
     wait_done(seen);
     if (!seen) begin
       $display("MISMATCH line %0d epoch %0d no disc_done within %0d clocks", line_number, epoch,
@@ -278,15 +307,15 @@ module tb_discipline;
   endtask
 
   task automatic check_outputs(input string line);
-    logic [127:0] field[20];
+    logic [127:0] field[17];
     int count;
-    count = $sscanf(line, "X %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", field[0],
+    count = $sscanf(line, "X %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", field[0],
                     field[1], field[2], field[3], field[4], field[5], field[6], field[7],
                     field[8], field[9], field[10], field[11], field[12], field[13], field[14],
-                    field[15], field[16], field[17]);
-    if (count != 18) $fatal(1, "vector line %0d: expected 18 fields: %s", line_number, line);
-    check("done_events", done_events, 1);
-    check("dac_events", dac_events, field[0]);
+                    field[15], field[16]);
+    if (count != 17) $fatal(1, "vector line %0d: expected 17 fields: %s", line_number, line);
+    check("disc_done", done_events, 1);
+    check("m_dac_valid", dac_events, field[0]);
     if (field[0] != 0) check("m_dac_word", dac_event_word, field[1]);
     check("disc_bias", disc_bias, field[2]);
     check("disc_rate", disc_rate, field[3]);
@@ -301,19 +330,17 @@ module tb_discipline;
     check("holdover_evt", holdover_events, field[12]);
     check("preset_evt", preset_events, field[13]);
     if (field[0] != 0) begin
-      aid_carr_queue.push_back(field[14]);
-      aid_code_queue.push_back(field[15]);
-      aid_rem_queue.push_back(field[16]);
+      check("carr_aid", carr_aid, field[14]);
+      check("code_aid", code_aid, field[15]);
+      check("code_aid_rem", code_aid_rem, field[16]);
     end
-    check("aid_pending", aid_carr_queue.size(), field[17]);
+    clear_events();
   endtask
 
   task automatic apply_reset(input int clocks);
     rst_n <= 1'b0;
     idle(clocks);
-    aid_carr_queue.delete();
-    aid_code_queue.delete();
-    aid_rem_queue.delete();
+    clear_events();
     rst_n <= 1'b1;
   endtask
 
@@ -379,7 +406,6 @@ module tb_discipline;
           edge_stb <= 1'b1;
           tstep_stb <= a;
           tstep_ticks <= b;
-          clear_events();
           sol_done <= 1'b1;
           sol_valid <= c;
           sol_bias <= d;
@@ -392,8 +418,21 @@ module tb_discipline;
           if (!seen) $fatal(1, "epoch %0d: no disc_done", epoch);
         end
         "S": begin
-          void'($sscanf(line, "S %h %h", a, b));
-          run_solution(a, b);
+          // solution, with an optional edge during its processing
+          void'($sscanf(line, "S %h %h %h %h %h", a, b, c, d, e));
+          run_solution(a, b, c, d, e);
+        end
+        "T": begin
+          // solution cut by a reset after a number of clocks
+          void'($sscanf(line, "T %h %h %h %h", a, b, c, d));
+          sol_done  <= 1'b1;
+          sol_valid <= a;
+          sol_bias  <= b;
+          @(posedge clk);
+          sol_done  <= 1'b0;
+          sol_valid <= 1'b0;
+          idle(c);
+          apply_reset(d);
         end
         "O": begin
           // oscillator set-up: state, gain, double-precision state
@@ -402,6 +441,7 @@ module tb_discipline;
           osc_gain = b;
           osc_double_state = c;
           osc_center = d;
+          last_sent_word = d;
           max_loop_error = 0;
           loop_figure = 1'b1;
         end
@@ -411,7 +451,7 @@ module tb_discipline;
           void'($sscanf(line, "L %h %h %h", a, b, c));
           bias = measure(osc_state, b);
           check("closed_loop_bias", bias, c);
-          run_solution(a, bias);
+          run_solution(a, bias, 0, 1'b0, 0);
         end
         "N": begin
           // advance the oscillator by one period with the DAC word in force
@@ -449,14 +489,9 @@ module tb_discipline;
           end
         end
         "X": check_outputs(line);
-        "A": begin
-          void'($sscanf(line, "A %h", a));
-          aid_check_enable <= a[0];
-        end
         "P": begin
-          void'($sscanf(line, "P %h %h", a, b));
-          frame_clocks = a;
-          frame_gap = b;
+          void'($sscanf(line, "P %h", a));
+          spi_half = a;
         end
         default: $fatal(1, "vector line %0d: unknown %s", line_number, line);
       endcase
@@ -497,17 +532,12 @@ module tb_discipline;
     cfg_aid_gain = '0;
     cfg_aid_ref = `MW_RST_AID_REF;
     cfg_hold_n = `MW_RST_HOLD_N;
-    last_sent_word = `MW_RST_DAC_CENTER;
-    frames_done = 0;
+    clear_events();
     if (!$value$plusargs("out=%s", out)) $fatal(1, "no +out=DIR");
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "discipline";
     if ($test$plusargs("limit")) void'($value$plusargs("limit=%d", clock_limit));
     run_vectors({out, "/", scenario, ".vec"});
     idle(EVENT_WINDOW);
-    if (aid_carr_queue.size() != 0) begin
-      errors++;
-      $display("MISMATCH %0d expected aid frames never came", aid_carr_queue.size());
-    end
     $display("%0d epochs, %0d checks, %0d mismatches", epoch, checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
