@@ -159,12 +159,6 @@ module mw_regs (
   localparam [`MW_APB_AW-1:0] CH_REGION_END = `MW_REG_CH_BASE + `MW_NCH * `MW_REG_CH_STRIDE;
   localparam [`MW_APB_AW-1:0] CH_REGION_MASK = ~(`MW_REG_CH_BASE - 16'd1);
 
-  // loop engine configuration bits that are kept
-  localparam [31:0] LOOP_GAIN_MASK = (32'd1 << `MW_LOOP_GAIN_USED_W) - 32'd1;
-  localparam [31:0] LOCK_CFG_MASK = (32'd1 << `MW_LOCK_CFG_USED_W) - 32'd1;
-  localparam [31:0] CN0_CFG_MASK = (((32'd1 << `MW_CN0_WIN_W) - 32'd1) << `MW_CN0_WIN_LSB)
-                                   | (((32'd1 << `MW_CN0_BS_N_W) - 32'd1) << `MW_CN0_BS_N_LSB);
-
   // apb front end
   wire                  capture_read;
   wire                  access_error;
@@ -218,151 +212,63 @@ module mw_regs (
   wire write_window = write_done & write_in_ch;
   wire cmd_write = write_window & (write_offset == `MW_CH_CMD);
 
-  // global registers
-  reg [`MW_PERIOD_MS_W-1:0] period_reg;
-  reg [`MW_PS_W-1:0] cable_reg;
-  reg [`MW_PS_W-1:0] user_reg;
-  reg [`MW_WIDTH_W-1:0] width_reg;
-  reg [`MW_STEP_W-1:0] step_reg;
-  reg step_arm_reg;
-  reg [`MW_TICK_W-1:0] start_tick_reg;
-  reg [`MW_STEER_W-1:0] steer_reg;
-  reg single_reg;
-  reg [`MW_CH_W-1:0] single_ch_reg;
-  reg [`MW_GAIN_W-1:0] kp_reg;
-  reg [`MW_GAIN_W-1:0] ki_reg;
-  reg [`MW_SHIFT_W-1:0] avg_shift_reg;
-  reg [`MW_SHIFT_W-1:0] rate_shift_reg;
-  reg [`MW_SHIFT_W-1:0] drift_shift_reg;
-  reg [`MW_BIAS_W-1:0] preset_reg;
-  reg preset_arm_reg;
-  reg [`MW_DAC_W-1:0] dac_center_reg;
-  reg [`MW_DAC_W-1:0] dac_min_reg;
-  reg [`MW_DAC_W-1:0] dac_max_reg;
-  reg [`MW_GAIN_W-1:0] aid_gain_reg;
-  reg [`MW_DAC_W-1:0] aid_ref_reg;
-  reg [`MW_HOLD_N_W-1:0] hold_n_reg;
-  reg [`MW_SPI_DIV_W-1:0] spi_div_reg;
-  reg [`MW_SPI_CMD_W-1:0] spi_cmd_reg;
-  reg [`MW_THRESH_W-1:0] median_thresh_reg;
-  reg [`MW_THRESH_W-1:0] slew_limit_reg;
-  reg [`MW_GAIN_W-1:0] pll_k1_reg;
-  reg [`MW_GAIN_W-1:0] pll_k2_reg;
-  reg [`MW_GAIN_W-1:0] pll_k3_reg;
-  reg [`MW_GAIN_W-1:0] fll_k1_reg;
-  reg [`MW_GAIN_W-1:0] fll_k2_reg;
-  reg [`MW_GAIN_W-1:0] dll_k_reg;
-  reg [31:0] lock_cfg_reg;
-  reg [31:0] cn0_cfg_reg;
-  reg [`MW_NCH-1:0] nav_raw_reg;
-  reg [`MW_FIFO_LEVEL_W-1:0] fifo_thresh_reg;
+  // configuration registers
   reg [`MW_IRQ_W-1:0] irq_enable_reg;
+  wire [31:0] config_data;
+  wire config_hit;
+  wire [`MW_STEER_W-1:0] act_steer;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      period_reg        <= `MW_RST_PERIOD;
-      cable_reg         <= {`MW_PS_W{1'b0}};
-      user_reg          <= {`MW_PS_W{1'b0}};
-      width_reg         <= `MW_RST_WIDTH;
-      step_reg          <= {`MW_STEP_W{1'b0}};
-      start_tick_reg    <= {`MW_TICK_W{1'b0}};
-      steer_reg         <= `MW_STEER_NORMAL;
-      single_reg        <= 1'b0;
-      single_ch_reg     <= {`MW_CH_W{1'b0}};
-      kp_reg            <= {`MW_GAIN_W{1'b0}};
-      ki_reg            <= {`MW_GAIN_W{1'b0}};
-      avg_shift_reg     <= {`MW_SHIFT_W{1'b0}};
-      rate_shift_reg    <= {`MW_SHIFT_W{1'b0}};
-      drift_shift_reg   <= {`MW_SHIFT_W{1'b0}};
-      preset_reg        <= {`MW_BIAS_W{1'b0}};
-      dac_center_reg    <= `MW_RST_DAC_CENTER;
-      dac_min_reg       <= `MW_RST_DAC_MIN;
-      dac_max_reg       <= `MW_RST_DAC_MAX;
-      aid_gain_reg      <= {`MW_GAIN_W{1'b0}};
-      aid_ref_reg       <= `MW_RST_AID_REF;
-      hold_n_reg        <= `MW_RST_HOLD_N;
-      spi_div_reg       <= `MW_RST_SPI_DIV;
-      spi_cmd_reg       <= `MW_RST_SPI_CMD;
-      median_thresh_reg <= {`MW_THRESH_W{1'b0}};
-      slew_limit_reg    <= {`MW_THRESH_W{1'b0}};
-      pll_k1_reg        <= {`MW_GAIN_W{1'b0}};
-      pll_k2_reg        <= {`MW_GAIN_W{1'b0}};
-      pll_k3_reg        <= {`MW_GAIN_W{1'b0}};
-      fll_k1_reg        <= {`MW_GAIN_W{1'b0}};
-      fll_k2_reg        <= {`MW_GAIN_W{1'b0}};
-      dll_k_reg         <= {`MW_GAIN_W{1'b0}};
-      lock_cfg_reg      <= 32'd0;
-      cn0_cfg_reg       <= 32'd0;
-      nav_raw_reg       <= {`MW_NCH{1'b0}};
-      fifo_thresh_reg   <= `MW_RST_FIFO_THRESH;
-      irq_enable_reg    <= {`MW_IRQ_W{1'b0}};
-    end else if (write_global) begin
-      case (write_addr)
-        `MW_REG_PERIOD:        period_reg <= write_data[`MW_PERIOD_MS_W-1:0];
-        `MW_REG_CABLE_PS:      cable_reg <= write_data;
-        `MW_REG_USER_PS:       user_reg <= write_data;
-        `MW_REG_WIDTH:         width_reg <= write_data[`MW_WIDTH_W-1:0];
-        `MW_REG_STEP:          step_reg <= write_data;
-        `MW_REG_START_LO:      start_tick_reg[31:0] <= write_data;
-        `MW_REG_START_HI:      start_tick_reg[`MW_TICK_W-1:32] <= write_data[`MW_START_HI_W-1:0];
-        `MW_REG_MODE: begin
-          steer_reg     <= write_data[`MW_MODE_STEER_LSB+:`MW_STEER_W];
-          single_reg    <= write_data[`MW_MODE_SINGLE];
-          single_ch_reg <= write_data[`MW_MODE_SINGLE_CH_LSB+:`MW_CH_W];
-        end
-        `MW_REG_KP:            kp_reg <= write_data;
-        `MW_REG_KI:            ki_reg <= write_data;
-        `MW_REG_FILTER: begin
-          avg_shift_reg   <= write_data[`MW_FILTER_AVG_LSB+:`MW_SHIFT_W];
-          rate_shift_reg  <= write_data[`MW_FILTER_RATE_LSB+:`MW_SHIFT_W];
-          drift_shift_reg <= write_data[`MW_FILTER_DRIFT_LSB+:`MW_SHIFT_W];
-        end
-        `MW_REG_PRESET_LO:     preset_reg[31:0] <= write_data;
-        `MW_REG_PRESET_HI:     preset_reg[`MW_BIAS_W-1:32] <= write_data;
-        `MW_REG_DAC_CENTER:    dac_center_reg <= write_data[`MW_DAC_W-1:0];
-        `MW_REG_DAC_MIN:       dac_min_reg <= write_data[`MW_DAC_W-1:0];
-        `MW_REG_DAC_MAX:       dac_max_reg <= write_data[`MW_DAC_W-1:0];
-        `MW_REG_AID_GAIN:      aid_gain_reg <= write_data;
-        `MW_REG_AID_REF:       aid_ref_reg <= write_data[`MW_DAC_W-1:0];
-        `MW_REG_HOLD_N:        hold_n_reg <= write_data[`MW_HOLD_N_W-1:0];
-        `MW_REG_SPI_CFG: begin
-          spi_div_reg <= write_data[`MW_SPI_CFG_DIV_LSB+:`MW_SPI_DIV_W];
-          spi_cmd_reg <= write_data[`MW_SPI_CFG_CMD_LSB+:`MW_SPI_CMD_W];
-        end
-        `MW_REG_MEDIAN_THRESH: median_thresh_reg <= write_data;
-        `MW_REG_SLEW_LIMIT:    slew_limit_reg <= write_data;
-        `MW_REG_PLL_K1:        pll_k1_reg <= write_data & LOOP_GAIN_MASK;
-        `MW_REG_PLL_K2:        pll_k2_reg <= write_data & LOOP_GAIN_MASK;
-        `MW_REG_PLL_K3:        pll_k3_reg <= write_data & LOOP_GAIN_MASK;
-        `MW_REG_FLL_K1:        fll_k1_reg <= write_data & LOOP_GAIN_MASK;
-        `MW_REG_FLL_K2:        fll_k2_reg <= write_data & LOOP_GAIN_MASK;
-        `MW_REG_DLL_K:         dll_k_reg <= write_data & LOOP_GAIN_MASK;
-        `MW_REG_LOCK_CFG:      lock_cfg_reg <= write_data & LOCK_CFG_MASK;
-        `MW_REG_CN0_CFG:       cn0_cfg_reg <= write_data & CN0_CFG_MASK;
-        `MW_REG_NAV_RAW:       nav_raw_reg <= write_data[`MW_NCH-1:0];
-        `MW_REG_FIFO_THRESH:   fifo_thresh_reg <= write_data[`MW_FIFO_LEVEL_W-1:0];
-        `MW_REG_IRQ_ENABLE:    irq_enable_reg <= write_data[`MW_IRQ_W-1:0];
-        default:               ;
-      endcase
-    end
-  end
-
-  // one-shot arm bits; a write in the clock of the hardware clear belongs
-  // to the following edge, so the write wins
-  wire write_step_ctrl = write_global & (write_addr == `MW_REG_STEP_CTRL);
-  wire write_preset_ctrl = write_global & (write_addr == `MW_REG_PRESET_CTRL);
-  wire step_arm_next = write_step_ctrl ? write_data[`MW_ARM] : (step_arm_reg & ~tstep_stb);
-  wire preset_arm_next = write_preset_ctrl ? write_data[`MW_ARM] : (preset_arm_reg & ~preset_evt);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      step_arm_reg   <= 1'b0;
-      preset_arm_reg <= 1'b0;
-    end else begin
-      step_arm_reg   <= step_arm_next;
-      preset_arm_reg <= preset_arm_next;
-    end
-  end
+  mw_regs_config u_config (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_en(write_global),
+      .write_addr(write_addr),
+      .write_data(write_data),
+      .read_addr(bus_addr),
+      .read_data(config_data),
+      .read_hit(config_hit),
+      .edge_stb(edge_stb),
+      .tstep_stb(tstep_stb),
+      .preset_evt(preset_evt),
+      .start_tick(start_tick),
+      .shd_period_ms(shd_period_ms),
+      .shd_cable_ps(shd_cable_ps),
+      .shd_user_ps(shd_user_ps),
+      .shd_width(shd_width),
+      .shd_step(shd_step),
+      .shd_step_arm(shd_step_arm),
+      .cfg_spi_div(cfg_spi_div),
+      .cfg_spi_cmd(cfg_spi_cmd),
+      .shd_steer(shd_steer),
+      .shd_kp(shd_kp),
+      .shd_ki(shd_ki),
+      .shd_avg_shift(shd_avg_shift),
+      .shd_rate_shift(shd_rate_shift),
+      .shd_drift_shift(shd_drift_shift),
+      .shd_preset(shd_preset),
+      .shd_preset_arm(shd_preset_arm),
+      .cfg_dac_center(cfg_dac_center),
+      .cfg_dac_min(cfg_dac_min),
+      .cfg_dac_max(cfg_dac_max),
+      .cfg_aid_gain(cfg_aid_gain),
+      .cfg_aid_ref(cfg_aid_ref),
+      .cfg_hold_n(cfg_hold_n),
+      .act_steer(act_steer),
+      .shd_single(shd_single),
+      .shd_single_ch(shd_single_ch),
+      .cfg_median_thresh(cfg_median_thresh),
+      .cfg_slew_limit(cfg_slew_limit),
+      .cfg_pll_k1(cfg_pll_k1),
+      .cfg_pll_k2(cfg_pll_k2),
+      .cfg_pll_k3(cfg_pll_k3),
+      .cfg_fll_k1(cfg_fll_k1),
+      .cfg_fll_k2(cfg_fll_k2),
+      .cfg_dll_k(cfg_dll_k),
+      .cfg_lock(cfg_lock),
+      .cfg_cn0(cfg_cn0),
+      .cfg_nav_raw(cfg_nav_raw),
+      .cfg_fifo_thresh(cfg_fifo_thresh)
+  );
 
   // run request
   assign run_req = write_global & (write_addr == `MW_REG_CTRL) & write_data[`MW_CTRL_RUN];
@@ -399,9 +305,11 @@ module mw_regs (
   always @(posedge clk) begin
     if (!rst_n) begin
       irq_status_reg <= {`MW_IRQ_W{1'b0}};
+      irq_enable_reg <= {`MW_IRQ_W{1'b0}};
       irq_reg        <= 1'b0;
     end else begin
       irq_status_reg <= irq_status_next;
+      irq_enable_reg <= irq_enable_next;
       irq_reg        <= |(irq_status_next & irq_enable_next);
     end
   end
@@ -409,22 +317,14 @@ module mw_regs (
   assign irq = irq_reg & rst_n;
 
   // hardware-kept status
-  reg [`MW_STEER_W-1:0] act_steer_reg;
   reg clamp_reg;
   reg [31:0] sol_epochs_reg;
 
-  wire [`MW_STEER_W-1:0] steer_mode = (steer_reg == `MW_STEER_NORMAL || steer_reg == `MW_STEER_HOLDOVER)
-                                      ? steer_reg : `MW_STEER_MEASURE;
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      act_steer_reg  <= `MW_STEER_NORMAL;
       clamp_reg      <= 1'b0;
       sol_epochs_reg <= 32'd0;
     end else begin
-      if (edge_stb) begin
-        act_steer_reg <= steer_mode;
-      end
       clamp_reg <= clamp_evt | (clamp_reg & ~target_valid);
       if (sol_done) begin
         sol_epochs_reg <= sol_epochs_reg + 32'd1;
@@ -505,8 +405,8 @@ module mw_regs (
     disc_status_word[`MW_DS_HOLDOVER] = holdover;
     disc_status_word[`MW_DS_DAC_HIGH] = sat_hi;
     disc_status_word[`MW_DS_DAC_LOW] = sat_lo;
-    disc_status_word[`MW_DS_AUTO_HOLDOVER] = holdover & (act_steer_reg == `MW_STEER_NORMAL);
-    disc_status_word[`MW_DS_MEASURE] = (act_steer_reg == `MW_STEER_MEASURE);
+    disc_status_word[`MW_DS_AUTO_HOLDOVER] = holdover & (act_steer == `MW_STEER_NORMAL);
+    disc_status_word[`MW_DS_MEASURE] = (act_steer == `MW_STEER_MEASURE);
 
     sol_status_word = 32'd0;
     sol_status_word[`MW_SOLS_USED_LSB+:`MW_NCH] = sol_used;
@@ -544,14 +444,6 @@ module mw_regs (
         global_ro = 1'b1;
       end
 
-      `MW_REG_PERIOD:    global_data[`MW_PERIOD_MS_W-1:0] = period_reg;
-      `MW_REG_CABLE_PS:  global_data = cable_reg;
-      `MW_REG_USER_PS:   global_data = user_reg;
-      `MW_REG_WIDTH:     global_data[`MW_WIDTH_W-1:0] = width_reg;
-      `MW_REG_STEP:      global_data = step_reg;
-      `MW_REG_STEP_CTRL: global_data[`MW_ARM] = step_arm_reg;
-      `MW_REG_START_LO:  global_data = start_tick_reg[31:0];
-      `MW_REG_START_HI:  global_data[`MW_START_HI_W-1:0] = start_tick_reg[`MW_TICK_W-1:32];
       `MW_REG_CORR_PS: begin
         global_data = {{(32 - `MW_CORR_PS_W) {corr_reg[`MW_CORR_PS_W-1]}}, corr_reg};
         global_ro   = 1'b1;
@@ -577,31 +469,6 @@ module mw_regs (
         global_ro   = 1'b1;
       end
 
-      `MW_REG_MODE: begin
-        global_data[`MW_MODE_STEER_LSB+:`MW_STEER_W] = steer_reg;
-        global_data[`MW_MODE_SINGLE] = single_reg;
-        global_data[`MW_MODE_SINGLE_CH_LSB+:`MW_CH_W] = single_ch_reg;
-      end
-      `MW_REG_KP:          global_data = kp_reg;
-      `MW_REG_KI:          global_data = ki_reg;
-      `MW_REG_FILTER: begin
-        global_data[`MW_FILTER_AVG_LSB+:`MW_SHIFT_W]   = avg_shift_reg;
-        global_data[`MW_FILTER_RATE_LSB+:`MW_SHIFT_W]  = rate_shift_reg;
-        global_data[`MW_FILTER_DRIFT_LSB+:`MW_SHIFT_W] = drift_shift_reg;
-      end
-      `MW_REG_PRESET_LO:   global_data = preset_reg[31:0];
-      `MW_REG_PRESET_HI:   global_data = preset_reg[`MW_BIAS_W-1:32];
-      `MW_REG_PRESET_CTRL: global_data[`MW_ARM] = preset_arm_reg;
-      `MW_REG_DAC_CENTER:  global_data[`MW_DAC_W-1:0] = dac_center_reg;
-      `MW_REG_DAC_MIN:     global_data[`MW_DAC_W-1:0] = dac_min_reg;
-      `MW_REG_DAC_MAX:     global_data[`MW_DAC_W-1:0] = dac_max_reg;
-      `MW_REG_AID_GAIN:    global_data = aid_gain_reg;
-      `MW_REG_AID_REF:     global_data[`MW_DAC_W-1:0] = aid_ref_reg;
-      `MW_REG_HOLD_N:      global_data[`MW_HOLD_N_W-1:0] = hold_n_reg;
-      `MW_REG_SPI_CFG: begin
-        global_data[`MW_SPI_CFG_DIV_LSB+:`MW_SPI_DIV_W] = spi_div_reg;
-        global_data[`MW_SPI_CFG_CMD_LSB+:`MW_SPI_CMD_W] = spi_cmd_reg;
-      end
       `MW_REG_DAC_WORD: begin
         global_data[`MW_DAC_W-1:0] = stat_dac_word;
         global_ro = 1'b1;
@@ -651,8 +518,6 @@ module mw_regs (
         global_ro   = 1'b1;
       end
 
-      `MW_REG_MEDIAN_THRESH: global_data = median_thresh_reg;
-      `MW_REG_SLEW_LIMIT:    global_data = slew_limit_reg;
       `MW_REG_RAW_BIAS_LO: begin
         global_data = sol_raw_bias[31:0];
         global_ro   = 1'b1;
@@ -694,15 +559,6 @@ module mw_regs (
         global_ro   = 1'b1;
       end
 
-      `MW_REG_PLL_K1:   global_data = pll_k1_reg;
-      `MW_REG_PLL_K2:   global_data = pll_k2_reg;
-      `MW_REG_PLL_K3:   global_data = pll_k3_reg;
-      `MW_REG_FLL_K1:   global_data = fll_k1_reg;
-      `MW_REG_FLL_K2:   global_data = fll_k2_reg;
-      `MW_REG_DLL_K:    global_data = dll_k_reg;
-      `MW_REG_LOCK_CFG: global_data = lock_cfg_reg;
-      `MW_REG_CN0_CFG:  global_data = cn0_cfg_reg;
-      `MW_REG_NAV_RAW:  global_data[`MW_NCH-1:0] = nav_raw_reg;
 
       `MW_REG_FIFO_DATA: begin
         global_data = m_pop_empty ? 32'd0 : m_pop_data;
@@ -716,9 +572,11 @@ module mw_regs (
         global_data = fifo_drop_count;
         global_ro   = 1'b1;
       end
-      `MW_REG_FIFO_THRESH: global_data[`MW_FIFO_LEVEL_W-1:0] = fifo_thresh_reg;
 
-      default: global_mapped = 1'b0;
+      default: begin
+        global_data   = config_data;
+        global_mapped = config_hit;
+      end
     endcase
   end
 
@@ -883,49 +741,5 @@ module mw_regs (
   assign m_code_rd = capture_read & read_waits;
   assign m_code_addr = m_code_wr ? write_code_index : bus_code_index;
   assign m_code_wdata = write_last_word ? (write_data & ~(32'd1 << `MW_CODE_LAST_BIT)) : write_data;
-
-  // outputs to the units
-  assign start_tick = start_tick_reg;
-  assign shd_period_ms = period_reg;
-  assign shd_cable_ps = cable_reg;
-  assign shd_user_ps = user_reg;
-  assign shd_width       = (width_reg == {`MW_WIDTH_W{1'b0}}) ? {{(`MW_WIDTH_W - 1) {1'b0}}, 1'b1} : width_reg;
-  assign shd_step = step_reg;
-  assign shd_step_arm = step_arm_reg;
-
-  assign cfg_spi_div     = (spi_div_reg == {`MW_SPI_DIV_W{1'b0}}) ? {{(`MW_SPI_DIV_W - 1) {1'b0}}, 1'b1} : spi_div_reg;
-  assign cfg_spi_cmd = spi_cmd_reg;
-
-  assign shd_steer = steer_mode;
-  assign shd_kp = kp_reg;
-  assign shd_ki = ki_reg;
-  assign shd_avg_shift = avg_shift_reg;
-  assign shd_rate_shift = rate_shift_reg;
-  assign shd_drift_shift = drift_shift_reg;
-  assign shd_preset = preset_reg;
-  assign shd_preset_arm = preset_arm_reg;
-  assign cfg_dac_center = dac_center_reg;
-  assign cfg_dac_min = dac_min_reg;
-  assign cfg_dac_max = dac_max_reg;
-  assign cfg_aid_gain = aid_gain_reg;
-  assign cfg_aid_ref = aid_ref_reg;
-  assign cfg_hold_n = hold_n_reg;
-
-  assign shd_single = single_reg;
-  assign shd_single_ch = single_ch_reg;
-  assign cfg_median_thresh = median_thresh_reg;
-  assign cfg_slew_limit = slew_limit_reg;
-
-  assign cfg_pll_k1 = pll_k1_reg;
-  assign cfg_pll_k2 = pll_k2_reg;
-  assign cfg_pll_k3 = pll_k3_reg;
-  assign cfg_fll_k1 = fll_k1_reg;
-  assign cfg_fll_k2 = fll_k2_reg;
-  assign cfg_dll_k = dll_k_reg;
-  assign cfg_lock = lock_cfg_reg;
-  assign cfg_cn0 = cn0_cfg_reg;
-  assign cfg_nav_raw = nav_raw_reg;
-
-  assign cfg_fifo_thresh = fifo_thresh_reg;
 
 endmodule
