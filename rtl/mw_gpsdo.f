@@ -2,15 +2,21 @@
 rtl/mw_ram_1p.v
 rtl/mw_ram_2p.v
 rtl/mw_div_iter.v
-rtl/mw_timebase.v
-rtl/mw_pps.v
 rtl/mw_dac_spi.v
-rtl/mw_track_bank.v
-rtl/mw_loop_engine.v
-rtl/mw_time_solution.v
+rtl/mw_disc_aid.v
 rtl/mw_discipline.v
 rtl/mw_dump_fifo.v
+rtl/mw_loop_engine.v
+rtl/mw_pps.v
+rtl/mw_regs.v
 rtl/mw_regs_apb.v
 rtl/mw_regs_channel.v
-rtl/mw_regs.v
+rtl/mw_regs_config.v
+rtl/mw_sol_alu.v
+rtl/mw_time_solution.v
+rtl/mw_timebase.v
+rtl/mw_timebase_mul.v
+rtl/mw_track_arbiter.v
+rtl/mw_track_bank.v
+rtl/mw_track_channel.v
 rtl/mw_gpsdo_top.v
