@@ -6,5 +6,6 @@ dv/macros/RM_IHPSG13_2P_512x32_c2_bm_bist.v
 dv/macros/RM_IHPSG13_2P_256x32_c2_bm_bist.v
 rtl/mw_div_iter.v
 rtl/mw_sol_alu.v
+rtl/mw_sol_pred.v
 rtl/mw_time_solution.v
 dv/tb/solution/tb_solution.sv

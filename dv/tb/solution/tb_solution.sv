@@ -149,6 +149,9 @@ module tb_solution;
     end
   endtask
 
+  logic [`MW_BIAS_W-1:0] previous_bias = '0;
+  logic [`MW_BIAS_W-1:0] last_bias = '0;
+
   // solutions seen, captured in the sol_done clock
   int done_events = 0;
   logic cap_valid;
@@ -292,6 +295,33 @@ module tb_solution;
           tstep_stb <= 1'b0;
         end
         "Y": wait_solution();
+        "y": begin
+          // edge in the sol_done clock
+          int count;
+          void'($sscanf(line, "y %h %h", a, b));
+          count = 0;
+          @(negedge clk);
+          while (!sol_done && count < WATCHDOG_CLOCKS) begin
+            @(negedge clk);
+            count++;
+          end
+          if (!sol_done) $fatal(1, "line %0d: no sol_done within %0d clocks", line_number,
+                                WATCHDOG_CLOCKS);
+          edge_stb = 1'b1;
+          tstep_stb = a;
+          tstep_ticks = b;
+          @(posedge clk);
+          edge_stb <= 1'b0;
+          tstep_stb <= 1'b0;
+        end
+        "J": begin
+          // output step between the last two solutions within a limit
+          logic signed [63:0] difference;
+          void'($sscanf(line, "J %h", a));
+          difference = $signed(last_bias) - $signed(previous_bias);
+          if (difference < 0) difference = -difference;
+          check("output step within the slew limit", difference <= $signed(a[63:0]), 1'b1);
+        end
         "X": begin
           void'($sscanf(line, "X %h %h %h %h %h %h %h", a, b, c, d, e, f, g));
           check("sol_done count", done_events, 1);
@@ -303,6 +333,8 @@ module tb_solution;
           check("sol_count", cap_count, f);
           check("sol_tick", cap_tick, g);
           done_events = 0;
+          previous_bias = last_bias;
+          last_bias = cap_bias;
         end
         "V": begin
           // residual read-back

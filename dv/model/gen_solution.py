@@ -1,0 +1,315 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import random
+import zlib
+
+from mwmodel.fixed import hex_word, mask, signed, wrap
+from mwmodel.solution import NCH, Latch, Solution, predicted_range
+
+TICKS_PER_MS = 81840
+CODE_Q = TICKS_PER_MS << 32
+CHIP_Q = 80 << 32
+NS = 81.84e6 * 1e-9 * 2 ** 32
+
+
+def ticks_q(nanoseconds):
+    return int(round(nanoseconds * NS))
+
+
+class Bench:
+    """Writes one vector file and steps the solution model alongside it."""
+
+    def __init__(self, path, rng):
+        self.handle = open(path, "w")
+        self.rng = rng
+        self.model = Solution()
+        self.enable = 0
+        self.lock = 0
+        self.gens = [0] * NCH
+        self.weights = [1] * NCH
+        self.single = 0
+        self.single_ch = 0
+        self.thresh = 0
+        self.slew = 0
+        self.holdover = 0
+        self.latches = [Latch() for _ in range(NCH)]
+        self.deferred = []
+        self.tick = 0x100000000
+        self.preds = [None] * NCH
+        self.recent = []
+        self.pending_step = None
+
+    def line(self, *words):
+        if words[0] in ("P", "C", "D", "W", "R", "E", "y", "Y"):
+            # a commit meets the epoch only when no clock lies between them
+            for ch in self.recent:
+                self.model.commit(ch)
+            self.recent = []
+            if self.pending_step is not None:
+                self.model.time_step(self.pending_step)
+                self.pending_step = None
+        self.handle.write(" ".join(str(word) for word in words) + "\n")
+
+    def close(self):
+        self.handle.close()
+
+    # inputs
+    def channels(self, enable=None, lock=None, gens=None):
+        if enable is not None:
+            self.enable = enable
+        if lock is not None:
+            self.lock = lock
+        if gens is not None:
+            self.gens = list(gens)
+        packed = sum((g & 15) << (4 * c) for c, g in enumerate(self.gens))
+        self.line("K", hex_word(self.enable, 12), hex_word(self.lock, 12), hex_word(packed, 48))
+
+    def weight(self, ch, value):
+        self.weights[ch] = value
+        self.line("Q", hex_word(ch, 4), hex_word(value, 16))
+
+    def config(self, single=None, single_ch=None, thresh=None, slew=None, holdover=None):
+        if single is not None:
+            self.single = single
+        if single_ch is not None:
+            self.single_ch = single_ch
+        if thresh is not None:
+            self.thresh = thresh
+        if slew is not None:
+            self.slew = slew
+        if holdover is not None:
+            if holdover and not self.holdover:
+                self.model.holdover_rise()
+            self.holdover = holdover
+        self.line("G", self.single, hex_word(self.single_ch, 4), hex_word(self.thresh, 32),
+                  hex_word(self.slew, 32), self.holdover)
+        if holdover is not None:
+            # the mark is a register: let it settle before any latch_done
+            self.idle(1)
+
+    def latch(self, ch, latch):
+        self.latches[ch] = latch
+        self.line("M", hex_word(ch, 4), latch.valid, hex_word(latch.gen, 4), hex_word(latch.chip, 10),
+                  hex_word(latch.frac, 32), hex_word(latch.tx_tick, 48), hex_word(latch.carr_cyc, 32),
+                  hex_word(latch.carr_phase, 32))
+
+    def write(self, ch, field, data):
+        self.line("P", hex_word(ch, 4), field, hex_word(data, 32))
+        self.model.write(ch, field, data)
+
+    def predict(self, ch, c0, c1, c2, tref):
+        for field, data in ((0, c0 & mask(32)), (1, (c0 >> 32) & mask(32)), (2, c1), (3, c2),
+                            (4, tref & mask(32)), (5, (tref >> 32) & mask(16))):
+            self.write(ch, field, data)
+
+    def commit(self, ch, gap=1):
+        """A commit; in the epoch_stb clock it waits one more epoch."""
+        self.line("C", hex_word(ch, 4))
+        self.recent = [ch]
+        if gap:
+            self.line("W", hex_word(gap, 8))
+
+    def edge(self, step=None, single=None, single_ch=None):
+        if single is not None or single_ch is not None:
+            self.config(single=single, single_ch=single_ch)
+        self.line("D", 1 if step is not None else 0, hex_word(step or 0, 32))
+        self.model.edge(self.single, self.single_ch)
+        # a step in the clock before latch_done belongs to that epoch's solve
+        self.pending_step = step
+
+    def idle(self, clocks):
+        self.line("W", hex_word(clocks, 16))
+
+    def reset(self, clocks=3):
+        self.line("R", hex_word(clocks, 8))
+        self.pending_step = None
+        self.model.reset()
+        self.deferred = []
+        self.recent = []
+
+    def epoch(self, tick=None, commit_ch=None, edge=False, step=None, stb_step=None, mid_step=None,
+              done_step=None, reset_after=None):
+        """One epoch. stb_step is a step in the epoch_stb clock, step one in the
+        latch_done clock, mid_step (delay, D) one during the solve and done_step
+        one in the sol_done clock."""
+        if tick is not None:
+            self.tick = tick
+        step_sum = 0
+        if stb_step is not None:
+            self.edge(step=stb_step)
+        self.deferred = self.recent
+        self.recent = []
+        if self.pending_step is not None:
+            step_sum += self.pending_step
+            self.pending_step = None
+        self.line("E", hex_word(self.tick, 48), int(commit_ch is not None),
+                  hex_word(commit_ch or 0, 4), int(edge or step is not None),
+                  int(step is not None), hex_word(step or 0, 32))
+        if step is not None:
+            step_sum += step
+        if reset_after is not None:
+            self.idle(reset_after)
+            self.reset()
+            return None
+        deferred = self.deferred
+        self.deferred = []
+        if mid_step is not None:
+            self.idle(mid_step[0])
+            self.line("D", 1, hex_word(mid_step[1], 32))
+            step_sum += mid_step[1]
+        if edge or step is not None:
+            self.model.edge(self.single, self.single_ch)
+        out = self.model.epoch(self.tick, self.latches, self.enable, self.lock, self.gens,
+                               self.weights, self.thresh, self.slew, step_sum)
+        if mid_step is not None:
+            self.model.edge(self.single, self.single_ch)
+        for ch in deferred:
+            self.model.commit(ch)
+        if commit_ch is not None:
+            self.model.commit(commit_ch)
+        if done_step is not None:
+            self.line("y", 1, hex_word(done_step, 32))
+            self.model.edge(self.single, self.single_ch)
+            self.model.time_step(done_step)
+        else:
+            self.line("Y")
+        self.line("X", out["valid"], hex_word(out["bias"], 64), hex_word(out["raw"], 64),
+                  hex_word(out["toffs"], 64), hex_word(out["used"], 12), hex_word(out["count"], 4),
+                  hex_word(out["tick"], 48))
+        for c in range(NCH):
+            self.line("V", hex_word(c, 4), hex_word(self.model.residual[c], 64),
+                      self.model.status[c])
+        self.line("Z", hex_word(self.model.committed(self.gens), 12))
+        return out
+
+    # scene helpers
+    def satellite_latch(self, ch, residual, valid=1):
+        """Latch of channel ch whose residual against its prediction is residual."""
+        staged = self.preds[ch]
+        rho = predicted_range(self.tick, staged) if staged is not None else 0
+        pr = signed(rho + residual, 64)
+        total = (self.tick << 32) - pr
+        period = total // CODE_Q
+        rem = total - period * CODE_Q
+        chip = rem // CHIP_Q
+        frac = (rem - chip * CHIP_Q) // 80
+        latch = Latch(valid=valid, gen=self.gens[ch], chip=chip, frac=frac,
+                      tx_tick=wrap(period * TICKS_PER_MS, 48),
+                      carr_cyc=self.rng.getrandbits(32), carr_phase=self.rng.getrandbits(32))
+        self.latch(ch, latch)
+
+    def satellite_prediction(self, ch, tref=None, spread=True):
+        from mwmodel.solution import Prediction
+        pred = Prediction()
+        pred.c0 = ticks_q(self.rng.uniform(67e6, 86e6))
+        pred.c1 = wrap(self.rng.randint(-900_000_000, 900_000_000), 32) if spread else 0
+        pred.c2 = wrap(self.rng.randint(-2_000_000, 2_000_000), 32) if spread else 0
+        pred.tref = wrap(self.tick + (self.rng.randint(-2_000_000_000, 2_000_000_000)
+                                      if tref is None else tref), 48)
+        self.preds[ch] = pred
+        self.predict(ch, pred.c0, pred.c1, pred.c2, pred.tref)
+        return pred
+
+
+def open_bench(out, name, seed):
+    return Bench(os.path.join(out, name + ".vec"), random.Random(seed * 7919 + zlib.crc32(name.encode())))
+
+
+def start(bench, channels, period_ms=1000):
+    bench.reset()
+    bench.config(single=0, single_ch=0, thresh=0, slew=0, holdover=0)
+    bench.channels(enable=channels, lock=channels, gens=[0] * NCH)
+    for ch in range(NCH):
+        bench.weight(ch, 1)
+        if (channels >> ch) & 1:
+            bench.satellite_prediction(ch)
+            bench.commit(ch)
+    bench.period = period_ms * TICKS_PER_MS
+
+
+def advance(bench, jitter=True):
+    bench.tick = wrap(bench.tick + bench.period + (bench.rng.randint(0, 4) if jitter else 0), 48)
+
+
+def scenario_random(out, seed):
+    bench = open_bench(out, "sol_random", seed)
+    rng = bench.rng
+    start(bench, mask(12))
+    bias_ns = rng.uniform(-2000, 2000)
+    for k in range(400):
+        advance(bench)
+        bias_ns += rng.gauss(0, 3)
+        # host and channel events
+        roll = rng.random()
+        if roll < 0.05:
+            ch = rng.randrange(NCH)
+            gens = list(bench.gens)
+            gens[ch] = (gens[ch] + 1) & 15
+            bench.channels(gens=gens)
+            if rng.random() < 0.7:
+                bench.satellite_prediction(ch)
+                bench.commit(ch, gap=rng.choice([0, 1, 1]))
+        elif roll < 0.10:
+            bench.channels(enable=rng.getrandbits(12) | rng.getrandbits(12),
+                           lock=rng.getrandbits(12) | rng.getrandbits(12))
+        elif roll < 0.15:
+            bench.weight(rng.randrange(NCH), rng.choice([0, 1, 2, 100, 65535, rng.getrandbits(16)]))
+        elif roll < 0.20:
+            bench.config(thresh=rng.choice([0, 0x10000, 0x4000, 0x80000, rng.getrandbits(24)]),
+                         slew=rng.choice([0, 0x100, 0x10000, rng.getrandbits(20)]))
+        elif roll < 0.24:
+            bench.edge(single=rng.getrandbits(1), single_ch=rng.randrange(16))
+        elif roll < 0.27:
+            bench.edge(step=rng.randint(-5000, 5000))
+        elif roll < 0.30:
+            bench.config(holdover=1 - bench.holdover)
+        elif roll < 0.33:
+            ch = rng.randrange(NCH)
+            bench.satellite_prediction(ch, tref=rng.choice([None, 1 << 40, -(1 << 33)]))
+            bench.commit(ch, gap=rng.choice([0, 1]))
+        for ch in range(NCH):
+            error = rng.gauss(0, 5)
+            if rng.random() < 0.08:
+                error += rng.choice([-1, 1]) * rng.uniform(50, 5000)
+            bench.satellite_latch(ch, ticks_q(bias_ns + error), valid=int(rng.random() > 0.05))
+        kind = rng.random()
+        if kind < 0.05:
+            bench.epoch(reset_after=rng.randint(1, 300))
+            bench.config(single=0, single_ch=0)
+            for ch in range(NCH):
+                if bench.preds[ch] is not None:
+                    bench.satellite_prediction(ch)
+                    bench.commit(ch, gap=0 if ch == 0 else 1)
+        elif kind < 0.10:
+            bench.epoch(step=rng.randint(-3000, 3000))
+        elif kind < 0.15:
+            bench.epoch(stb_step=rng.randint(-3000, 3000))
+        elif kind < 0.20:
+            bench.epoch(mid_step=(rng.randint(1, 200), rng.randint(-3000, 3000)))
+        elif kind < 0.23:
+            ch = rng.randrange(NCH)
+            bench.epoch(commit_ch=ch)
+        else:
+            bench.epoch()
+    bench.close()
+
+
+SCENARIOS = dict(sol_random=scenario_random)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--only", action="append")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    for name, function in SCENARIOS.items():
+        if args.only and name not in args.only:
+            continue
+        function(args.out, args.seed)
+
+
+if __name__ == "__main__":
+    main()

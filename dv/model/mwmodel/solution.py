@@ -1,0 +1,219 @@
+from .fixed import clamp, mask, round_shift, signed, wrap, wrap_signed
+
+NCH = 12
+BIAS_W = 64
+TICK_W = 48
+
+FIELD_C0_LO = 0
+FIELD_C0_HI = 1
+FIELD_C1 = 2
+FIELD_C2 = 3
+FIELD_TREF_LO = 4
+FIELD_TREF_HI = 5
+
+
+def sat64(value):
+    return clamp(value, -(1 << 63), (1 << 63) - 1)
+
+
+def weighted_mean(weights, residuals):
+    total = sum(w * r for w, r in zip(weights, residuals))
+    weight = sum(weights)
+    quotient, remainder = divmod(abs(total), weight)
+    if 2 * remainder >= weight:
+        quotient += 1
+    return -quotient if total < 0 else quotient
+
+
+def pseudorange(tick, chip, frac, tx_tick):
+    whole = (tick - tx_tick - 80 * chip) & mask(32)
+    return wrap_signed((whole << 32) - 80 * frac, BIAS_W)
+
+
+def predicted_range(tick, pred):
+    dt = clamp(signed(tick - pred.tref, TICK_W), -(1 << 31), (1 << 31) - 1)
+    m2 = signed(pred.c2, 32) * dt
+    c1e = signed(pred.c1, 32) + round_shift(m2, 32)
+    m1 = c1e * dt
+    return wrap_signed(signed(pred.c0, 64) + round_shift(m1, 16), BIAS_W)
+
+
+class Prediction:
+    def __init__(self):
+        self.c0 = 0
+        self.c1 = 0
+        self.c2 = 0
+        self.tref = 0
+
+    def copy(self):
+        other = Prediction()
+        other.__dict__.update(self.__dict__)
+        return other
+
+    def write(self, field, data):
+        data &= mask(32)
+        if field == FIELD_C0_LO:
+            self.c0 = (self.c0 & ~mask(32)) | data
+        elif field == FIELD_C0_HI:
+            self.c0 = (self.c0 & mask(32)) | (data << 32)
+        elif field == FIELD_C1:
+            self.c1 = data
+        elif field == FIELD_C2:
+            self.c2 = data
+        elif field == FIELD_TREF_LO:
+            self.tref = (self.tref & ~mask(32)) | data
+        elif field == FIELD_TREF_HI:
+            self.tref = (self.tref & mask(32)) | ((data & mask(16)) << 32)
+
+    def read(self, field):
+        return {FIELD_C0_LO: self.c0 & mask(32), FIELD_C0_HI: self.c0 >> 32,
+                FIELD_C1: self.c1, FIELD_C2: self.c2, FIELD_TREF_LO: self.tref & mask(32),
+                FIELD_TREF_HI: self.tref >> 32}.get(field, 0)
+
+
+class Latch:
+    def __init__(self, valid=0, gen=0, chip=0, frac=0, tx_tick=0, carr_cyc=0, carr_phase=0):
+        self.valid = valid
+        self.gen = gen
+        self.chip = chip
+        self.frac = frac
+        self.tx_tick = tx_tick
+        self.carr_cyc = carr_cyc
+        self.carr_phase = carr_phase
+
+
+class Solution:
+    """Time solution, stepped once per epoch."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.staging = [Prediction() for _ in range(NCH)]
+        self.active = [Prediction() for _ in range(NCH)]
+        self.active_valid = [False] * NCH
+        self.active_gen = [0] * NCH
+        self.commit_mark = [False] * NCH
+        self.single = 0
+        self.single_ch = 0
+        self.kept = [0] * NCH
+        self.kept_used = [False] * NCH
+        self.kept_gen = [0] * NCH
+        self.kept_raw = 0
+        self.any_valid = False
+        self.holdover_mark = False
+        self.toffs = 0
+        self.out = dict(valid=0, bias=0, raw=0, toffs=0, used=0, count=0, tick=0)
+        self.residual = [0] * NCH
+        self.status = [0] * NCH
+
+    # host side
+    def write(self, ch, field, data):
+        self.staging[ch].write(field, data)
+
+    def commit(self, ch):
+        self.commit_mark[ch] = True
+
+    def committed(self, gens):
+        return sum(1 << c for c in range(NCH)
+                   if self.active_valid[c] and self.active_gen[c] == gens[c])
+
+    def edge(self, single, single_ch):
+        self.single = single
+        self.single_ch = single_ch
+
+    def holdover_rise(self):
+        self.holdover_mark = True
+
+    def time_step(self, step):
+        self.kept = [wrap_signed(p + (step << 32), BIAS_W) for p in self.kept]
+        self.kept_raw = wrap_signed(self.kept_raw + (step << 32), BIAS_W)
+
+    def epoch(self, tick, latches, enable, lock, gens, weights, thresh, slew, step_sum=0):
+        """Solve one epoch; step_sum is the sum of steps during the solve."""
+        # waiting commits
+        for c in range(NCH):
+            if self.commit_mark[c]:
+                self.active[c] = self.staging[c].copy()
+                self.active_gen[c] = gens[c]
+                self.active_valid[c] = True
+                self.commit_mark[c] = False
+
+        # residuals
+        measured = [False] * NCH
+        residual = [0] * NCH
+        for c in range(NCH):
+            latch = latches[c]
+            measured[c] = bool((enable >> c) & 1 and (lock >> c) & 1 and latch.valid
+                               and latch.gen == gens[c] and self.active_valid[c]
+                               and self.active_gen[c] == latch.gen)
+            if measured[c]:
+                residual[c] = wrap_signed(
+                    pseudorange(tick, latch.chip, latch.frac, latch.tx_tick)
+                    - predicted_range(tick, self.active[c]), BIAS_W)
+        eligible = [measured[c] and weights[c] != 0 and (not self.single or c == self.single_ch)
+                    for c in range(NCH)]
+
+        # median test
+        rejected = [False] * NCH
+        chosen = [c for c in range(NCH) if eligible[c]]
+        if len(chosen) >= 3 and thresh != 0:
+            ranked = sorted(residual[c] for c in chosen)
+            n = len(ranked)
+            if n % 2:
+                median = ranked[n // 2]
+            else:
+                median = round_shift(ranked[n // 2 - 1] + ranked[n // 2], 1)
+            for c in chosen:
+                rejected[c] = abs(residual[c] - median) > (thresh << 16)
+        used = [eligible[c] and not rejected[c] for c in range(NCH)]
+        valid = any(used)
+
+        # weighted bias and continuity
+        if valid:
+            members = [c for c in range(NCH) if used[c]]
+            raw = weighted_mean([weights[c] for c in members], [residual[c] for c in members])
+            common = [c for c in members if self.kept_used[c] and self.kept_gen[c] == gens[c]]
+            if self.holdover_mark:
+                common = []
+            old = [c for c in range(NCH) if self.kept_used[c]]
+            changed = self.holdover_mark or common != members or common != old
+            if not changed:
+                step = 0
+            elif common:
+                now = weighted_mean([weights[c] for c in common], [residual[c] for c in common])
+                before = weighted_mean([weights[c] for c in common], [self.kept[c] for c in common])
+                step = wrap_signed(raw - now + before - self.kept_raw, BIAS_W)
+            else:
+                step = wrap_signed(raw - self.kept_raw, BIAS_W)
+            if not self.any_valid:
+                self.toffs = 0
+            else:
+                x = sat64(self.toffs + step)
+                limit = slew << 16
+                self.toffs = x - limit if x > limit else (x + limit if x < -limit else 0)
+            bias = wrap_signed(raw - self.toffs, BIAS_W)
+
+            correction = step_sum << 32
+            raw = wrap_signed(raw + correction, BIAS_W)
+            bias = wrap_signed(bias + correction, BIAS_W)
+            self.kept = [wrap_signed(residual[c] + correction, BIAS_W) if measured[c] else 0
+                         for c in range(NCH)]
+            self.kept_used = used
+            self.kept_gen = [latches[c].gen for c in range(NCH)]
+            self.kept_raw = raw
+            self.any_valid = True
+            self.holdover_mark = False
+            self.out = dict(valid=1, bias=bias, raw=raw, toffs=self.toffs,
+                            used=sum(1 << c for c in members), count=len(members), tick=tick)
+        else:
+            if step_sum:
+                self.time_step(step_sum)
+            self.out = dict(self.out, valid=0, used=0, count=0, tick=tick)
+
+        correction = step_sum << 32
+        self.residual = [wrap_signed(residual[c] + correction, BIAS_W) if measured[c] else 0
+                         for c in range(NCH)]
+        self.status = [int(used[c]) | (int(measured[c]) << 1) | (int(rejected[c]) << 2)
+                       for c in range(NCH)]
+        return self.out
