@@ -1,0 +1,137 @@
+`include "mw_defs.vh"
+
+module mw_pps_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [`MW_TICK_W-1:0] tick,
+
+    input logic                   s_target_valid,
+    input logic [ `MW_TICK_W-1:0] s_target_tick,
+    input logic [`MW_TFRAC_W-1:0] s_target_frac,
+
+    input logic                     pps,
+    input logic                     edge_stb,
+    input logic                     corr_evt,
+    input logic [`MW_CORR_PS_W-1:0] corr_ps,
+    input logic [   `MW_TICK_W-1:0] edge_tick,
+    input logic                     late_evt,
+
+    input logic                   busy_reg,
+    input logic                   armed_reg,
+    input logic [           31:0] target_lo_reg,
+    input logic [           15:0] target_hi_reg,
+    input logic [`MW_TFRAC_W-1:0] target_frac_reg,
+    input logic [`MW_WIDTH_W-1:0] width_limit_reg
+);
+
+  localparam int TicksPerMs = 81840;
+  localparam int CorrPsMax = 6110;
+
+  logic                   open_reg;
+  logic [`MW_WIDTH_W-1:0] high_count_reg;
+  logic [`MW_WIDTH_W-1:0] pulse_width_reg;
+  logic [           95:0] target_full;
+  logic [           95:0] edge_plus_corr;
+  logic [           47:0] ahead;
+
+  assign target_full = {target_hi_reg, target_lo_reg, target_frac_reg};
+  assign edge_plus_corr = {edge_tick, 48'd0} + {{48{target_frac_reg[47]}}, target_frac_reg};
+  assign ahead = edge_tick - tick;
+
+  // posted edge not yet fired, and pin high time since the edge
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg        <= 1'b0;
+      high_count_reg  <= '0;
+      pulse_width_reg <= '0;
+    end else begin
+      if (corr_evt) begin
+        open_reg <= 1'b1;
+      end else if (edge_stb) begin
+        open_reg <= 1'b0;
+      end
+      if (edge_stb) begin
+        high_count_reg  <= 24'd1;
+        pulse_width_reg <= width_limit_reg;
+      end else if (pps) begin
+        high_count_reg <= high_count_reg + 24'd1;
+      end
+    end
+  end
+
+  // reset
+  a_pps_reset :
+  assert property (@(posedge clk) !rst_n |=> !pps && !edge_stb && !corr_evt);
+
+  // target intake only while idle
+  a_target_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) s_target_valid |-> !busy_reg && !armed_reg);
+
+  // one edge per posting, at the posted tick
+  a_edge_after_post :
+  assert property (@(posedge clk) disable iff (!rst_n) edge_stb |-> open_reg);
+  a_edge_at_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) edge_stb |-> tick == edge_tick);
+  a_no_post_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_evt |-> !open_reg);
+  a_posted_edge_fires :
+  assert property (@(posedge clk) disable iff (!rst_n) !(open_reg && !edge_stb && tick == edge_tick));
+
+  // posting at least 1 ms ahead unless flagged late
+  a_post_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corr_evt && !late_evt |-> !ahead[47] && ahead >= 48'(TicksPerMs));
+  a_late_with_post :
+  assert property (@(posedge clk) disable iff (!rst_n) late_evt |-> corr_evt);
+
+  // edge plus correction is the target
+  a_edge_plus_corr :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_evt |-> edge_plus_corr == target_full);
+  a_corr_ps_range :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_evt |-> $signed(
+      corr_ps
+  ) <= CorrPsMax && $signed(
+      corr_ps
+  ) >= -CorrPsMax);
+
+  // pin rises only at an edge and stays high for its width
+  a_pps_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) pps && !$past(pps) |-> edge_stb);
+  a_edge_pin_high :
+  assert property (@(posedge clk) disable iff (!rst_n) edge_stb |-> pps);
+  a_pps_width_max :
+  assert property (@(posedge clk) disable iff (!rst_n) pps && !edge_stb |-> high_count_reg < pulse_width_reg);
+  a_pps_width_full :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      pps
+  ) && !pps && $past(
+      rst_n
+  ) |-> $past(
+      high_count_reg
+  ) + 24'd1 == $past(
+      pulse_width_reg
+  ));
+
+endmodule
+
+bind mw_pps mw_pps_chk u_mw_pps_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tick           (tick),
+    .s_target_valid (s_target_valid),
+    .s_target_tick  (s_target_tick),
+    .s_target_frac  (s_target_frac),
+    .pps            (pps),
+    .edge_stb       (edge_stb),
+    .corr_evt       (corr_evt),
+    .corr_ps        (corr_ps),
+    .edge_tick      (edge_tick),
+    .late_evt       (late_evt),
+    .busy_reg       (busy_reg),
+    .armed_reg      (armed_reg),
+    .target_lo_reg  (target_lo_reg),
+    .target_hi_reg  (target_hi_reg),
+    .target_frac_reg(target_frac_reg),
+    .width_limit_reg(width_limit_reg)
+);

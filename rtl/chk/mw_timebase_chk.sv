@@ -1,0 +1,158 @@
+`include "mw_defs.vh"
+
+module mw_timebase_chk #(
+    parameter int DIST_W = 36,
+    parameter int QUARTER_W = 25
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  smp_valid,
+    input logic [`MW_TICK_W-1:0] tick,
+    input logic                  cadence_evt,
+    input logic                  running,
+    input logic                  run_err_evt,
+
+    input logic [`MW_PERIOD_MS_W-1:0] shd_period_ms,
+    input logic [`MW_PERIOD_MS_W-1:0] act_period_ms,
+
+    input logic                  epoch_stb,
+    input logic                  edge_stb,
+    input logic                  m_target_valid,
+    input logic [`MW_TICK_W-1:0] m_target_tick,
+    input logic                  clamp_evt,
+    input logic                  tstep_stb,
+    input logic [`MW_STEP_W-1:0] tstep_ticks,
+
+    input logic                 init_wait_reg,
+    input logic                 due_reg,
+    input logic [         31:0] bnd_lo_reg,
+    input logic [         15:0] bnd_hi_reg,
+    input logic                 bnd_carry_reg,
+    input logic [   DIST_W-1:0] dist_reg,
+    input logic [QUARTER_W-1:0] settle_thr_reg,
+    input logic                 settle_do,
+    input logic                 advance_do,
+    input logic [QUARTER_W-1:0] op_quarter_reg,
+    input logic [         95:0] offset_reg
+);
+
+  logic              target_open_reg;
+  logic [DIST_W-1:0] dist_expected;
+  logic [      47:0] target_ahead;
+  logic [      47:0] step_ext;
+  logic [      95:0] quarter_full;
+
+  assign dist_expected = DIST_W'({bnd_hi_reg, bnd_lo_reg} - tick);
+  assign target_ahead = m_target_tick - tick;
+  assign step_ext = {{(48 - `MW_STEP_W) {tstep_ticks[`MW_STEP_W-1]}}, tstep_ticks};
+  assign quarter_full = {23'd0, op_quarter_reg, 48'd0};
+
+  // target sent, edge not yet seen
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      target_open_reg <= 1'b0;
+    end else if (m_target_valid) begin
+      target_open_reg <= 1'b1;
+    end else if (edge_stb) begin
+      target_open_reg <= 1'b0;
+    end
+  end
+
+  // tick counter and steps
+  a_tick_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> tick == $past(
+      tick
+  ) + 48'd1 + ($past(
+      tstep_stb
+  ) ? $past(
+      step_ext
+  ) : 48'd0));
+  a_step_at_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) tstep_stb |-> edge_stb && running);
+
+  // schedule
+  a_run_or_error :
+  assert property (@(posedge clk) disable iff (!rst_n) run_err_evt |-> !running);
+  a_cadence_with_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) cadence_evt |-> smp_valid);
+  a_epoch_with_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_stb |-> smp_valid && running && due_reg);
+  a_epoch_at_or_after :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_stb |-> $signed(
+      {bnd_hi_reg, bnd_lo_reg} - tick
+  ) <= 0);
+  a_dist_tracks_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && !init_wait_reg && !bnd_carry_reg |-> dist_reg == dist_expected);
+  a_settled_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) settle_do |-> $signed(
+      dist_reg
+  ) >= $signed(
+      {{(DIST_W - QUARTER_W) {1'b0}}, settle_thr_reg}
+  ));
+  a_skip_no_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) advance_do |-> !epoch_stb && !due_reg);
+  a_period_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      edge_stb
+  ) && $past(
+      rst_n
+  ) |-> act_period_ms == $past(
+      shd_period_ms
+  ));
+
+  // targets: one per edge, ahead of T, within a quarter period
+  a_one_target_per_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) m_target_valid |-> !target_open_reg);
+  a_edge_after_target :
+  assert property (@(posedge clk) disable iff (!rst_n) edge_stb |-> target_open_reg);
+  a_target_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_target_valid |-> !target_ahead[47] && target_ahead >= 48'd127);
+  a_offset_clamped :
+  assert property (@(posedge clk) disable iff (!rst_n) m_target_valid |-> $signed(
+      offset_reg
+  ) <= $signed(
+      quarter_full
+  ) && $signed(
+      offset_reg
+  ) >= -$signed(
+      quarter_full
+  ));
+  a_clamp_with_target :
+  assert property (@(posedge clk) disable iff (!rst_n) clamp_evt |-> m_target_valid);
+
+endmodule
+
+bind mw_timebase mw_timebase_chk u_mw_timebase_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .smp_valid     (smp_valid),
+    .tick          (tick),
+    .cadence_evt   (cadence_evt),
+    .running       (running),
+    .run_err_evt   (run_err_evt),
+    .shd_period_ms (shd_period_ms),
+    .act_period_ms (act_period_ms),
+    .epoch_stb     (epoch_stb),
+    .edge_stb      (edge_stb),
+    .m_target_valid(m_target_valid),
+    .m_target_tick (m_target_tick),
+    .clamp_evt     (clamp_evt),
+    .tstep_stb     (tstep_stb),
+    .tstep_ticks   (tstep_ticks),
+    .init_wait_reg (init_wait_reg),
+    .due_reg       (due_reg),
+    .bnd_lo_reg    (bnd_lo_reg),
+    .bnd_hi_reg    (bnd_hi_reg),
+    .bnd_carry_reg (bnd_carry_reg),
+    .dist_reg      (dist_reg),
+    .settle_thr_reg(settle_thr_reg),
+    .settle_do     (settle_do),
+    .advance_do    (advance_do),
+    .op_quarter_reg(op_quarter_reg),
+    .offset_reg    (offset_reg)
+);
