@@ -175,8 +175,8 @@ output bias is ``b = raw - toffs``, wrapped.
 
 The first valid epoch after the loop entered holdover is a set change with C
 empty. The solution sets a mark in every clock where ``holdover`` is high and
-was low in the clock before, and clears it at the end of every valid epoch. A
-valid epoch that starts with the mark set uses C empty.
+was low in the clock before. A valid epoch that starts (``latch_done``) with
+the mark set uses C empty and clears the mark at its end.
 
 At the end of a valid epoch, p, pu, pg and praw take the values of epoch k
 (``p[c] = 0`` for a channel not measured).
@@ -205,8 +205,8 @@ difference and is never corrected.
 Results
 -------
 
-``sol_done`` is high for one clock once per ``latch_done``, valid or not,
-about 800 clocks after it. The ports hold until the next ``sol_done``.
+``sol_done`` is high for one clock once per ``latch_done``, valid or not, at
+most 2,000 clocks after it. The ports hold until the next ``sol_done``.
 
 .. list-table::
    :header-rows: 1

@@ -8,24 +8,24 @@ module mw_time_solution (
     input wire                  tstep_stb,
     input wire [`MW_STEP_W-1:0] tstep_ticks,
 
-    input  wire                        latch_done,
-    input  wire [      `MW_TICK_W-1:0] meas_tick,
-    output wire [        `MW_CH_W-1:0] m_meas_sel,
-    input  wire                        m_meas_valid,
-    input  wire [       `MW_GEN_W-1:0] m_meas_gen,
-    input  wire [      `MW_CHIP_W-1:0] m_meas_chip,
-    input  wire [       `MW_NCO_W-1:0] m_meas_frac,
-    input  wire [      `MW_TICK_W-1:0] m_meas_tx_tick,
-    input  wire [  `MW_CARR_CYC_W-1:0] m_meas_carr_cyc,
-    input  wire [       `MW_NCO_W-1:0] m_meas_carr_phase,
+    input  wire                      latch_done,
+    input  wire [    `MW_TICK_W-1:0] meas_tick,
+    output wire [      `MW_CH_W-1:0] m_meas_sel,
+    input  wire                      m_meas_valid,
+    input  wire [     `MW_GEN_W-1:0] m_meas_gen,
+    input  wire [    `MW_CHIP_W-1:0] m_meas_chip,
+    input  wire [     `MW_NCO_W-1:0] m_meas_frac,
+    input  wire [    `MW_TICK_W-1:0] m_meas_tx_tick,
+    input  wire [`MW_CARR_CYC_W-1:0] m_meas_carr_cyc,
+    input  wire [     `MW_NCO_W-1:0] m_meas_carr_phase,
 
-    input wire [                 `MW_NCH-1:0] ch_enable,
-    input wire [                 `MW_NCH-1:0] ch_lock,
-    input wire [      `MW_NCH*`MW_GEN_W-1:0] ch_gen,
-    input wire [   `MW_NCH*`MW_WEIGHT_W-1:0] ch_weight,
+    input wire [             `MW_NCH-1:0] ch_enable,
+    input wire [             `MW_NCH-1:0] ch_lock,
+    input wire [   `MW_NCH*`MW_GEN_W-1:0] ch_gen,
+    input wire [`MW_NCH*`MW_WEIGHT_W-1:0] ch_weight,
 
-    input wire                shd_single,
-    input wire [`MW_CH_W-1:0] shd_single_ch,
+    input wire                    shd_single,
+    input wire [    `MW_CH_W-1:0] shd_single_ch,
     input wire [`MW_THRESH_W-1:0] cfg_median_thresh,
     input wire [`MW_THRESH_W-1:0] cfg_slew_limit,
     input wire                    holdover,
@@ -47,12 +47,1017 @@ module mw_time_solution (
     output wire [`MW_BIAS_W-1:0] sol_raw_bias,
     output wire [`MW_BIAS_W-1:0] sol_toffs,
     output wire [   `MW_NCH-1:0] sol_used,
-    output wire [   `MW_CH_W-1:0] sol_count,
+    output wire [  `MW_CH_W-1:0] sol_count,
     output wire [`MW_TICK_W-1:0] sol_tick,
 
     input  wire [  `MW_CH_W-1:0] res_rd_ch,
     output wire [`MW_BIAS_W-1:0] res_rd_data,
     output wire [           2:0] res_rd_status
 );
+
+  localparam W = 96;
+  localparam NCH = `MW_NCH;
+  localparam [`MW_CH_W-1:0] LAST_CH = NCH - 1;
+
+  localparam OP_ADD = 2'd0;
+  localparam OP_SUB = 2'd1;
+  localparam OP_MUL = 2'd2;
+  localparam OP_RND = 2'd3;
+
+  // sequencer steps
+  localparam PC_IDLE = 6'd0;
+  localparam PC_RD_SEL = 6'd1;
+  localparam PC_RD_LATCH = 6'd2;
+  localparam PC_RS_N1 = 6'd3;
+  localparam PC_RS_N2 = 6'd4;
+  localparam PC_RS_MUL80 = 6'd5;
+  localparam PC_RS_PR = 6'd6;
+  localparam PC_RS_DT = 6'd7;
+  localparam PC_RS_CLAMP = 6'd8;
+  localparam PC_RS_M2 = 6'd9;
+  localparam PC_RS_RND32 = 6'd10;
+  localparam PC_RS_C1E = 6'd11;
+  localparam PC_RS_M1 = 6'd12;
+  localparam PC_RS_RND16 = 6'd13;
+  localparam PC_RS_RHO = 6'd14;
+  localparam PC_RS_RES = 6'd15;
+  localparam PC_RS_NEXT = 6'd16;
+  localparam PC_MED = 6'd17;
+  localparam PC_RANK = 6'd18;
+  localparam PC_MED_ADD = 6'd19;
+  localparam PC_MED_RND = 6'd20;
+  localparam PC_REJ = 6'd21;
+  localparam PC_REJ_SUB = 6'd22;
+  localparam PC_REJ_CHECK = 6'd23;
+  localparam PC_USED = 6'd24;
+  localparam PC_RAW = 6'd25;
+  localparam PC_CONT = 6'd26;
+  localparam PC_MC_CUR = 6'd27;
+  localparam PC_MC_PREV = 6'd28;
+  localparam PC_ST_A = 6'd29;
+  localparam PC_ST_B = 6'd30;
+  localparam PC_ST_C = 6'd31;
+  localparam PC_ST_EMPTY = 6'd32;
+  localparam PC_SUM = 6'd33;
+  localparam PC_SLEW = 6'd34;
+  localparam PC_SLEW_OP = 6'd35;
+  localparam PC_BIAS = 6'd36;
+  localparam PC_FINAL = 6'd37;
+  localparam PC_WM_INIT = 6'd40;
+  localparam PC_WM_CH = 6'd41;
+  localparam PC_WM_VAL = 6'd42;
+  localparam PC_WM_LO = 6'd43;
+  localparam PC_WM_HI = 6'd44;
+  localparam PC_WM_PROD = 6'd45;
+  localparam PC_WM_ACC = 6'd46;
+  localparam PC_WM_ABS = 6'd47;
+  localparam PC_WM_DIV = 6'd48;
+  localparam PC_WM_RND = 6'd49;
+  localparam PC_WM_NEG = 6'd50;
+
+  integer                     i;
+
+  // per-channel results of the epoch
+  reg     [   `MW_BIAS_W-1:0] res_reg                                   [0:NCH-1];
+  reg     [ `MW_WEIGHT_W-1:0] weight_reg                                [0:NCH-1];
+  reg     [    `MW_GEN_W-1:0] gen_reg                                   [0:NCH-1];
+  reg     [          NCH-1:0] meas_reg;
+  reg     [          NCH-1:0] elig_reg;
+  reg     [          NCH-1:0] rej_reg;
+  reg     [          NCH-1:0] used_reg;
+
+  // kept from the last valid epoch
+  reg     [   `MW_BIAS_W-1:0] prev_res_reg                              [0:NCH-1];
+  reg     [    `MW_GEN_W-1:0] prev_gen_reg                              [0:NCH-1];
+  reg     [          NCH-1:0] prev_used_reg;
+  reg     [   `MW_BIAS_W-1:0] prev_raw_reg;
+  reg                         any_valid_reg;
+  reg     [   `MW_STEP_W-1:0] prev_corr_reg;
+
+  // step bookkeeping
+  reg     [   `MW_STEP_W-1:0] snap_reg;
+  reg     [   `MW_STEP_W-1:0] win_reg;
+  reg     [   `MW_STEP_W-1:0] res_corr_reg;
+  reg                         step_d1_reg;
+  reg     [   `MW_STEP_W-1:0] step_d1_ticks_reg;
+
+  // holdover mark
+  reg                         hold_d1_reg;
+  reg                         mark_reg;
+  reg                         mark_used_reg;
+
+  // active mode copies
+  reg                         single_reg;
+  reg     [     `MW_CH_W-1:0] single_ch_reg;
+
+  // sequencer and work registers
+  reg     [              5:0] pc_reg;
+  reg     [              5:0] ret_reg;
+  reg                         issued_reg;
+  reg     [     `MW_CH_W-1:0] ch_reg;
+  reg     [     `MW_CH_W-1:0] other_reg;
+  reg     [     `MW_CH_W-1:0] rank_reg;
+  reg     [   `MW_TICK_W-1:0] ts_reg;
+  reg     [   `MW_CHIP_W-1:0] chip_reg;
+  reg     [    `MW_NCO_W-1:0] frac_reg;
+  reg     [   `MW_TICK_W-1:0] tx_reg;
+  reg     [             31:0] count_reg;
+  reg     [             31:0] dt_reg;
+  reg     [   `MW_BIAS_W-1:0] pr_reg;
+  reg     [            W-1:0] tmp_reg;
+  reg     [   `MW_BIAS_W-1:0] hi_part_reg;
+  reg     [            W-1:0] acc_reg;
+  reg     [             31:0] wsum_reg;
+  reg     [   `MW_BIAS_W-1:0] val_reg;
+  reg     [          NCH-1:0] wm_mask_reg;
+  reg                         wm_prev_reg;
+  reg                         neg_reg;
+  reg     [   `MW_BIAS_W-1:0] med_lo_reg;
+  reg     [   `MW_BIAS_W-1:0] med_hi_reg;
+  reg     [   `MW_BIAS_W-1:0] med_reg;
+  reg     [   `MW_BIAS_W-1:0] raw_reg;
+  reg     [   `MW_BIAS_W-1:0] mean_cur_reg;
+  reg     [   `MW_BIAS_W-1:0] mean_prev_reg;
+  reg     [   `MW_BIAS_W-1:0] praw_reg;
+  reg     [   `MW_BIAS_W-1:0] step_reg;
+  reg     [   `MW_BIAS_W-1:0] x_reg;
+  reg     [   `MW_BIAS_W-1:0] toffs_new_reg;
+  reg     [   `MW_BIAS_W-1:0] bias_new_reg;
+  reg     [          NCH-1:0] common_reg;
+  reg                         slew_sub_reg;
+
+  // outputs
+  reg                         done_reg;
+  reg                         valid_out_reg;
+  reg     [   `MW_BIAS_W-1:0] bias_out_reg;
+  reg     [   `MW_BIAS_W-1:0] raw_out_reg;
+  reg     [   `MW_BIAS_W-1:0] toffs_reg;
+  reg     [          NCH-1:0] used_out_reg;
+  reg     [     `MW_CH_W-1:0] count_out_reg;
+  reg     [   `MW_TICK_W-1:0] tick_out_reg;
+
+  // prediction sets
+  wire                        sel_valid;
+  wire    [    `MW_GEN_W-1:0] sel_gen;
+  wire    [`MW_PRED_C0_W-1:0] sel_c0;
+  wire    [`MW_PRED_C1_W-1:0] sel_c1;
+  wire    [`MW_PRED_C2_W-1:0] sel_c2;
+  wire    [   `MW_TICK_W-1:0] sel_tref;
+  wire                        start = latch_done && (pc_reg == PC_IDLE);
+
+  mw_sol_pred u_pred (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_pred_wr       (s_pred_wr),
+      .s_pred_ch       (s_pred_ch),
+      .s_pred_field    (s_pred_field),
+      .s_pred_wdata    (s_pred_wdata),
+      .s_pred_commit   (s_pred_commit),
+      .s_pred_commit_ch(s_pred_commit_ch),
+      .s_pred_rd_ch    (s_pred_rd_ch),
+      .s_pred_rd_field (s_pred_rd_field),
+      .s_pred_rdata    (s_pred_rdata),
+      .pred_committed  (pred_committed),
+      .apply           (start),
+      .ch_gen          (ch_gen),
+      .sel_ch          (ch_reg),
+      .sel_valid       (sel_valid),
+      .sel_gen         (sel_gen),
+      .sel_c0          (sel_c0),
+      .sel_c1          (sel_c1),
+      .sel_c2          (sel_c2),
+      .sel_tref        (sel_tref)
+  );
+
+  // shared arithmetic
+  reg          alu_start;
+  reg  [  1:0] alu_op;
+  reg  [W-1:0] alu_a;
+  reg  [W-1:0] alu_b;
+  reg  [  6:0] alu_shift;
+  wire         alu_done;
+  wire [W-1:0] alu_result;
+
+  reg          div_start;
+  wire         div_done;
+  wire [W-1:0] div_quot;
+  wire [ 31:0] div_rem;
+
+  // the divider is only started from an idle step, so its busy flag is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire         div_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mw_sol_alu u_alu (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .start (alu_start),
+      .op    (alu_op),
+      .a     (alu_a),
+      .b     (alu_b),
+      .shift (alu_shift),
+      .done  (alu_done),
+      .result(alu_result)
+  );
+
+  mw_div_iter #(
+      .NUM_W(W),
+      .DEN_W(32)
+  ) u_div (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(div_start),
+      .numer(acc_reg),
+      .denom(wsum_reg),
+      .busy (div_busy),
+      .done (div_done),
+      .quot (div_quot),
+      .rem  (div_rem)
+  );
+
+  function [W-1:0] sext;
+    input [`MW_BIAS_W-1:0] value;
+    begin
+      sext = {{(W - `MW_BIAS_W) {value[`MW_BIAS_W-1]}}, value};
+    end
+  endfunction
+
+  function [`MW_BIAS_W-1:0] sat64;
+    input [W-1:0] value;
+    begin
+      if (value[W-1:63] == {(W - 63) {value[W-1]}}) sat64 = value[63:0];
+      else if (value[W-1]) sat64 = {1'b1, 63'd0};
+      else sat64 = {1'b0, {63{1'b1}}};
+    end
+  endfunction
+
+  // magnitude above a 48-bit limit: v > lim for v >= 0, -v > lim for v < 0
+  function over_limit;
+    input [W-1:0] value;
+    input [47:0] limit;
+    reg [W-1:0] mag;
+    begin
+      mag = value[W-1] ? ~value : value;
+      if (mag[W-1:48] != {(W - 48) {1'b0}}) over_limit = 1'b1;
+      else if (value[W-1])
+        over_limit = (mag[47:32] > limit[47:32]) ||
+            ((mag[47:32] == limit[47:32]) && (mag[31:0] >= limit[31:0]));
+      else
+        over_limit = (mag[47:32] > limit[47:32]) ||
+            ((mag[47:32] == limit[47:32]) && (mag[31:0] > limit[31:0]));
+    end
+  endfunction
+
+  function [3:0] popcount;
+    input [NCH-1:0] bits;
+    integer k;
+    begin
+      popcount = 4'd0;
+      for (k = 0; k < NCH; k = k + 1) popcount = popcount + {3'd0, bits[k]};
+    end
+  endfunction
+
+  // measurement flags of the channel being read
+  wire [`MW_GEN_W-1:0] cur_gen = ch_gen[ch_reg*`MW_GEN_W+:`MW_GEN_W];
+  wire [`MW_WEIGHT_W-1:0] cur_weight = ch_weight[ch_reg*`MW_WEIGHT_W+:`MW_WEIGHT_W];
+  wire cur_measured = ch_enable[ch_reg] && ch_lock[ch_reg] && m_meas_valid &&
+      (m_meas_gen == cur_gen) && sel_valid && (sel_gen == m_meas_gen);
+  wire cur_eligible = cur_measured && (cur_weight != {`MW_WEIGHT_W{1'b0}}) &&
+      (!single_reg || (single_ch_reg == ch_reg));
+
+  // ranking compare
+  wire [`MW_BIAS_W-1:0] res_this = res_reg[ch_reg];
+  wire [`MW_BIAS_W-1:0] res_other = res_reg[other_reg];
+  wire other_less = ($signed(
+      res_other[63:32]
+  ) < $signed(
+      res_this[63:32]
+  )) || ((res_other[63:32] == res_this[63:32]) && (res_other[31:0] < res_this[31:0]));
+  wire other_equal = (res_other == res_this);
+  wire other_before = elig_reg[other_reg] && (other_less || (other_equal && (other_reg < ch_reg)));
+  wire [3:0] elig_count = popcount(elig_reg);
+  wire [3:0] used_count = popcount(elig_reg & ~rej_reg);
+  wire [3:0] rank_low = (elig_count - 4'd1) >> 1;
+  wire [3:0] rank_high = elig_count >> 1;
+
+  // limits with 16 fractional bits
+  wire [47:0] thresh_ext = {cfg_median_thresh, 16'd0};
+  wire [47:0] slew_ext = {cfg_slew_limit, 16'd0};
+
+  // continuity sets
+  reg [NCH-1:0] common_now;
+  always @* begin
+    for (i = 0; i < NCH; i = i + 1) begin
+      common_now[i] = used_reg[i] && prev_used_reg[i] && (prev_gen_reg[i] == gen_reg[i]);
+    end
+  end
+
+  wire [`MW_BIAS_W-1:0] prev_this = prev_res_reg[ch_reg];
+  wire [`MW_STEP_W-1:0] step_now = tstep_stb ? tstep_ticks : {`MW_STEP_W{1'b0}};
+  wire [`MW_STEP_W-1:0] step_d1 = step_d1_reg ? step_d1_ticks_reg : {`MW_STEP_W{1'b0}};
+  wire [`MW_STEP_W-1:0] win_final = win_reg + step_now;
+  wire round_up = ({div_rem, 1'b0} >= {1'b0, wsum_reg});
+
+  // arithmetic requests of each step
+  always @* begin
+    alu_start = 1'b0;
+    alu_op    = OP_ADD;
+    alu_a     = tmp_reg;
+    alu_b     = {W{1'b0}};
+    alu_shift = 7'd0;
+    div_start = 1'b0;
+    case (pc_reg)
+      PC_RS_MUL80: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_MUL;
+        alu_a     = {{(W - `MW_NCO_W) {1'b0}}, frac_reg};
+        alu_b     = {{(W - 7) {1'b0}}, 7'd80};
+      end
+      PC_RS_PR: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_SUB;
+        alu_a     = {32'd0, count_reg, 32'd0};
+        alu_b     = tmp_reg;
+      end
+      PC_RS_DT: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_SUB;
+        alu_a     = {{(W - `MW_TICK_W) {1'b0}}, ts_reg};
+        alu_b     = {{(W - `MW_TICK_W) {1'b0}}, sel_tref};
+      end
+      PC_RS_M2: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_MUL;
+        alu_a     = {{(W - 32) {sel_c2[31]}}, sel_c2};
+        alu_b     = {{(W - 32) {dt_reg[31]}}, dt_reg};
+      end
+      PC_RS_RND32: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_RND;
+        alu_shift = 7'd32;
+      end
+      PC_RS_C1E: begin
+        alu_start = !issued_reg;
+        alu_a     = {{(W - 32) {sel_c1[31]}}, sel_c1};
+        alu_b     = tmp_reg;
+      end
+      PC_RS_M1: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_MUL;
+        alu_b     = {{(W - 32) {dt_reg[31]}}, dt_reg};
+      end
+      PC_RS_RND16: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_RND;
+        alu_shift = 7'd16;
+      end
+      PC_RS_RHO: begin
+        alu_start = !issued_reg;
+        alu_a     = sext(sel_c0);
+        alu_b     = tmp_reg;
+      end
+      PC_RS_RES: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_SUB;
+        alu_a     = sext(pr_reg);
+        alu_b     = tmp_reg;
+      end
+      PC_MED_ADD: begin
+        alu_start = !issued_reg;
+        alu_a     = sext(med_lo_reg);
+        alu_b     = sext(med_hi_reg);
+      end
+      PC_MED_RND: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_RND;
+        alu_shift = 7'd1;
+      end
+      PC_REJ_SUB: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_SUB;
+        alu_a     = sext(res_this);
+        alu_b     = sext(med_reg);
+      end
+      PC_ST_A: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_SUB;
+        alu_a     = sext(raw_reg);
+        alu_b     = sext(mean_cur_reg);
+      end
+      PC_ST_B: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_SUB;
+        alu_a     = sext(mean_prev_reg);
+        alu_b     = sext(praw_reg);
+      end
+      PC_ST_C: begin
+        alu_start = !issued_reg;
+        alu_a     = sext(step_reg);
+        alu_b     = sext(tmp_reg[63:0]);
+      end
+      PC_ST_EMPTY: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_SUB;
+        alu_a     = sext(raw_reg);
+        alu_b     = sext(praw_reg);
+      end
+      PC_SUM: begin
+        alu_start = !issued_reg;
+        alu_a     = sext(toffs_reg);
+        alu_b     = sext(step_reg);
+      end
+      PC_SLEW_OP: begin
+        alu_start = !issued_reg;
+        alu_op    = slew_sub_reg ? OP_SUB : OP_ADD;
+        alu_a     = sext(x_reg);
+        alu_b     = {{(W - 48) {1'b0}}, slew_ext};
+      end
+      PC_BIAS: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_SUB;
+        alu_a     = sext(raw_reg);
+        alu_b     = sext(toffs_new_reg);
+      end
+      PC_WM_LO: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_MUL;
+        alu_a     = {{(W - `MW_WEIGHT_W) {1'b0}}, weight_reg[ch_reg]};
+        alu_b     = {{(W - 32) {1'b0}}, val_reg[31:0]};
+      end
+      PC_WM_HI: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_MUL;
+        alu_a     = {{(W - `MW_WEIGHT_W) {1'b0}}, weight_reg[ch_reg]};
+        alu_b     = {{(W - 32) {val_reg[63]}}, val_reg[63:32]};
+      end
+      PC_WM_PROD: begin
+        alu_start = !issued_reg;
+        alu_a     = {hi_part_reg, 32'd0};
+        alu_b     = tmp_reg;
+      end
+      PC_WM_ACC: begin
+        alu_start = !issued_reg;
+        alu_a     = acc_reg;
+        alu_b     = tmp_reg;
+      end
+      PC_WM_ABS, PC_WM_NEG: begin
+        alu_start = !issued_reg && ((pc_reg == PC_WM_NEG) || acc_reg[W-1]);
+        alu_op    = OP_SUB;
+        alu_a     = {W{1'b0}};
+        alu_b     = (pc_reg == PC_WM_NEG) ? tmp_reg : acc_reg;
+      end
+      PC_WM_DIV: begin
+        div_start = !issued_reg;
+      end
+      PC_WM_RND: begin
+        alu_start = !issued_reg;
+        alu_a     = div_quot;
+        alu_b     = {{(W - 1) {1'b0}}, round_up};
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  wire step_done = alu_done || div_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < NCH; i = i + 1) begin
+        res_reg[i]      <= {`MW_BIAS_W{1'b0}};
+        weight_reg[i]   <= {`MW_WEIGHT_W{1'b0}};
+        gen_reg[i]      <= {`MW_GEN_W{1'b0}};
+        prev_res_reg[i] <= {`MW_BIAS_W{1'b0}};
+        prev_gen_reg[i] <= {`MW_GEN_W{1'b0}};
+      end
+      meas_reg          <= {NCH{1'b0}};
+      elig_reg          <= {NCH{1'b0}};
+      rej_reg           <= {NCH{1'b0}};
+      used_reg          <= {NCH{1'b0}};
+      prev_used_reg     <= {NCH{1'b0}};
+      prev_raw_reg      <= {`MW_BIAS_W{1'b0}};
+      any_valid_reg     <= 1'b0;
+      prev_corr_reg     <= {`MW_STEP_W{1'b0}};
+      snap_reg          <= {`MW_STEP_W{1'b0}};
+      win_reg           <= {`MW_STEP_W{1'b0}};
+      res_corr_reg      <= {`MW_STEP_W{1'b0}};
+      step_d1_reg       <= 1'b0;
+      step_d1_ticks_reg <= {`MW_STEP_W{1'b0}};
+      hold_d1_reg       <= 1'b0;
+      mark_reg          <= 1'b0;
+      mark_used_reg     <= 1'b0;
+      single_reg        <= 1'b0;
+      single_ch_reg     <= {`MW_CH_W{1'b0}};
+      pc_reg            <= PC_IDLE;
+      ret_reg           <= PC_IDLE;
+      issued_reg        <= 1'b0;
+      ch_reg            <= {`MW_CH_W{1'b0}};
+      other_reg         <= {`MW_CH_W{1'b0}};
+      rank_reg          <= {`MW_CH_W{1'b0}};
+      ts_reg            <= {`MW_TICK_W{1'b0}};
+      chip_reg          <= {`MW_CHIP_W{1'b0}};
+      frac_reg          <= {`MW_NCO_W{1'b0}};
+      tx_reg            <= {`MW_TICK_W{1'b0}};
+      count_reg         <= 32'd0;
+      dt_reg            <= 32'd0;
+      pr_reg            <= {`MW_BIAS_W{1'b0}};
+      tmp_reg           <= {W{1'b0}};
+      hi_part_reg       <= {`MW_BIAS_W{1'b0}};
+      acc_reg           <= {W{1'b0}};
+      wsum_reg          <= 32'd0;
+      val_reg           <= {`MW_BIAS_W{1'b0}};
+      wm_mask_reg       <= {NCH{1'b0}};
+      wm_prev_reg       <= 1'b0;
+      neg_reg           <= 1'b0;
+      med_lo_reg        <= {`MW_BIAS_W{1'b0}};
+      med_hi_reg        <= {`MW_BIAS_W{1'b0}};
+      med_reg           <= {`MW_BIAS_W{1'b0}};
+      raw_reg           <= {`MW_BIAS_W{1'b0}};
+      mean_cur_reg      <= {`MW_BIAS_W{1'b0}};
+      mean_prev_reg     <= {`MW_BIAS_W{1'b0}};
+      praw_reg          <= {`MW_BIAS_W{1'b0}};
+      step_reg          <= {`MW_BIAS_W{1'b0}};
+      x_reg             <= {`MW_BIAS_W{1'b0}};
+      toffs_new_reg     <= {`MW_BIAS_W{1'b0}};
+      bias_new_reg      <= {`MW_BIAS_W{1'b0}};
+      common_reg        <= {NCH{1'b0}};
+      slew_sub_reg      <= 1'b0;
+      done_reg          <= 1'b0;
+      valid_out_reg     <= 1'b0;
+      bias_out_reg      <= {`MW_BIAS_W{1'b0}};
+      raw_out_reg       <= {`MW_BIAS_W{1'b0}};
+      toffs_reg         <= {`MW_BIAS_W{1'b0}};
+      used_out_reg      <= {NCH{1'b0}};
+      count_out_reg     <= {`MW_CH_W{1'b0}};
+      tick_out_reg      <= {`MW_TICK_W{1'b0}};
+    end else begin
+      done_reg          <= 1'b0;
+      step_d1_reg       <= tstep_stb;
+      step_d1_ticks_reg <= tstep_ticks;
+      hold_d1_reg       <= holdover;
+
+      if (edge_stb) begin
+        single_reg    <= shd_single;
+        single_ch_reg <= shd_single_ch;
+      end
+
+      // kept values follow every step; the end of a valid epoch restarts the sum
+      if (!((pc_reg == PC_FINAL) && (used_reg != {NCH{1'b0}}))) begin
+        prev_corr_reg <= prev_corr_reg + step_now;
+      end
+
+      // steps while an epoch is solved
+      if (pc_reg != PC_IDLE) begin
+        win_reg <= win_reg + step_now;
+      end
+
+      if (holdover && !hold_d1_reg) begin
+        mark_reg <= 1'b1;
+      end
+
+      if (step_done) begin
+        issued_reg <= 1'b0;
+      end else if (alu_start || div_start) begin
+        issued_reg <= 1'b1;
+      end
+
+      case (pc_reg)
+        PC_IDLE: begin
+          if (latch_done) begin
+            ts_reg        <= meas_tick;
+            snap_reg      <= prev_corr_reg - step_d1;
+            win_reg       <= step_d1 + step_now;
+            mark_used_reg <= mark_reg;
+            ch_reg        <= {`MW_CH_W{1'b0}};
+            meas_reg      <= {NCH{1'b0}};
+            elig_reg      <= {NCH{1'b0}};
+            rej_reg       <= {NCH{1'b0}};
+            pc_reg        <= PC_RD_SEL;
+          end
+        end
+
+        // measurement read, one channel at a time
+        PC_RD_SEL: begin
+          pc_reg <= PC_RD_LATCH;
+        end
+
+        PC_RD_LATCH: begin
+          chip_reg           <= m_meas_chip;
+          frac_reg           <= m_meas_frac;
+          tx_reg             <= m_meas_tx_tick;
+          gen_reg[ch_reg]    <= m_meas_gen;
+          weight_reg[ch_reg] <= cur_weight;
+          meas_reg[ch_reg]   <= cur_measured;
+          elig_reg[ch_reg]   <= cur_eligible;
+          if (cur_measured) begin
+            pc_reg <= PC_RS_N1;
+          end else begin
+            res_reg[ch_reg] <= {`MW_BIAS_W{1'b0}};
+            pc_reg          <= PC_RS_NEXT;
+          end
+        end
+
+        PC_RS_N1: begin
+          count_reg <= ts_reg[31:0] - tx_reg[31:0];
+          tmp_reg   <= {{(W - 16) {1'b0}}, chip_reg, 6'd0} + {{(W - 14) {1'b0}}, chip_reg, 4'd0};
+          pc_reg    <= PC_RS_N2;
+        end
+
+        PC_RS_N2: begin
+          count_reg <= count_reg - tmp_reg[31:0];
+          pc_reg    <= PC_RS_MUL80;
+        end
+
+        PC_RS_MUL80: begin
+          if (alu_done) begin
+            tmp_reg <= alu_result;
+            pc_reg  <= PC_RS_PR;
+          end
+        end
+
+        PC_RS_PR: begin
+          if (alu_done) begin
+            pr_reg <= alu_result[63:0];
+            pc_reg <= PC_RS_DT;
+          end
+        end
+
+        PC_RS_DT: begin
+          if (alu_done) begin
+            tmp_reg <= alu_result;
+            pc_reg  <= PC_RS_CLAMP;
+          end
+        end
+
+        PC_RS_CLAMP: begin
+          if (tmp_reg[47:31] == {17{tmp_reg[47]}}) begin
+            dt_reg <= tmp_reg[31:0];
+          end else begin
+            dt_reg <= tmp_reg[47] ? 32'h8000_0000 : 32'h7fff_ffff;
+          end
+          pc_reg <= PC_RS_M2;
+        end
+
+        PC_RS_M2, PC_RS_RND32, PC_RS_C1E, PC_RS_M1, PC_RS_RND16, PC_RS_RHO: begin
+          if (alu_done) begin
+            tmp_reg <= alu_result;
+            pc_reg  <= pc_reg + 6'd1;
+          end
+        end
+
+        PC_RS_RES: begin
+          if (alu_done) begin
+            res_reg[ch_reg] <= alu_result[63:0];
+            pc_reg          <= PC_RS_NEXT;
+          end
+        end
+
+        PC_RS_NEXT: begin
+          if (ch_reg == LAST_CH) begin
+            pc_reg <= PC_MED;
+          end else begin
+            ch_reg <= ch_reg + 1'b1;
+            pc_reg <= PC_RD_SEL;
+          end
+        end
+
+        // median test
+        PC_MED: begin
+          ch_reg    <= {`MW_CH_W{1'b0}};
+          other_reg <= {`MW_CH_W{1'b0}};
+          rank_reg  <= {`MW_CH_W{1'b0}};
+          if ((elig_count >= 4'd3) && (cfg_median_thresh != {`MW_THRESH_W{1'b0}})) begin
+            pc_reg <= PC_RANK;
+          end else begin
+            pc_reg <= PC_USED;
+          end
+        end
+
+        PC_RANK: begin
+          if (other_reg == LAST_CH) begin
+            if (elig_reg[ch_reg]) begin
+              if ((rank_reg + {3'd0, other_before}) == rank_low) begin
+                med_lo_reg <= res_this;
+              end
+              if ((rank_reg + {3'd0, other_before}) == rank_high) begin
+                med_hi_reg <= res_this;
+              end
+            end
+            rank_reg  <= {`MW_CH_W{1'b0}};
+            other_reg <= {`MW_CH_W{1'b0}};
+            if (ch_reg == LAST_CH) begin
+              pc_reg <= PC_MED_ADD;
+            end else begin
+              ch_reg <= ch_reg + 1'b1;
+            end
+          end else begin
+            rank_reg  <= rank_reg + {3'd0, other_before};
+            other_reg <= other_reg + 1'b1;
+          end
+        end
+
+        PC_MED_ADD: begin
+          if (alu_done) begin
+            tmp_reg <= alu_result;
+            pc_reg  <= PC_MED_RND;
+          end
+        end
+
+        PC_MED_RND: begin
+          if (alu_done) begin
+            med_reg <= alu_result[63:0];
+            ch_reg  <= {`MW_CH_W{1'b0}};
+            pc_reg  <= PC_REJ;
+          end
+        end
+
+        PC_REJ: begin
+          if (elig_reg[ch_reg]) begin
+            pc_reg <= PC_REJ_SUB;
+          end else if (ch_reg == LAST_CH) begin
+            pc_reg <= PC_USED;
+          end else begin
+            ch_reg <= ch_reg + 1'b1;
+          end
+        end
+
+        PC_REJ_SUB: begin
+          if (alu_done) begin
+            tmp_reg <= alu_result;
+            pc_reg  <= PC_REJ_CHECK;
+          end
+        end
+
+        PC_REJ_CHECK: begin
+          rej_reg[ch_reg] <= over_limit(tmp_reg, thresh_ext);
+          if (ch_reg == LAST_CH) begin
+            pc_reg <= PC_USED;
+          end else begin
+            ch_reg <= ch_reg + 1'b1;
+            pc_reg <= PC_REJ;
+          end
+        end
+
+        // weighted bias
+        PC_USED: begin
+          used_reg <= elig_reg & ~rej_reg;
+          if (used_count == 4'd0) begin
+            pc_reg <= PC_FINAL;
+          end else begin
+            wm_mask_reg <= elig_reg & ~rej_reg;
+            wm_prev_reg <= 1'b0;
+            ret_reg     <= PC_RAW;
+            pc_reg      <= PC_WM_INIT;
+          end
+        end
+
+        PC_RAW: begin
+          raw_reg  <= tmp_reg[63:0];
+          praw_reg <= {prev_raw_reg[63:32] + snap_reg, prev_raw_reg[31:0]};
+          if (mark_used_reg) begin
+            common_reg <= {NCH{1'b0}};
+          end else begin
+            common_reg <= common_now;
+          end
+          pc_reg <= PC_CONT;
+        end
+
+        // continuity
+        PC_CONT: begin
+          if (!any_valid_reg) begin
+            toffs_new_reg <= {`MW_BIAS_W{1'b0}};
+            pc_reg        <= PC_BIAS;
+          end else if (!mark_used_reg && (common_reg == used_reg) &&
+                       (common_reg == prev_used_reg)) begin
+            step_reg <= {`MW_BIAS_W{1'b0}};
+            pc_reg   <= PC_SUM;
+          end else if (common_reg == {NCH{1'b0}}) begin
+            pc_reg <= PC_ST_EMPTY;
+          end else begin
+            wm_mask_reg <= common_reg;
+            wm_prev_reg <= 1'b0;
+            ret_reg     <= PC_MC_CUR;
+            pc_reg      <= PC_WM_INIT;
+          end
+        end
+
+        PC_MC_CUR: begin
+          mean_cur_reg <= tmp_reg[63:0];
+          wm_mask_reg  <= common_reg;
+          wm_prev_reg  <= 1'b1;
+          ret_reg      <= PC_MC_PREV;
+          pc_reg       <= PC_WM_INIT;
+        end
+
+        PC_MC_PREV: begin
+          mean_prev_reg <= tmp_reg[63:0];
+          pc_reg        <= PC_ST_A;
+        end
+
+        PC_ST_A: begin
+          if (alu_done) begin
+            step_reg <= alu_result[63:0];
+            pc_reg   <= PC_ST_B;
+          end
+        end
+
+        PC_ST_B: begin
+          if (alu_done) begin
+            tmp_reg <= alu_result;
+            pc_reg  <= PC_ST_C;
+          end
+        end
+
+        PC_ST_C, PC_ST_EMPTY: begin
+          if (alu_done) begin
+            step_reg <= alu_result[63:0];
+            pc_reg   <= PC_SUM;
+          end
+        end
+
+        PC_SUM: begin
+          if (alu_done) begin
+            x_reg  <= sat64(alu_result);
+            pc_reg <= PC_SLEW;
+          end
+        end
+
+        PC_SLEW: begin
+          slew_sub_reg <= !x_reg[63];
+          if (over_limit(sext(x_reg), slew_ext)) begin
+            pc_reg <= PC_SLEW_OP;
+          end else begin
+            toffs_new_reg <= {`MW_BIAS_W{1'b0}};
+            pc_reg        <= PC_BIAS;
+          end
+        end
+
+        PC_SLEW_OP: begin
+          if (alu_done) begin
+            toffs_new_reg <= alu_result[63:0];
+            pc_reg        <= PC_BIAS;
+          end
+        end
+
+        PC_BIAS: begin
+          if (alu_done) begin
+            bias_new_reg <= alu_result[63:0];
+            pc_reg       <= PC_FINAL;
+          end
+        end
+
+        // results and kept values
+        PC_FINAL: begin
+          done_reg     <= 1'b1;
+          tick_out_reg <= ts_reg;
+          res_corr_reg <= win_final;
+          if (used_reg != {NCH{1'b0}}) begin
+            valid_out_reg <= 1'b1;
+            raw_out_reg   <= {raw_reg[63:32] + win_final, raw_reg[31:0]};
+            bias_out_reg  <= {bias_new_reg[63:32] + win_final, bias_new_reg[31:0]};
+            toffs_reg     <= toffs_new_reg;
+            used_out_reg  <= used_reg;
+            count_out_reg <= used_count;
+            for (i = 0; i < NCH; i = i + 1) begin
+              prev_res_reg[i] <= res_reg[i];
+              prev_gen_reg[i] <= gen_reg[i];
+            end
+            prev_used_reg <= used_reg;
+            prev_raw_reg  <= raw_reg;
+            prev_corr_reg <= win_final;
+            any_valid_reg <= 1'b1;
+            if (mark_used_reg && !(holdover && !hold_d1_reg)) begin
+              mark_reg <= 1'b0;
+            end
+          end else begin
+            valid_out_reg <= 1'b0;
+            used_out_reg  <= {NCH{1'b0}};
+            count_out_reg <= {`MW_CH_W{1'b0}};
+          end
+          pc_reg <= PC_IDLE;
+        end
+
+        // weighted mean over wm_mask into tmp
+        PC_WM_INIT: begin
+          acc_reg  <= {W{1'b0}};
+          wsum_reg <= 32'd0;
+          ch_reg   <= {`MW_CH_W{1'b0}};
+          pc_reg   <= PC_WM_CH;
+        end
+
+        PC_WM_CH: begin
+          if (wm_mask_reg[ch_reg]) begin
+            pc_reg <= PC_WM_VAL;
+          end else if (ch_reg == LAST_CH) begin
+            pc_reg <= PC_WM_ABS;
+          end else begin
+            ch_reg <= ch_reg + 1'b1;
+          end
+        end
+
+        PC_WM_VAL: begin
+          if (wm_prev_reg) begin
+            val_reg <= {prev_this[63:32] + snap_reg, prev_this[31:0]};
+          end else begin
+            val_reg <= res_this;
+          end
+          wsum_reg <= wsum_reg + {{(32 - `MW_WEIGHT_W) {1'b0}}, weight_reg[ch_reg]};
+          pc_reg   <= PC_WM_LO;
+        end
+
+        PC_WM_LO: begin
+          if (alu_done) begin
+            tmp_reg <= alu_result;
+            pc_reg  <= PC_WM_HI;
+          end
+        end
+
+        PC_WM_HI: begin
+          if (alu_done) begin
+            hi_part_reg <= alu_result[63:0];
+            pc_reg      <= PC_WM_PROD;
+          end
+        end
+
+        PC_WM_PROD: begin
+          if (alu_done) begin
+            tmp_reg <= alu_result;
+            pc_reg  <= PC_WM_ACC;
+          end
+        end
+
+        PC_WM_ACC: begin
+          if (alu_done) begin
+            acc_reg <= alu_result;
+            if (ch_reg == LAST_CH) begin
+              pc_reg <= PC_WM_ABS;
+            end else begin
+              ch_reg <= ch_reg + 1'b1;
+              pc_reg <= PC_WM_CH;
+            end
+          end
+        end
+
+        PC_WM_ABS: begin
+          if (!issued_reg) begin
+            neg_reg <= acc_reg[W-1];
+          end
+          if (!acc_reg[W-1] && !issued_reg) begin
+            pc_reg <= PC_WM_DIV;
+          end else if (alu_done) begin
+            acc_reg <= alu_result;
+            pc_reg  <= PC_WM_DIV;
+          end
+        end
+
+        PC_WM_DIV: begin
+          if (div_done) begin
+            pc_reg <= PC_WM_RND;
+          end
+        end
+
+        PC_WM_RND: begin
+          if (alu_done) begin
+            tmp_reg <= alu_result;
+            pc_reg  <= neg_reg ? PC_WM_NEG : ret_reg;
+          end
+        end
+
+        PC_WM_NEG: begin
+          if (alu_done) begin
+            tmp_reg <= alu_result;
+            pc_reg  <= ret_reg;
+          end
+        end
+
+        default: begin
+          pc_reg <= PC_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // the solution uses the code phase only, and a pseudorange needs the low tick bits alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_meas = ^{m_meas_carr_cyc, m_meas_carr_phase, tx_reg[47:32]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m_meas_sel   = ch_reg;
+  assign sol_done     = done_reg;
+  assign sol_valid    = valid_out_reg;
+  assign sol_bias     = bias_out_reg;
+  assign sol_raw_bias = raw_out_reg;
+  assign sol_toffs    = toffs_reg;
+  assign sol_used     = used_out_reg;
+  assign sol_count    = count_out_reg;
+  assign sol_tick     = tick_out_reg;
+
+  wire [`MW_BIAS_W-1:0] res_read = (res_rd_ch < NCH) ? res_reg[res_rd_ch] : {`MW_BIAS_W{1'b0}};
+  wire res_in_range = (res_rd_ch < NCH);
+  wire [`MW_STEP_W-1:0] res_read_corr = (res_in_range && meas_reg[res_rd_ch]) ? res_corr_reg :
+      {`MW_STEP_W{1'b0}};
+  assign res_rd_data = {res_read[63:32] + res_read_corr, res_read[31:0]};
+  assign res_rd_status = res_in_range ? {rej_reg[res_rd_ch], meas_reg[res_rd_ch],
+      used_reg[res_rd_ch]} : 3'd0;
 
 endmodule
