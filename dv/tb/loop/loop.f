@@ -1,3 +1,8 @@
 +incdir+rtl
+rtl/mw_div_iter.v
+rtl/mw_cn0_table.v
+rtl/mw_loop_cordic.v
+rtl/mw_loop_mul.v
+rtl/mw_loop_seq.v
 rtl/mw_loop_engine.v
 dv/tb/loop/tb_loop.sv

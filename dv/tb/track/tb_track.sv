@@ -263,6 +263,7 @@ module tb_track;
   int next_event = 0;
   int reset_left = 0;
   bit stimulus_done = 0;
+  bit in_reset;
 
   function automatic void clear_strobes();
     s_start_valid <= 0;
@@ -278,6 +279,7 @@ module tb_track;
   // code read checks
   logic [31:0] code_read_expect[$];
   logic [`MW_CODE_AW-1:0] code_read_addr[$];
+  int code_read_clock[$];
 
   task automatic apply_event(int index);
     logic [63:0] a[7];
@@ -326,6 +328,7 @@ module tb_track;
         s_code_rd <= 1;
         s_code_addr <= a[0];
         code_read_addr.push_back(a[0]);
+        code_read_clock.push_back(cycle + 1);
         code_read_expect.push_back(a[1]);
       end
       EV_UPD: begin
@@ -335,7 +338,10 @@ module tb_track;
         s_upd_carr <= a[2];
         s_upd_code <= a[3];
       end
-      EV_RESET: reset_left = a[0];
+      EV_RESET: begin
+        reset_left = a[0];
+        ch_enable <= 0;
+      end
       default: $fatal(1, "unknown event kind %0d", ev_kind[index]);
     endcase
   endtask
@@ -355,12 +361,13 @@ module tb_track;
       if (next_event < event_count && (ev_sample[next_event] < sample_index ||
           (ev_sample[next_event] == sample_index && ev_offset[next_event] < frame_phase)))
         $fatal(1, "events.txt out of order at event %0d", next_event);
-      if (reset_left > 0) begin
+      in_reset = reset_left > 0;
+      if (in_reset) begin
         rst_n <= 0;
         reset_left--;
       end else rst_n <= 1;
       if (frame_phase == 0 && sample_index < sample_count) begin
-        smp_valid <= (reset_left == 0);
+        smp_valid <= !in_reset;
         smp_data <= samples[sample_index];
       end else smp_valid <= 0;
       if (sample_index >= sample_count) stimulus_done = 1;
@@ -472,6 +479,39 @@ module tb_track;
     end
   end
 
+  // generation and running changes, outside reset and its first clock
+  localparam OUT_GEN = 6;
+  localparam OUT_RUNNING = 7;
+  logic [NCH*`MW_GEN_W-1:0] gen_seen = 0;
+  logic [NCH-1:0] running_seen = 0;
+  logic rst_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rst_seen) begin
+      for (int c = 0; c < NCH; c++) begin
+        record_t entry;
+        int offset;
+        entry.value = '{default: 0};
+        entry.ch = c;
+        entry.sample = position(cycle, offset);
+        entry.offset = offset;
+        if (ch_gen[c*`MW_GEN_W+:`MW_GEN_W] !== gen_seen[c*`MW_GEN_W+:`MW_GEN_W]) begin
+          entry.kind = OUT_GEN;
+          entry.value[0] = ch_gen[c*`MW_GEN_W+:`MW_GEN_W];
+          observed.push_back(entry);
+        end
+        if (ch_running[c] !== running_seen[c]) begin
+          entry.kind = OUT_RUNNING;
+          entry.value[0] = ch_running[c];
+          observed.push_back(entry);
+        end
+      end
+    end
+    gen_seen <= ch_gen;
+    running_seen <= ch_running;
+    rst_seen <= rst_n;
+  end
+
   // epoch latch readout through the measurement mux
   localparam OUT_LATCH = 5;
   int latch_state = 0;
@@ -507,15 +547,15 @@ module tb_track;
           entry.ch = latch_ch;
           entry.value = '{default: 0};
           entry.value[0] = s_meas_valid;
-          entry.value[1] = s_meas_gen;
-          entry.value[2] = s_meas_chip;
-          entry.value[3] = s_meas_frac;
-          entry.value[4] = s_meas_tx_tick;
-          entry.value[5] = s_meas_carr_cyc;
-          entry.value[6] = s_meas_carr_phase;
+          if (s_meas_valid) begin
+            entry.value[1] = s_meas_gen;
+            entry.value[2] = s_meas_chip;
+            entry.value[3] = s_meas_frac;
+            entry.value[4] = s_meas_tx_tick;
+            entry.value[5] = s_meas_carr_cyc;
+            entry.value[6] = s_meas_carr_phase;
+          end
           entry.value[7] = latch_tick;
-          entry.value[8] = ch_running[latch_ch];
-          entry.value[9] = ch_gen[latch_ch*`MW_GEN_W+:`MW_GEN_W];
           observed.push_back(entry);
           if (latch_ch == NCH - 1) latch_state <= 0;
           else begin
@@ -538,6 +578,10 @@ module tb_track;
         logic [31:0] want;
         want = code_read_expect.pop_front();
         void'(code_read_addr.pop_front());
+        if (cycle - code_read_clock.pop_front() > 15) begin
+          errors++;
+          $display("ERROR: code read answered later than 15 clocks");
+        end
         if (s_code_rdata !== want) begin
           errors++;
           $display("ERROR: code read got %h, expected %h", s_code_rdata, want);
@@ -558,7 +602,7 @@ module tb_track;
   task automatic compare_all();
     record_t want_list[$];
     record_t got_list[$];
-    for (int kind = 0; kind <= OUT_LATCH; kind++) begin
+    for (int kind = 0; kind <= OUT_RUNNING; kind++) begin
       for (int c = 0; c < NCH; c++) begin
         want_list = expected.find(x) with (x.kind == kind && x.ch == c);
         got_list = observed.find(x) with (x.kind == kind && x.ch == c);

@@ -1,0 +1,501 @@
+#!/usr/bin/env python3
+"""Stimulus and expected results for the tracking bank testbench.
+
+The scenario is the test name (the last part of --out, without the
+track_ prefix) unless --scenario is given.
+"""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+from mwmodel import channel as bank_model
+from mwmodel import signal
+
+FRAME_BASE = 8
+
+EV_START, EV_HO, EV_TXC, EV_AID, EV_ENABLE, EV_EPOCH = 1, 2, 3, 4, 5, 6
+EV_CODE_WR, EV_CODE_RD, EV_UPD, EV_RESET = 7, 8, 9, 10
+
+OUT_KIND = dict(dump=0, start_err=1, deadline=2, overrun=3, ho_drop=4, latch=5, gen=6, running=7)
+M32 = (1 << 32) - 1
+M48 = (1 << 48) - 1
+
+
+class Run:
+    def __init__(self, rng, samples_total, tick0):
+        self.rng = rng
+        self.count = samples_total
+        self.tick0 = tick0
+        self.events = {}
+        self.trajectories = {}
+        self.carr_words = {}
+        self.code_words = {}
+        self.skip_updates = set()
+        self.update_delay = (40, 12000)
+        self.update_jitter = 40
+        self.samples = None
+        self.dynamic = {}
+        self.answer_seed = int(rng.integers(0, 1 << 31))
+        self.code_plan = False
+
+    def clock_of(self, n, offset=0):
+        return FRAME_BASE + 5 * n + offset
+
+    def tick_of(self, n, offset=0):
+        return (self.tick0 + self.clock_of(n, offset)) & M48
+
+    def busy(self, n, offset, kind):
+        return any(k == kind for table in (self.events, self.dynamic)
+                   for k, _ in table.get((n, offset), []))
+
+    def add(self, n, offset, kind, *args, dynamic=False, slide=False):
+        # one transfer per port and clock
+        while self.busy(n, offset, kind):
+            if not slide:
+                sys.exit(f"two events of kind {kind} in clock {n}.{offset}")
+            n, offset = (n, offset + 1) if offset < 4 else (n + 1, 0)
+        args = list(args) + [0] * (7 - len(args))
+        table = self.dynamic if dynamic else self.events
+        table.setdefault((n, offset), []).append((kind, [a & ((1 << 64) - 1) for a in args]))
+
+    def start(self, n, offset, ch, carr, code, chip, frac, tx, start_tick, handover=False):
+        self.add(n, offset, EV_HO if handover else EV_START, ch, carr, code, chip, frac, tx, start_tick)
+
+    def code_write(self, n, offset, ch, words):
+        for index, word in enumerate(words):
+            slot, phase = divmod(offset + index, 5)
+            self.add(n + slot, phase, EV_CODE_WR, 32 * ch + index, word, slide=True)
+
+    def synthesize(self, trajectories, cn0_noise=True, threshold=1.0):
+        if cn0_noise:
+            self.samples = signal.synthesize(trajectories, 0, self.count, self.rng, 1.0, threshold)
+        else:
+            self.samples = signal.synthesize(trajectories, 0, self.count, self.rng, 0.0, threshold)
+
+    # the model with a loop stand-in that answers every dump
+    def execute(self):
+        bank = bank_model.TrackBank()
+        self.dynamic = {}
+        self.answer_rng = np.random.default_rng(self.answer_seed)
+        out = []
+        gens = [0] * bank_model.NCH
+        running = [False] * bank_model.NCH
+        reset_left = 0
+        after_reset = False
+        dump_counts = {}
+        for n in range(self.count):
+            if self.code_plan and n % 1500 == 700:
+                self.plan_code_writes(n, bank)
+            for offset in range(5):
+                key = (n, offset)
+                events = self.events.get(key, []) + self.dynamic.get(key, [])
+                if reset_left > 0:
+                    reset_left -= 1
+                    if events:
+                        sys.exit(f"event inside reset at {key}")
+                    if reset_left == 0:
+                        after_reset = True
+                    continue
+                if not events and offset != 0:
+                    continue
+                position = (n, offset)
+                following = (n, offset + 1) if offset < 4 else (n + 1, 0)
+                bank.clock = self.clock_of(n, offset)
+                if after_reset:
+                    gens = [ch.G for ch in bank.channels]
+                    running = [ch.mode == bank_model.RUNNING for ch in bank.channels]
+                    after_reset = False
+                cleared = 0
+                for kind, args in events:
+                    if kind == EV_ENABLE:
+                        cleared |= bank.set_enable(args[0], out, position)
+                epoch = any(kind == EV_EPOCH for kind, _ in events)
+                if epoch and offset != 0:
+                    sys.exit("epoch strobe outside a sample clock")
+                tick = self.tick_of(n, offset)
+                if offset == 0:
+                    produced = []
+                    bank.sample(int(self.samples[n]), tick, epoch, produced, following)
+                    for item in produced:
+                        out.append(item)
+                        if item[0] == "dump":
+                            channel = bank.channels[item[1]]
+                            item[3]["init"] = (channel.init_carr, channel.init_code)
+                            bank.ack(item[1])
+                            self.answer(n, item[1], item[3]["gen"], dump_counts)
+                    if epoch:
+                        for ch in bank.channels:
+                            out.append(("latch", ch.index, (n, 0), ch.latch + (bank.meas_tick,)))
+
+                # clock-end effects in a fixed order: loop words, corrections, starts, enable clear
+                for kind, args in events:
+                    if kind == EV_UPD:
+                        bank.update(args[0], args[1], args[2], args[3])
+                    elif kind == EV_TXC:
+                        bank.txc(args[0], args[1], args[2])
+                host_channels = {args[0] for kind, args in events if kind == EV_START}
+                for kind, args in events:
+                    if kind in (EV_START, EV_HO):
+                        record = dict(carr=args[1], code=args[2], chip=args[3], frac=args[4],
+                                      tx=args[5], start_tick=args[6])
+                        ch = args[0]
+                        if kind == EV_HO:
+                            waiting_host = (ch < bank_model.NCH and
+                                            bank.channels[ch].mode == bank_model.WAITING and
+                                            bank.channels[ch].waiting_source == "host")
+                            if ch in host_channels or waiting_host:
+                                out.append(("ho_drop", 0, following))
+                                continue
+                        bank.start(ch, record, tick, out, following,
+                                   "handover" if kind == EV_HO else "host")
+                bank.enable_clear(cleared)
+                for kind, args in events:
+                    if kind == EV_AID:
+                        bank.carr_aid = args[0] & M32
+                        bank.code_aid = args[1] & M32
+                        bank.aid_rem = args[2] & 0x7FF
+                    elif kind == EV_CODE_WR:
+                        bank.code_write(args[0], args[1] & M32)
+                    elif kind == EV_CODE_RD:
+                        args[1] = bank.ram[args[0]]
+                    elif kind == EV_RESET:
+                        bank.reset()
+                        reset_left = args[0] - 1
+                        if reset_left == 0:
+                            after_reset = True
+                bank.prev_enable = bank.enable
+                if reset_left > 0 or after_reset:
+                    continue
+                for ch in bank.channels:
+                    if ch.G != gens[ch.index]:
+                        gens[ch.index] = ch.G
+                        out.append(("gen", ch.index, following, (ch.G,)))
+                    state = ch.mode == bank_model.RUNNING
+                    if state != running[ch.index]:
+                        running[ch.index] = state
+                        out.append(("running", ch.index, following, (int(state),)))
+        return out
+
+    def answer(self, n, ch, gen, dump_counts):
+        count = dump_counts.get(ch, 0)
+        dump_counts[ch] = count + 1
+        if (ch, count) in self.skip_updates or ch not in self.carr_words:
+            return
+        rng = self.answer_rng
+        low, high = self.update_delay
+        delay = int(rng.integers(low, high))
+        offset = int(rng.integers(0, 5))
+        jitter = self.update_jitter
+        carr = self.carr_words[ch] + int(rng.integers(-jitter, jitter + 1))
+        code = self.code_words[ch] + int(rng.integers(-jitter // 4, jitter // 4 + 1))
+        if n + delay < self.count:
+            self.add(n + delay, offset, EV_UPD, ch, gen, carr, code, dynamic=True, slide=True)
+
+    def plan_code_writes(self, n, bank):
+        rng = self.answer_rng
+        for ch in bank.channels:
+            if ch.mode != bank_model.RUNNING or rng.random() < 0.5:
+                continue
+            word = bank_model.word_of(ch.K)
+            for target in ((word + 3) % 32, (word - 3) % 32):
+                value = int(rng.integers(0, 1 << 32))
+                self.add(n + int(rng.integers(1, 20)), int(rng.integers(0, 5)), EV_CODE_WR,
+                         32 * ch.index + target, value, dynamic=True, slide=True)
+
+    def write(self, directory, out):
+        os.makedirs(directory, exist_ok=True)
+        with open(os.path.join(directory, "samples.hex"), "w") as handle:
+            handle.write(f"{self.count} {self.tick0:x}\n")
+            handle.write("\n".join(f"{int(v):x}" for v in self.samples))
+            handle.write("\n")
+        merged = {}
+        for table in (self.events, self.dynamic):
+            for key, items in table.items():
+                merged.setdefault(key, []).extend(items)
+        with open(os.path.join(directory, "events.txt"), "w") as handle:
+            for key in sorted(merged):
+                for kind, args in merged[key]:
+                    handle.write(f"{key[0]} {key[1]} {kind} " + " ".join(f"{a:x}" for a in args) + "\n")
+        with open(os.path.join(directory, "expected.txt"), "w") as handle:
+            for item in out:
+                name, ch, position = item[0], item[1], item[2]
+                values = [0] * 14
+                if name == "dump":
+                    dump = item[3]
+                    values[:11] = [dump["gen"], dump["first"]] + dump["sums"] + [dump["tx"]] + list(dump["init"])
+                elif name == "latch":
+                    latch = item[3]
+                    if latch[0]:
+                        values[:7] = list(latch[:7])
+                    values[7] = latch[-1]
+                elif name in ("gen", "running"):
+                    values[0] = item[3][0]
+                handle.write(f"{position[0]} {position[1]} {OUT_KIND[name]} {ch} " +
+                             " ".join(f"{v:x}" for v in values) + "\n")
+        kinds = {}
+        for item in out:
+            kinds[item[0]] = kinds.get(item[0], 0) + 1
+        print("expected:", ", ".join(f"{k} {v}" for k, v in sorted(kinds.items())))
+
+
+def truth_start(run, ch, prn, n_start, chip_at_start, doppler, cn0=45.0, tx=None, frac_bits=None):
+    """A trajectory whose code phase is chip_at_start at sample n_start, and a matching start."""
+    t_start = n_start / signal.SAMPLE_RATE
+    code_doppler = doppler / 1540.0
+    chip0 = chip_at_start - (signal.CHIP_RATE + code_doppler) * t_start
+    trajectory = signal.Trajectory(prn, chip0=chip0, doppler=doppler, cn0_dbhz=cn0,
+                                   carrier_phase0=float(run.rng.random()))
+    run.trajectories[ch] = trajectory
+    run.carr_words[ch] = signal.carrier_word(doppler)
+    run.code_words[ch] = signal.code_word(code_doppler)
+    index, fraction = signal.chip_state(chip_at_start)
+    if frac_bits is not None:
+        fraction = frac_bits
+    if tx is None:
+        tx = int(run.rng.integers(0, 1 << 40))
+    return dict(ch=ch, carr=run.carr_words[ch], code=run.code_words[ch], chip=index, frac=fraction,
+                tx=tx, start_tick=run.tick_of(n_start), code_bits=signal.code_words(trajectory.code))
+
+
+def launch(run, spec, n_record, offset=0, handover=False):
+    run.start(n_record, offset, spec["ch"], spec["carr"], spec["code"], spec["chip"], spec["frac"],
+              spec["tx"], spec["start_tick"], handover)
+
+
+def epochs(run, first, spacing, jitter=0):
+    n = first
+    while n < run.count - 10:
+        run.add(n, 0, EV_EPOCH)
+        n += spacing + (int(run.rng.integers(0, jitter)) if jitter else 0)
+
+
+# scenarios
+def scenario_basic(run):
+    prns = [3, 11, 19, 24, 31]
+    specs = []
+    run.add(0, 1, EV_ENABLE, 0xFFF)
+    for ch in range(5):
+        spec = truth_start(run, ch, prns[ch], 300 + 37 * ch, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-4000, 4000)))
+        run.code_write(1 + 8 * ch, 0, ch, spec["code_bits"])
+        launch(run, spec, 100 + 8 * ch, 2)
+        specs.append(spec)
+    run.synthesize(list(run.trajectories.values()))
+    epochs(run, 2000, 6100, 400)
+    return run
+
+
+def scenario_wrap(run):
+    """Starts around the code wrap and around word boundaries, with dither on every position."""
+    chips = [1022, 1021, 1020, 0, 31, 32, 991, 992, 1019, 63, 95, 960]
+    run.add(0, 1, EV_ENABLE, 0xFFF)
+    run.add(2, 0, EV_AID, 0x12345, 0x7, 1234)
+    for ch in range(12):
+        frac = int(run.rng.integers(0, 1 << 32))
+        doppler = float(run.rng.uniform(-3000, 3000))
+        spec = truth_start(run, ch, ch + 1, 400 + 3 * ch, chips[ch] + frac / 2 ** 32, doppler)
+        run.code_write(3 + 7 * ch, ch % 5, ch, spec["code_bits"])
+        launch(run, spec, 250 + 2 * ch, ch % 5)
+    run.synthesize(list(run.trajectories.values()))
+    epochs(run, 401, 997, 300)
+    return run
+
+
+def scenario_lowdop(run):
+    """Doppler below 200 Hz, where the replica would sit on the sample grid without dither."""
+    run.add(0, 1, EV_ENABLE, 0x7)
+    for ch, doppler in enumerate([0.0, 37.5, -180.0]):
+        spec = truth_start(run, ch, 7 + ch, 500, float(run.rng.uniform(0, 1023)), doppler, cn0=48.0)
+        if ch == 0:
+            spec["frac"] = 0
+            spec["code"] = 0x10000000
+            spec["carr"] = 0x40000000
+            run.carr_words[ch] = spec["carr"]
+            run.code_words[ch] = spec["code"]
+        run.code_write(3 + 7 * ch, 0, ch, spec["code_bits"])
+        launch(run, spec, 200 + ch, 1 + ch)
+    run.update_jitter = 3
+    run.synthesize(list(run.trajectories.values()))
+    epochs(run, 500, 4001, 50)
+    return run
+
+
+def scenario_aid(run):
+    """Aid changes at the first sample after aid_valid, and together with a word load."""
+    run.add(0, 1, EV_ENABLE, 0x3)
+    specs = []
+    for ch in range(2):
+        spec = truth_start(run, ch, 5 + ch, 300, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-2000, 2000)))
+        run.code_write(3 + 7 * ch, 0, ch, spec["code_bits"])
+        launch(run, spec, 150 + ch, 3)
+        specs.append(spec)
+    run.synthesize(list(run.trajectories.values()))
+    # steps before, in and after sample clocks
+    run.add(900, 4, EV_AID, 0x00001000, 0x00000002, 17)
+    run.add(1800, 0, EV_AID, 0xFFFFF000, 0xFFFFFFFE, 1539)
+    run.add(2700, 2, EV_AID, 0x7FFF, 0x0, 770)
+    run.aid_at_load = True
+    epochs(run, 901, 900)
+    return run
+
+
+def scenario_txc(run):
+    """Transmit-epoch corrections: applied, replaced, stale, discarded by a restart."""
+    run.add(0, 1, EV_ENABLE, 0x7)
+    for ch in range(3):
+        spec = truth_start(run, ch, 12 + ch, 300 + 5 * ch, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-1000, 1000)))
+        run.code_write(3 + 7 * ch, 0, ch, spec["code_bits"])
+        launch(run, spec, 150 + ch, 1)
+    run.synthesize(list(run.trajectories.values()))
+    # channel 0: one correction, then a replaced one; channel 1: wrong generation;
+    # channel 2: a correction discarded by an enable clear
+    run.add(700, 2, EV_TXC, 0, 1, 1234567)
+    run.add(17500, 1, EV_TXC, 0, 1, (-5000) & M32)
+    run.add(17600, 3, EV_TXC, 0, 1, (-81840 * 3 + 7) & M32)
+    run.add(700, 4, EV_TXC, 1, 0, 999)
+    run.add(800, 0, EV_TXC, 2, 1, 0x7FFFFFFF)
+    run.add(900, 0, EV_ENABLE, 0x3)
+    run.add(950, 0, EV_ENABLE, 0x7)
+    epochs(run, 1000, 2500)
+    return run
+
+
+def scenario_restart(run):
+    """Restart on a new satellite without stale words, start errors and handover drops."""
+    run.add(0, 1, EV_ENABLE, 0xFFF)
+    a = truth_start(run, 0, 1, 300, 100.5, 2500.0)
+    run.code_write(2, 0, 0, a["code_bits"])
+    launch(run, a, 100, 0)
+    b = truth_start(run, 1, 2, 400, 700.25, -1500.0)
+    run.code_write(12, 0, 1, b["code_bits"])
+    launch(run, b, 120, 0)
+    # start tick in the past, and one 63 ticks ahead
+    run.start(140, 2, 2, 0x40000000, 0x10000000, 5, 0, 1000, run.tick_of(139, 0))
+    run.start(141, 3, 3, 0x40000000, 0x10000000, 5, 0, 1000, run.tick_of(141, 3) + 63)
+    # start record to a channel whose enable is low: ignored without an event
+    run.add(142, 0, EV_ENABLE, 0xFFF & ~(1 << 4))
+    run.start(143, 1, 4, 0x40000000, 0x10000000, 5, 0, 1000, run.tick_of(200, 0))
+    run.add(144, 0, EV_ENABLE, 0xFFF)
+    # handover and host start in one clock, and a handover while a host start waits
+    run.start(150, 0, 5, 0x40000000, 0x10000000, 9, 0, 1000, run.tick_of(900, 0))
+    run.start(150, 0, 5, 0x40000100, 0x10000010, 9, 0, 2000, run.tick_of(901, 0), handover=True)
+    run.start(160, 0, 5, 0x40000200, 0x10000020, 9, 0, 3000, run.tick_of(902, 0), handover=True)
+    run.code_write(20, 0, 5, a["code_bits"])
+    # a handover that is taken, then replaced by a later handover
+    run.start(170, 0, 6, 0x40000300, 0x10000030, 1010, 5, 4000, run.tick_of(3000, 0), handover=True)
+    run.start(175, 2, 6, 0x40000400, 0x10000040, 1011, 6, 5000, run.tick_of(3100, 0), handover=True)
+    run.code_write(25, 0, 6, b["code_bits"])
+
+    # channel 0 moves to a new satellite just after its second dump; the old update is in flight
+    n_restart = 300 + 2 * 16368 + 3000
+    new_prn = 17
+    c = truth_start(run, 0, new_prn, n_restart + 600, 200.75, -3200.0)
+    run.code_write(n_restart - 40, 0, 0, c["code_bits"])
+    run.add(n_restart, 2, EV_UPD, 0, 1, 0x50000000, 0x10000100)
+    launch(run, c, n_restart, 4)
+    run.add(n_restart + 1, 0, EV_UPD, 0, 1, 0x50000000, 0x10000100)
+    run.add(n_restart + 300, 3, EV_UPD, 0, 1, 0x50000000, 0x10000100)
+
+    # channel 1: enable clear and a restart of the same satellite
+    n_clear = 300 + 16368 + 9000
+    run.add(n_clear, 2, EV_ENABLE, 0xFFF & ~2)
+    run.add(n_clear + 2, 0, EV_UPD, 1, 1, 0x60000000, 0x10000200)
+    run.add(n_clear + 20, 0, EV_ENABLE, 0xFFF)
+    d = truth_start(run, 1, 2, n_clear + 400, 10.0, -1500.0)
+    launch(run, d, n_clear + 30, 1)
+
+    # one missed update on channel 1's first generation
+    run.skip_updates.add((1, 0))
+    run.synthesize(list(run.trajectories.values()))
+    epochs(run, 301, 3001, 500)
+    return run
+
+
+def scenario_coderam(run):
+    """Host code writes while channels track, and host reads under arbiter load."""
+    run.add(0, 1, EV_ENABLE, 0xFFF)
+    specs = []
+    for ch in range(12):
+        spec = truth_start(run, ch, 20 + ch, 300 + ch, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-3000, 3000)))
+        run.code_write(2 + 7 * ch, 0, ch, spec["code_bits"])
+        launch(run, spec, 180 + ch, ch % 5)
+        specs.append(spec)
+    run.synthesize(list(run.trajectories.values()))
+    # the model knows each channel's word position; write words far ahead of or behind it
+    run.code_plan = True
+    epochs(run, 1500, 4000)
+    for n in range(400, run.count - 100, 733):
+        run.add(n, int(run.rng.integers(0, 5)), EV_CODE_RD, int(run.rng.integers(0, 384)), 0)
+    return run
+
+
+def scenario_reset(run):
+    """Reset in mid traffic, and a start and a code write in the first clock after it."""
+    run.add(0, 1, EV_ENABLE, 0x3)
+    a = truth_start(run, 0, 9, 300, 500.0, 1200.0)
+    run.code_write(2, 0, 0, a["code_bits"])
+    launch(run, a, 100, 0)
+    b = truth_start(run, 1, 10, 320, 1000.0, -700.0)
+    run.code_write(12, 0, 1, b["code_bits"])
+    launch(run, b, 110, 0)
+    run.add(2000, 0, EV_AID, 0x100, 0x1, 5)
+    n_reset = 300 + 16368 + 5000
+    run.add(n_reset, 2, EV_RESET, 7)
+    # reset ends after clock (n_reset, 2) + 6, which is (n_reset + 1, 3); first clock is (n_reset + 1, 4)
+    run.add(n_reset + 1, 4, EV_ENABLE, 0x3)
+    c = truth_start(run, 0, 9, n_reset + 200, 77.0, 1200.0)
+    run.code_write(n_reset + 1, 4, 0, a["code_bits"])
+    run.start(n_reset + 12, 1, 0, c["carr"], c["code"], c["chip"], c["frac"], c["tx"], c["start_tick"])
+    run.code_write(n_reset + 10, 0, 1, b["code_bits"])
+    d = truth_start(run, 1, 10, n_reset + 400, 1000.0, -700.0)
+    launch(run, d, n_reset + 30, 1)
+    run.synthesize(list(run.trajectories.values()))
+    epochs(run, 301, 2999, 300)
+    return run
+
+
+SCENARIOS = dict(basic=(scenario_basic, 3 * 16368 + 800),
+                 wrap=(scenario_wrap, 16368 + 2500),
+                 lowdop=(scenario_lowdop, 4 * 16368 + 600),
+                 aid=(scenario_aid, 3 * 16368 + 400),
+                 txc=(scenario_txc, 3 * 16368 + 500),
+                 restart=(scenario_restart, 4 * 16368 + 3000),
+                 coderam=(scenario_coderam, 2 * 16368 + 400),
+                 reset=(scenario_reset, 2 * 16368 + 6500))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--scenario")
+    args = parser.parse_args()
+    name = args.scenario or os.path.basename(os.path.normpath(args.out))
+    if name.startswith("track_"):
+        name = name[len("track_"):]
+    name = name.split("_seed")[0]
+    if name not in SCENARIOS:
+        sys.exit(f"unknown scenario {name}")
+    builder, count = SCENARIOS[name]
+    rng = np.random.default_rng(args.seed)
+    tick0 = int(rng.integers(1 << 20, 1 << 47))
+    run = Run(rng, count, tick0)
+    builder(run)
+    out = run.execute()
+    if getattr(run, "aid_at_load", False):
+        dumps = [item for item in out if item[0] == "dump"]
+        first = [item for item in dumps if item[1] == 0][1][2][0]
+        second = [item for item in dumps if item[1] == 1][2][2][0]
+        run.add(first, 0, EV_AID, 0x00000800, 0x00000001, 1000)
+        run.add(second, 3, EV_AID, 0xFFFFFE00, 0x0, 3)
+        out = run.execute()
+    run.write(args.out, out)
+
+
+if __name__ == "__main__":
+    main()

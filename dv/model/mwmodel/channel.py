@@ -1,0 +1,268 @@
+"""Sample-level model of the tracking bank, from the Tracking bank chapter."""
+
+NCH = 12
+CHIPS = 1023
+TICKS_PER_MS = 81840
+AID_DIV = 1540
+M32 = (1 << 32) - 1
+M48 = (1 << 48) - 1
+ACC_MASK = (1 << 18) - 1
+
+COS = (2, 1, -1, -2, -2, -1, 1, 2)
+SIN = (1, 2, 2, 1, -1, -2, -2, -1)
+
+IDLE, WAITING, RUNNING = 0, 1, 2
+
+# replica chip offsets from K per dither position h: early, prompt, late
+REPLICA = ((0, 0, -1), (1, 0, 0), (1, 1, 0))
+
+
+def lfsr_seed(ch):
+    return 0x4D570000 + 0x1111 * (ch + 1)
+
+
+def lfsr_step(value):
+    bit = ((value >> 30) ^ (value >> 27)) & 1
+    return ((value << 1) | bit) & 0x7FFFFFFF
+
+
+def word_of(chip):
+    return chip >> 5
+
+
+def after_or_at(tick, start):
+    return ((tick - start) & M48) < (1 << 47)
+
+
+class Channel:
+    def __init__(self, index):
+        self.index = index
+        self.reset()
+
+    def reset(self):
+        self.mode = IDLE
+        self.P = 0
+        self.C = 0
+        self.F = 0
+        self.K = 0
+        self.X = 0
+        self.WC = 0
+        self.WK = 0
+        self.R = 0
+        self.sums = [0] * 6
+        self.pend_words = None
+        self.pend_corr = None
+        self.G = 0
+        self.epochs = 0
+        self.first = False
+        self.start_tick = 0
+        self.init_carr = 0
+        self.init_code = 0
+        self.waiting_source = None
+        self.held = {}
+        self.fetched = {}
+        self.prev_last = 0
+        self.latch = None
+        self.dump_reg = None
+        self.pending = False
+
+    # code window: current word, following word, last chip of the preceding word
+    def fetch_window(self, ram, clock):
+        word = word_of(self.K)
+        self.fetched = {w % 32: clock for w in (word - 1, word, word + 1)}
+        self.held = {word: ram[32 * self.index + word],
+                     (word + 1) % 32: ram[32 * self.index + (word + 1) % 32]}
+        previous = (word - 1) % 32
+        last_bit = 30 if previous == 31 else 31
+        self.prev_last = (ram[32 * self.index + previous] >> last_bit) & 1
+
+    def chip(self, n):
+        n %= CHIPS
+        word = word_of(n)
+        if word in self.held:
+            return (self.held[word] >> (n & 31)) & 1
+        current = word_of(self.K)
+        previous = (current - 1) % 32
+        if word == previous and (n & 31) == (30 if previous == 31 else 31):
+            return self.prev_last
+        raise AssertionError(f"channel {self.index}: chip {n} outside the window at K={self.K}")
+
+    def enter_word(self, ram, old_word, clock):
+        new_word = word_of(self.K)
+        old_bits = self.held[old_word]
+        last_bit = 30 if old_word == 31 else 31
+        self.prev_last = (old_bits >> last_bit) & 1
+        following = (new_word + 1) % 32
+        self.fetched[following] = clock
+        self.held = {new_word: self.held[new_word],
+                     following: ram[32 * self.index + following]}
+
+
+class TrackBank:
+    def __init__(self):
+        self.ram = [0] * 512
+        self.channels = [Channel(c) for c in range(NCH)]
+        self.reset()
+
+    def reset(self):
+        for channel in self.channels:
+            channel.reset()
+        self.A = 0
+        self.carr_aid = 0
+        self.code_aid = 0
+        self.aid_rem = 0
+        self.enable = 0
+        self.prev_enable = 0
+        self.meas_tick = 0
+        self.clock = 0
+
+    def code_write(self, address, value):
+        ch, word = divmod(address, 32)
+        if ch < NCH:
+            channel = self.channels[ch]
+            when = channel.fetched.get(word)
+            if channel.mode != IDLE and when is not None and 0 <= self.clock - when <= 50:
+                raise AssertionError(f"code write to word {address} in clock {self.clock} meets "
+                                     f"the channel's fetch in clock {when}")
+        self.ram[address] = value
+
+    # one sample in its clock; events of the clock are applied by the caller afterwards
+    def sample(self, data, tick, epoch, out, position):
+        magnitude = 3 if data & 1 else 1
+        x = -magnitude if data & 2 else magnitude
+        total = self.A + self.aid_rem
+        carry = 1 if total >= AID_DIV else 0
+        self.A = (total - AID_DIV * carry) & 0x7FF
+        if epoch:
+            self.meas_tick = tick
+        for channel in self.channels:
+            c = channel.index
+            enabled = (self.enable >> c) & 1
+            process = enabled and (channel.mode == RUNNING or
+                                   (channel.mode == WAITING and after_or_at(tick, channel.start_tick)))
+            if epoch:
+                if process:
+                    channel.latch = (1, channel.G, channel.K, channel.F, channel.X, channel.C, channel.P)
+                else:
+                    channel.latch = (0,)
+            if not process:
+                continue
+            if channel.mode == WAITING:
+                channel.mode = RUNNING
+
+            # replica
+            R = channel.R
+            dc = R & 0xFF
+            dk = (R >> 16) & 0xFF
+            j = (((channel.P >> 21) + dc) >> 8) & 7
+            h = ((channel.F >> 20) + dk) >> 11
+            offsets = REPLICA[h]
+            cos = COS[j]
+            sin = SIN[j]
+            sums = channel.sums
+            for k in range(3):
+                chip = 1 - 2 * channel.chip(channel.K + offsets[k])
+                sums[2 * k] += x * cos * chip
+                sums[2 * k + 1] += -x * sin * chip
+
+            # advance
+            inc_c = (channel.WC + self.carr_aid) & M32
+            phase = channel.P + inc_c
+            channel.P = phase & M32
+            if phase > M32:
+                channel.C = (channel.C + 1) & M32
+            inc_k = (channel.WK + self.code_aid + carry) & M32
+            frac = channel.F + inc_k
+            channel.F = frac & M32
+            channel.R = lfsr_step(R)
+            if frac > M32:
+                old_word = word_of(channel.K)
+                if channel.K == CHIPS - 1:
+                    channel.K = 0
+                    self.code_epoch(channel, out, position)
+                else:
+                    channel.K += 1
+                if word_of(channel.K) != old_word:
+                    channel.enter_word(self.ram, old_word, self.clock)
+
+    def code_epoch(self, channel, out, position):
+        c = channel.index
+        sums = [value & ACC_MASK for value in channel.sums]
+        if channel.pending:
+            out.append(("overrun", c, position))
+        channel.dump_reg = dict(gen=channel.G, first=int(channel.first), sums=sums, tx=channel.X)
+        channel.pending = True
+        out.append(("dump", c, position, channel.dump_reg))
+        channel.sums = [0] * 6
+        channel.first = False
+        correction = 0
+        if channel.pend_corr is not None:
+            correction = channel.pend_corr
+            channel.pend_corr = None
+        channel.X = (channel.X + TICKS_PER_MS + correction) & M48
+        armed = channel.epochs >= 1
+        if channel.pend_words is not None:
+            channel.WC, channel.WK = channel.pend_words
+            channel.pend_words = None
+        elif armed:
+            out.append(("deadline", c, position))
+        channel.epochs = min(2, channel.epochs + 1)
+
+    # clock-end effects
+    def update(self, ch, gen, carr, code):
+        if ch < NCH and self.channels[ch].G == gen:
+            self.channels[ch].pend_words = (carr & M32, code & M32)
+
+    def txc(self, ch, gen, ticks):
+        if ch < NCH and self.channels[ch].G == gen:
+            ticks &= M32
+            if ticks >= 1 << 31:
+                ticks -= 1 << 32
+            self.channels[ch].pend_corr = ticks
+
+    def start(self, ch, record, tick, out, position, source="host"):
+        if ch >= NCH or not (self.enable >> ch) & 1:
+            return False
+        channel = self.channels[ch]
+        d = (record["start_tick"] - tick) & M48
+        if d >= 1 << 47 or d < 64:
+            out.append(("start_err", ch, position))
+            return False
+        channel.mode = WAITING
+        channel.G = (channel.G + 1) & 15
+        channel.P = 0
+        channel.C = 0
+        channel.F = record["frac"] & M32
+        channel.K = record["chip"]
+        channel.X = record["tx"] & M48
+        channel.WC = record["carr"] & M32
+        channel.WK = record["code"] & M32
+        channel.init_carr = channel.WC
+        channel.init_code = channel.WK
+        channel.R = lfsr_seed(ch)
+        channel.sums = [0] * 6
+        channel.pend_words = None
+        channel.pend_corr = None
+        channel.epochs = 0
+        channel.first = True
+        channel.start_tick = record["start_tick"] & M48
+        channel.waiting_source = source
+        channel.fetch_window(self.ram, self.clock)
+        return True
+
+    def set_enable(self, mask, out, position):
+        cleared = self.prev_enable & ~mask
+        self.enable = mask
+        return cleared
+
+    def enable_clear(self, cleared):
+        for channel in self.channels:
+            if (cleared >> channel.index) & 1:
+                channel.G = (channel.G + 1) & 15
+                channel.mode = IDLE
+                channel.pend_words = None
+                channel.pend_corr = None
+                channel.waiting_source = None
+
+    def ack(self, ch):
+        self.channels[ch].pending = False
