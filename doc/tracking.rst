@@ -416,3 +416,32 @@ Port timing
 
 Every ``*_evt`` output is a one-clock pulse per channel (``ho_drop_evt`` is
 one bit for the bank).
+
+Proof and assertions
+--------------------
+
+The proof in ``dv/formal/nco_integral`` takes one channel at reduced widths
+(12-bit phase fraction and chip fraction, 4-bit cycle count, 63 chips a code
+period, 16-bit ticks, 8-bit correction) with every input free, except that a
+start comes only while the channel is enabled, a start chip is a valid chip
+and a code word is granted only when requested. Beside the channel the harness
+keeps its own integrals in wide arithmetic: the carrier phase as one
+cycles-and-fraction sum of the increments, the code phase as chips times
+2^12 plus fraction reduced modulo one code period, and the transmit-epoch
+tick. It keeps its own words in force, pending words and pending correction
+by the rules above. It asserts in every clock after a start that the
+channel's phases, transmit-epoch tick and words equal its own, and at every
+epoch latch and dump that the values at the ports equal the harness's values
+at that sample. The aids, the remainder carry, loop updates, corrections,
+starts and enable clears arrive at any clock. The proof is unbounded, by
+k-induction with a base case and an induction step of 16 clocks each
+(``make formal``).
+
+The bound checker of the channel states the same integrals as concurrent
+assertions, and adds the dump handshake (the pending flag holds until an
+acknowledge, the dump register is stable while pending), word loads only at
+code epochs, and that the next code word has always arrived when the window
+needs it. The bound checker of the bank asserts that the read grant is
+one-hot or empty, goes only to a requester, is never withheld while a
+request waits, and reaches every requester within 13 clocks of waiting, and
+that host and acquisition reads are answered within 15 clocks.

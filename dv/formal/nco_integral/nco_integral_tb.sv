@@ -1,0 +1,253 @@
+module nco_integral_tb (
+    input wire clk,
+    input wire rst_n,
+
+    input wire        smp_valid,
+    input wire [ 1:0] smp_data,
+    input wire [15:0] tick,
+    input wire        epoch_stb,
+    input wire        enable,
+
+    input wire [11:0] carr_aid,
+    input wire [11:0] code_aid,
+    input wire        code_carry,
+
+    input wire        start_load,
+    input wire        start_host,
+    input wire [11:0] start_carr,
+    input wire [11:0] start_code,
+    input wire [ 5:0] start_chip,
+    input wire [11:0] start_frac,
+    input wire [15:0] start_tx_tick,
+    input wire [15:0] start_tick,
+
+    input wire        upd_we,
+    input wire [11:0] upd_carr,
+    input wire [11:0] upd_code,
+    input wire        txc_we,
+    input wire [ 7:0] txc_ticks,
+
+    input wire        code_gnt,
+    input wire [31:0] code_rdata,
+    input wire        dump_ack
+);
+
+  localparam NCO_W = 12;
+  localparam CYC_W = 4;
+  localparam CHIP_W = 6;
+  localparam TICK_W = 16;
+  localparam TXC_W = 8;
+  localparam CHIPS = 63;
+  localparam CODE_TICKS = 80 * CHIPS;
+  localparam PERIOD = CHIPS * (1 << NCO_W);
+
+  wire code_req;
+  wire [CHIP_W-6:0] code_addr;
+  wire dump_pending;
+  wire [TICK_W-1:0] dump_tx_tick;
+  wire meas_valid;
+  wire [CHIP_W-1:0] meas_chip;
+  wire [NCO_W-1:0] meas_frac;
+  wire [TICK_W-1:0] meas_tx_tick;
+  wire [CYC_W-1:0] meas_carr_cyc;
+  wire [NCO_W-1:0] meas_carr_phase;
+
+  mw_track_channel #(
+      .NCO_W     (NCO_W),
+      .CYC_W     (CYC_W),
+      .CHIP_W    (CHIP_W),
+      .TICK_W    (TICK_W),
+      .TICK_LO_W (8),
+      .ACC_W     (8),
+      .GEN_W     (4),
+      .TXC_W     (TXC_W),
+      .CODE_TICKS(CODE_TICKS),
+      .SEED      (31'h4d57_1111)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .smp_valid      (smp_valid),
+      .smp_data       (smp_data),
+      .tick           (tick),
+      .epoch_stb      (epoch_stb),
+      .enable         (enable),
+      .carr_aid       (carr_aid),
+      .code_aid       (code_aid),
+      .code_carry     (code_carry),
+      .start_load     (start_load),
+      .start_host     (start_host),
+      .start_carr     (start_carr),
+      .start_code     (start_code),
+      .start_chip     (start_chip),
+      .start_frac     (start_frac),
+      .start_tx_tick  (start_tx_tick),
+      .start_tick     (start_tick),
+      .upd_we         (upd_we),
+      .upd_carr       (upd_carr),
+      .upd_code       (upd_code),
+      .txc_we         (txc_we),
+      .txc_ticks      (txc_ticks),
+      .m_code_req     (code_req),
+      .m_code_addr    (code_addr),
+      .m_code_gnt     (code_gnt),
+      .code_rdata     (code_rdata),
+      .dump_ack       (dump_ack),
+      .dump_pending   (dump_pending),
+      .dump_ie        (),
+      .dump_qe        (),
+      .dump_ip        (),
+      .dump_qp        (),
+      .dump_il        (),
+      .dump_ql        (),
+      .dump_tx_tick   (dump_tx_tick),
+      .dump_gen       (),
+      .dump_first     (),
+      .init_carr      (),
+      .init_code      (),
+      .meas_valid     (meas_valid),
+      .meas_gen       (),
+      .meas_chip      (meas_chip),
+      .meas_frac      (meas_frac),
+      .meas_tx_tick   (meas_tx_tick),
+      .meas_carr_cyc  (meas_carr_cyc),
+      .meas_carr_phase(meas_carr_phase),
+      .running        (),
+      .waiting_host   (),
+      .gen            (),
+      .deadline_evt   (),
+      .overrun_evt    ()
+  );
+
+  // environment of the bank
+  always @(*) begin
+    assume (!start_load || enable);
+    assume (start_chip < CHIPS);
+    assume (!code_gnt || code_req);
+  end
+
+  // shadow integrators in wide arithmetic
+  reg shadow_valid = 1'b0;
+  reg [CYC_W+NCO_W-1:0] carr_integral;
+  reg [31:0] code_integral;
+  reg [TICK_W-1:0] tx_integral;
+  reg [NCO_W-1:0] carr_word;
+  reg [NCO_W-1:0] code_word;
+  reg pend_valid;
+  reg [NCO_W-1:0] pend_carr;
+  reg [NCO_W-1:0] pend_code;
+  reg txc_valid;
+  reg [TXC_W-1:0] txc_value;
+
+  wire advance = dut.advance;
+  wire [31:0] carr_step = (carr_word + carr_aid) % (1 << NCO_W);
+  wire [31:0] code_step = (code_word + code_aid + code_carry) % (1 << NCO_W);
+  wire [31:0] code_total = code_integral + code_step;
+  wire code_wrap = advance && (code_total >= PERIOD);
+  wire [31:0] txc_signed = txc_valid ? {{(32 - TXC_W) {txc_value[TXC_W-1]}}, txc_value} : 32'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_valid <= 1'b0;
+    end else if (start_load) begin
+      shadow_valid <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_load) begin
+      carr_integral <= 0;
+      code_integral <= start_chip * (1 << NCO_W) + start_frac;
+      tx_integral <= start_tx_tick;
+      carr_word <= start_carr;
+      code_word <= start_code;
+    end else if (advance) begin
+      carr_integral <= carr_integral + carr_step;
+      code_integral <= code_wrap ? code_total - PERIOD : code_total;
+      if (code_wrap) begin
+        tx_integral <= tx_integral + CODE_TICKS + txc_signed;
+        if (pend_valid) begin
+          carr_word <= pend_carr;
+          code_word <= pend_code;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid <= 1'b0;
+      txc_valid  <= 1'b0;
+    end else if (!enable || start_load) begin
+      pend_valid <= 1'b0;
+      txc_valid  <= 1'b0;
+    end else begin
+      if (upd_we) begin
+        pend_valid <= 1'b1;
+      end else if (code_wrap) begin
+        pend_valid <= 1'b0;
+      end
+      if (txc_we) begin
+        txc_valid <= 1'b1;
+      end else if (code_wrap) begin
+        txc_valid <= 1'b0;
+      end
+    end
+    if (upd_we) begin
+      pend_carr <= upd_carr;
+      pend_code <= upd_code;
+    end
+    if (txc_we) begin
+      txc_value <= txc_ticks;
+    end
+  end
+
+  // measurements taken at the epoch sample and the last dump
+  reg latch_check = 1'b0;
+  reg [CYC_W+NCO_W-1:0] latch_carr;
+  reg [31:0] latch_code;
+  reg [TICK_W-1:0] latch_tx;
+  reg dump_check = 1'b0;
+  reg [TICK_W-1:0] dump_tx;
+
+  always @(posedge clk) begin
+    latch_check <= rst_n && epoch_stb && advance && shadow_valid && !start_load;
+    latch_carr <= carr_integral;
+    latch_code <= code_integral;
+    latch_tx <= tx_integral;
+    dump_check <= rst_n && code_wrap && shadow_valid;
+    dump_tx <= tx_integral;
+  end
+
+  wire [CYC_W-1:0] cycles_now = dut.carr_cyc_reg + dut.carr_cyc_carry_reg;
+
+  always @(posedge clk) begin
+    if (rst_n && shadow_valid) begin
+      // the phases are the integrals
+      assert ({cycles_now, dut.carr_phase_reg} == carr_integral);
+      assert (dut.chip_reg * (1 << NCO_W) + dut.code_frac_reg == code_integral);
+      assert (dut.tx_tick_reg == tx_integral);
+
+      // words in force and pending
+      assert (dut.carr_word_reg == carr_word);
+      assert (dut.code_word_reg == code_word);
+      assert (dut.pend_valid_reg == pend_valid);
+      assert (!pend_valid || (dut.pend_carr_reg == pend_carr && dut.pend_code_reg == pend_code));
+      assert (dut.txc_valid_reg == txc_valid);
+      assert (!txc_valid || dut.txc_reg == txc_value);
+      assert (dut.chip_inc_reg == ((dut.chip_reg == CHIPS - 1) ? 0 : dut.chip_reg + 1));
+    end
+
+    // the same seen at the ports
+    if (rst_n && latch_check) begin
+      assert (meas_valid);
+      assert ({meas_carr_cyc, meas_carr_phase} == latch_carr);
+      assert (meas_chip * (1 << NCO_W) + meas_frac == latch_code);
+      assert (meas_tx_tick == latch_tx);
+    end
+    if (rst_n && dump_check) begin
+      assert (dump_pending);
+      assert (dump_tx_tick == dump_tx);
+    end
+  end
+
+endmodule

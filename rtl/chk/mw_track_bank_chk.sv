@@ -1,0 +1,106 @@
+`include "mw_defs.vh"
+
+module mw_track_bank_chk #(
+    parameter NREQ = `MW_NCH + 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NREQ-1:0] rd_req,
+    input logic [NREQ-1:0] rd_gnt,
+
+    input logic s_code_rvalid,
+    input logic s_acq_rvalid,
+    input logic host_req_reg,
+    input logic host_busy_reg,
+    input logic acq_req_reg,
+    input logic acq_busy_reg,
+
+    input logic epoch_stb,
+    input logic latch_done,
+
+    input logic [`MW_AID_REM_W-1:0] aid_rem_reg,
+    input logic [`MW_AID_REM_W-1:0] rem_acc_reg
+);
+
+  // longest wait of a requester, in clocks without a grant
+  localparam WAIT_MAX = NREQ;
+  localparam HOST_MAX = NREQ + 1;
+
+  logic [4:0] wait_count [NREQ];
+  logic [4:0] host_count;
+  logic [4:0] acq_count;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NREQ; i++) begin
+      if (!rst_n || !rd_req[i] || rd_gnt[i]) begin
+        wait_count[i] <= '0;
+      end else if (wait_count[i] != '1) begin
+        wait_count[i] <= wait_count[i] + 5'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || s_code_rvalid || !(host_req_reg || host_busy_reg)) begin
+      host_count <= '0;
+    end else if (host_count != '1) begin
+      host_count <= host_count + 5'd1;
+    end
+    if (!rst_n || s_acq_rvalid || !(acq_req_reg || acq_busy_reg)) begin
+      acq_count <= '0;
+    end else if (acq_count != '1) begin
+      acq_count <= acq_count + 5'd1;
+    end
+  end
+
+  // arbiter
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_gnt));
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_gnt & ~rd_req) == '0);
+  a_grant_when_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) |rd_req |-> |rd_gnt);
+
+  generate
+    for (genvar i = 0; i < NREQ; i++) begin : g_wait
+      a_served_in_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) rd_req[i] |-> wait_count[i] < WAIT_MAX);
+    end
+  endgenerate
+
+  // host and acquisition reads answered in bound
+  a_host_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req_reg || host_busy_reg |-> host_count < HOST_MAX);
+  a_acq_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_req_reg || acq_busy_reg |-> acq_count < HOST_MAX);
+  a_host_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) !(host_req_reg && host_busy_reg));
+
+  // strobes and remainder
+  a_latch_done :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_stb |=> latch_done);
+  a_remainder_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aid_rem_reg < `MW_AID_DIV && rem_acc_reg < `MW_AID_DIV |=> rem_acc_reg < `MW_AID_DIV);
+
+endmodule
+
+bind mw_track_bank mw_track_bank_chk u_mw_track_bank_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rd_req       (rd_req),
+    .rd_gnt       (rd_gnt),
+    .s_code_rvalid(s_code_rvalid),
+    .s_acq_rvalid (s_acq_rvalid),
+    .host_req_reg (host_req_reg),
+    .host_busy_reg(host_busy_reg),
+    .acq_req_reg  (acq_req_reg),
+    .acq_busy_reg (acq_busy_reg),
+    .epoch_stb    (epoch_stb),
+    .latch_done   (latch_done),
+    .aid_rem_reg  (aid_rem_reg),
+    .rem_acc_reg  (rem_acc_reg)
+);

@@ -1,0 +1,277 @@
+`include "mw_defs.vh"
+
+module mw_track_channel_chk #(
+    parameter NCO_W = 32,
+    parameter CYC_W = 32,
+    parameter CHIP_W = 10,
+    parameter TICK_W = 48,
+    parameter ACC_W = 18,
+    parameter TXC_W = 32,
+    parameter CODE_TICKS = 81840
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic             enable,
+    input logic [NCO_W-1:0] carr_aid,
+    input logic [NCO_W-1:0] code_aid,
+    input logic             code_carry,
+
+    input logic              start_load,
+    input logic [ NCO_W-1:0] start_carr,
+    input logic [ NCO_W-1:0] start_code,
+    input logic [CHIP_W-1:0] start_chip,
+    input logic [ NCO_W-1:0] start_frac,
+    input logic [TICK_W-1:0] start_tx_tick,
+
+    input logic             upd_we,
+    input logic [NCO_W-1:0] upd_carr,
+    input logic [NCO_W-1:0] upd_code,
+    input logic             txc_we,
+    input logic [TXC_W-1:0] txc_ticks,
+
+    input logic m_code_req,
+    input logic m_code_gnt,
+
+    input logic              dump_ack,
+    input logic              dump_pending,
+    input logic [ ACC_W-1:0] dump_ie,
+    input logic [ ACC_W-1:0] dump_qe,
+    input logic [ ACC_W-1:0] dump_ip,
+    input logic [ ACC_W-1:0] dump_qp,
+    input logic [ ACC_W-1:0] dump_il,
+    input logic [ ACC_W-1:0] dump_ql,
+    input logic [TICK_W-1:0] dump_tx_tick,
+
+    input logic              advance,
+    input logic              code_epoch,
+    input logic              enter_word,
+    input logic              word_last,
+    input logic [ NCO_W-1:0] carr_phase_reg,
+    input logic [ CYC_W-1:0] carr_cyc_reg,
+    input logic              carr_cyc_carry_reg,
+    input logic [ NCO_W-1:0] code_frac_reg,
+    input logic [CHIP_W-1:0] chip_reg,
+    input logic [TICK_W-1:0] tx_tick_reg,
+    input logic [ NCO_W-1:0] carr_word_reg,
+    input logic [ NCO_W-1:0] code_word_reg,
+    input logic              rd_busy_reg,
+    input logic              rd_drop_reg,
+    input logic [       1:0] rd_dest_reg
+);
+
+  localparam CHIPS = (1 << CHIP_W) - 1;
+  localparam [1:0] DEST_NEXT = 2'd2;
+
+  // shadow integrators in wide arithmetic
+  logic                    shadow_valid;
+  logic [ CYC_W+NCO_W-1:0] carr_integral;
+  logic [CHIP_W+NCO_W-1:0] code_integral;
+  logic [      TICK_W-1:0] tx_integral;
+  logic [       NCO_W-1:0] carr_word;
+  logic [       NCO_W-1:0] code_word;
+  logic                    pend_valid;
+  logic [       NCO_W-1:0] pend_carr;
+  logic [       NCO_W-1:0] pend_code;
+  logic                    txc_valid;
+  logic [       TXC_W-1:0] txc_value;
+
+  logic [  CHIP_W+NCO_W:0] code_period;
+  logic [       NCO_W-1:0] carr_step;
+  logic [       NCO_W-1:0] code_step;
+  logic [  CHIP_W+NCO_W:0] code_total;
+  logic                    code_wrap;
+  logic [      TICK_W-1:0] txc_signed;
+  // the top bit is zero after the wrap
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  CHIP_W+NCO_W:0] code_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign code_period = CHIPS << NCO_W;
+  assign carr_step   = carr_word + carr_aid;
+  assign code_step   = code_word + code_aid + {{(NCO_W - 1) {1'b0}}, code_carry};
+  assign code_total  = {1'b0, code_integral} + {{(CHIP_W + 1) {1'b0}}, code_step};
+  assign code_next   = code_wrap ? code_total - code_period : code_total;
+  assign code_wrap   = advance && (code_total >= code_period);
+  assign txc_signed  = txc_valid ? {{(TICK_W - TXC_W) {txc_value[TXC_W-1]}}, txc_value} : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_valid <= 1'b0;
+    end else if (start_load) begin
+      shadow_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_load) begin
+      carr_integral <= '0;
+      code_integral <= {start_chip, start_frac};
+      tx_integral <= start_tx_tick;
+      carr_word <= start_carr;
+      code_word <= start_code;
+    end else if (advance) begin
+      carr_integral <= carr_integral + {{CYC_W{1'b0}}, carr_step};
+      code_integral <= code_next[CHIP_W+NCO_W-1:0];
+      if (code_wrap) begin
+        tx_integral <= tx_integral + CODE_TICKS + txc_signed;
+        if (pend_valid) begin
+          carr_word <= pend_carr;
+          code_word <= pend_code;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable || start_load) begin
+      pend_valid <= 1'b0;
+      txc_valid  <= 1'b0;
+    end else begin
+      if (upd_we) begin
+        pend_valid <= 1'b1;
+      end else if (code_wrap) begin
+        pend_valid <= 1'b0;
+      end
+      if (txc_we) begin
+        txc_valid <= 1'b1;
+      end else if (code_wrap) begin
+        txc_valid <= 1'b0;
+      end
+    end
+    if (upd_we) begin
+      pend_carr <= upd_carr;
+      pend_code <= upd_code;
+    end
+    if (txc_we) begin
+      txc_value <= txc_ticks;
+    end
+  end
+
+  // next code word arrival
+  logic next_ready;
+  always_ff @(posedge clk) begin
+    if (!rst_n || start_load || enter_word) begin
+      next_ready <= 1'b0;
+    end else if (rd_busy_reg && !rd_drop_reg && rd_dest_reg == DEST_NEXT) begin
+      next_ready <= 1'b1;
+    end
+  end
+
+  logic [CYC_W-1:0] cycles_now;
+  assign cycles_now = carr_cyc_reg + {{(CYC_W - 1) {1'b0}}, carr_cyc_carry_reg};
+
+  // phase integrals
+  a_carrier_integral :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_valid |-> {cycles_now, carr_phase_reg} == carr_integral);
+  a_code_integral :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_valid |-> {chip_reg, code_frac_reg} == code_integral);
+  a_tx_integral :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_valid |-> tx_tick_reg == tx_integral);
+  a_words_in_force :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_valid |-> carr_word_reg == carr_word && code_word_reg == code_word);
+
+  // one word load per code epoch
+  a_words_only_at_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) !code_epoch && !start_load |=> $stable(
+      carr_word_reg
+  ) && $stable(
+      code_word_reg
+  ));
+  a_epoch_is_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_valid |-> code_epoch == code_wrap);
+
+  // dump handshake
+  a_pending_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dump_pending && !dump_ack |=> dump_pending);
+  a_pending_set :
+  assert property (@(posedge clk) disable iff (!rst_n) code_epoch |=> dump_pending);
+  a_pending_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) dump_ack && !code_epoch |=> !dump_pending);
+  a_dump_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) dump_pending && !code_epoch |=> $stable(
+      dump_ie
+  ) && $stable(
+      dump_qe
+  ) && $stable(
+      dump_ip
+  ) && $stable(
+      dump_qp
+  ) && $stable(
+      dump_il
+  ) && $stable(
+      dump_ql
+  ) && $stable(
+      dump_tx_tick
+  ));
+  a_dump_tx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_valid && code_epoch |=> dump_tx_tick == $past(
+      tx_integral
+  ));
+
+  // code prefetch never late
+  a_next_word_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) advance && word_last |-> next_ready);
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_code_req && !m_code_gnt && enable && !start_load |=> m_code_req);
+
+endmodule
+
+bind mw_track_channel mw_track_channel_chk #(
+    .NCO_W     (NCO_W),
+    .CYC_W     (CYC_W),
+    .CHIP_W    (CHIP_W),
+    .TICK_W    (TICK_W),
+    .ACC_W     (ACC_W),
+    .TXC_W     (TXC_W),
+    .CODE_TICKS(CODE_TICKS)
+) u_mw_track_channel_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .enable            (enable),
+    .carr_aid          (carr_aid),
+    .code_aid          (code_aid),
+    .code_carry        (code_carry),
+    .start_load        (start_load),
+    .start_carr        (start_carr),
+    .start_code        (start_code),
+    .start_chip        (start_chip),
+    .start_frac        (start_frac),
+    .start_tx_tick     (start_tx_tick),
+    .upd_we            (upd_we),
+    .upd_carr          (upd_carr),
+    .upd_code          (upd_code),
+    .txc_we            (txc_we),
+    .txc_ticks         (txc_ticks),
+    .m_code_req        (m_code_req),
+    .m_code_gnt        (m_code_gnt),
+    .dump_ack          (dump_ack),
+    .dump_pending      (dump_pending),
+    .dump_ie           (dump_ie),
+    .dump_qe           (dump_qe),
+    .dump_ip           (dump_ip),
+    .dump_qp           (dump_qp),
+    .dump_il           (dump_il),
+    .dump_ql           (dump_ql),
+    .dump_tx_tick      (dump_tx_tick),
+    .advance           (advance),
+    .code_epoch        (code_epoch),
+    .enter_word        (enter_word),
+    .word_last         (word_last),
+    .carr_phase_reg    (carr_phase_reg),
+    .carr_cyc_reg      (carr_cyc_reg),
+    .carr_cyc_carry_reg(carr_cyc_carry_reg),
+    .code_frac_reg     (code_frac_reg),
+    .chip_reg          (chip_reg),
+    .tx_tick_reg       (tx_tick_reg),
+    .carr_word_reg     (carr_word_reg),
+    .code_word_reg     (code_word_reg),
+    .rd_busy_reg       (rd_busy_reg),
+    .rd_drop_reg       (rd_drop_reg),
+    .rd_dest_reg       (rd_dest_reg)
+);
