@@ -156,6 +156,8 @@ module mw_regs (
 );
 
   localparam CH_OFFSET_LAST = `MW_CH_TXCORR;
+  localparam CH_SLOTS = 1 << `MW_CH_W;
+  localparam CH_SPARE = CH_SLOTS - `MW_NCH;
   localparam [`MW_APB_AW-1:0] CH_REGION_END = `MW_REG_CH_BASE + `MW_NCH * `MW_REG_CH_STRIDE;
   localparam [`MW_APB_AW-1:0] CH_REGION_MASK = ~(`MW_REG_CH_BASE - 16'd1);
 
@@ -163,6 +165,7 @@ module mw_regs (
   wire                  capture_read;
   wire                  access_error;
   wire                  read_waits;
+  wire [          31:0] code_read_data;
   reg  [          31:0] read_data;
   wire                  write_done;
   wire [`MW_APB_AW-1:0] write_addr;
@@ -184,7 +187,7 @@ module mw_regs (
       .read_waits    (read_waits),
       .read_data     (read_data),
       .read_done     (m_code_rvalid),
-      .read_done_data(m_code_rdata),
+      .read_done_data(code_read_data),
       .write_done    (write_done),
       .write_addr    (write_addr),
       .write_data    (write_data)
@@ -200,6 +203,10 @@ module mw_regs (
   wire [`MW_CODE_AW-1:0] bus_code_index = bus_addr[2+:`MW_CODE_AW];
 
   reg [`MW_CODE_WORDS-1:0] code_written_reg;
+  integer word;
+  wire [`MW_CODE_DEPTH-1:0] code_written = {
+    {(`MW_CODE_DEPTH - `MW_CODE_WORDS) {1'b0}}, code_written_reg
+  };
 
   // address of the write being completed
   wire [7:0] write_offset = write_addr[7:0];
@@ -581,14 +588,27 @@ module mw_regs (
   end
 
   // channel windows
-  wire [`MW_NCH*32-1:0] ch_read_data;
-  wire [`MW_NCH*`MW_NCO_W-1:0] ch_init_carr;
-  wire [`MW_NCH*`MW_NCO_W-1:0] ch_init_code;
-  wire [`MW_NCH*`MW_CHIP_W-1:0] ch_init_chip;
-  wire [`MW_NCH*`MW_NCO_W-1:0] ch_init_frac;
-  wire [`MW_NCH*`MW_TICK_W-1:0] ch_init_tx_tick;
-  wire [`MW_NCH*`MW_TICK_W-1:0] ch_init_start_tick;
-  wire [`MW_NCH*`MW_STEP_W-1:0] ch_txcorr;
+  // vectors cover every channel number so that a select never runs past
+  // the end; the slots above the last channel read as zero
+  wire [CH_SLOTS*32-1:0] ch_read_data;
+  wire [CH_SLOTS*`MW_NCO_W-1:0] ch_init_carr;
+  wire [CH_SLOTS*`MW_NCO_W-1:0] ch_init_code;
+  wire [CH_SLOTS*`MW_CHIP_W-1:0] ch_init_chip;
+  wire [CH_SLOTS*`MW_NCO_W-1:0] ch_init_frac;
+  wire [CH_SLOTS*`MW_TICK_W-1:0] ch_init_tx_tick;
+  wire [CH_SLOTS*`MW_TICK_W-1:0] ch_init_start_tick;
+  wire [CH_SLOTS*`MW_STEP_W-1:0] ch_txcorr;
+  wire [CH_SLOTS*`MW_GEN_W-1:0] ch_gen_slots;
+
+  assign ch_read_data[CH_SLOTS*32-1:`MW_NCH*32] = {(CH_SPARE * 32) {1'b0}};
+  assign ch_init_carr[CH_SLOTS*`MW_NCO_W-1:`MW_NCH*`MW_NCO_W] = {(CH_SPARE * `MW_NCO_W) {1'b0}};
+  assign ch_init_code[CH_SLOTS*`MW_NCO_W-1:`MW_NCH*`MW_NCO_W] = {(CH_SPARE * `MW_NCO_W) {1'b0}};
+  assign ch_init_chip[CH_SLOTS*`MW_CHIP_W-1:`MW_NCH*`MW_CHIP_W] = {(CH_SPARE * `MW_CHIP_W) {1'b0}};
+  assign ch_init_frac[CH_SLOTS*`MW_NCO_W-1:`MW_NCH*`MW_NCO_W] = {(CH_SPARE * `MW_NCO_W) {1'b0}};
+  assign ch_init_tx_tick[CH_SLOTS*`MW_TICK_W-1:`MW_NCH*`MW_TICK_W] = {(CH_SPARE * `MW_TICK_W) {1'b0}};
+  assign ch_init_start_tick[CH_SLOTS*`MW_TICK_W-1:`MW_NCH*`MW_TICK_W] = {(CH_SPARE * `MW_TICK_W) {1'b0}};
+  assign ch_txcorr[CH_SLOTS*`MW_STEP_W-1:`MW_NCH*`MW_STEP_W] = {(CH_SPARE * `MW_STEP_W) {1'b0}};
+  assign ch_gen_slots = {{(CH_SPARE * `MW_GEN_W) {1'b0}}, ch_gen};
 
   genvar ch;
   generate
@@ -687,7 +707,7 @@ module mw_regs (
 
   assign access_error = ~mapped | (s_apb_pwrite & read_only) | (~s_apb_pwrite & write_only)
                         | (s_apb_pwrite & ~bus_in_ch & (bus_addr == `MW_REG_PERIOD) & ~period_ok);
-  assign read_waits = bus_in_code & code_written_reg[bus_code_index];
+  assign read_waits = bus_in_code;
 
   always @(*) begin
     if (bus_in_ch) begin
@@ -715,7 +735,7 @@ module mw_regs (
 
   assign m_txc_valid      = cmd_write & write_data[`MW_CMD_TXCORR];
   assign m_txc_ch         = write_ch;
-  assign m_txc_gen        = ch_gen[write_ch*`MW_GEN_W+:`MW_GEN_W];
+  assign m_txc_gen        = ch_gen_slots[write_ch*`MW_GEN_W+:`MW_GEN_W];
   assign m_txc_ticks      = ch_txcorr[write_ch*`MW_STEP_W+:`MW_STEP_W];
 
   // prediction staging writes
@@ -726,19 +746,36 @@ module mw_regs (
 
   // code ram window; bit 31 of a channel's last word holds no chip
 
-  // a word not written since reset reads as zero without touching the ram
+  // a word not written since reset reads as zero; its flag is taken with the
+  // request and the ram data of such a word are discarded
+  reg code_unwritten_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      code_unwritten_reg <= 1'b0;
+    end else if (m_code_rd) begin
+      code_unwritten_reg <= ~code_written[bus_code_index];
+    end
+  end
+
+  assign code_read_data = code_unwritten_reg ? 32'd0 : m_code_rdata;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       code_written_reg <= {`MW_CODE_WORDS{1'b0}};
-    end else if (m_code_wr) begin
-      code_written_reg[write_code_index] <= 1'b1;
+    end else begin
+      for (word = 0; word < `MW_CODE_WORDS; word = word + 1) begin
+        if (m_code_wr && write_code_index == word[`MW_CODE_AW-1:0]) begin
+          code_written_reg[word] <= 1'b1;
+        end
+      end
     end
   end
 
   wire write_last_word = (write_code_index[4:0] == `MW_CODE_LAST_WORD);
 
   assign m_code_wr = write_done & write_in_code;
-  assign m_code_rd = capture_read & read_waits;
+  assign m_code_rd = capture_read & bus_in_code;
   assign m_code_addr = m_code_wr ? write_code_index : bus_code_index;
   assign m_code_wdata = write_last_word ? (write_data & ~(32'd1 << `MW_CODE_LAST_BIT)) : write_data;
 
