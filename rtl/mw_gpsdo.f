@@ -2,17 +2,23 @@
 rtl/mw_ram_1p.v
 rtl/mw_ram_2p.v
 rtl/mw_div_iter.v
+rtl/mw_cn0_table.v
 rtl/mw_dac_spi.v
 rtl/mw_disc_aid.v
 rtl/mw_discipline.v
 rtl/mw_dump_fifo.v
+rtl/mw_loop_cordic.v
 rtl/mw_loop_engine.v
+rtl/mw_loop_mul.v
+rtl/mw_loop_record.v
+rtl/mw_loop_seq.v
 rtl/mw_pps.v
 rtl/mw_regs.v
 rtl/mw_regs_apb.v
 rtl/mw_regs_channel.v
 rtl/mw_regs_config.v
 rtl/mw_sol_alu.v
+rtl/mw_sol_pred.v
 rtl/mw_time_solution.v
 rtl/mw_timebase.v
 rtl/mw_timebase_mul.v
