@@ -805,9 +805,10 @@ Code RAM window
 Addresses 0x4000 to 0x45FC hold the 384 code words, word w of channel c at
 0x4000 + 4 (32 c + w). Bit i of word w is chip 32 w + i. Word 31 holds chips
 992 to 1022 in bits 30:0, and its bit 31 is written as zero and reads as
-zero. Writes take no wait state. Reads wait for the arbiter. A word not
-written since reset reads as zero, because the register block keeps one
-written flag per word and discards the RAM data of an unwritten word.
+zero. Writes take no wait state. Reads of a written word wait for the
+arbiter. A word not written since reset reads as zero without a wait state
+and without a RAM access, because the register block keeps one written flag
+per word.
 
 The prediction
 ~~~~~~~~~~~~~~

@@ -165,7 +165,6 @@ module mw_regs (
   wire                  capture_read;
   wire                  access_error;
   wire                  read_waits;
-  wire [          31:0] code_read_data;
   reg  [          31:0] read_data;
   wire                  write_done;
   wire [`MW_APB_AW-1:0] write_addr;
@@ -187,7 +186,7 @@ module mw_regs (
       .read_waits    (read_waits),
       .read_data     (read_data),
       .read_done     (m_code_rvalid),
-      .read_done_data(code_read_data),
+      .read_done_data(m_code_rdata),
       .write_done    (write_done),
       .write_addr    (write_addr),
       .write_data    (write_data)
@@ -707,7 +706,7 @@ module mw_regs (
 
   assign access_error = ~mapped | (s_apb_pwrite & read_only) | (~s_apb_pwrite & write_only)
                         | (s_apb_pwrite & ~bus_in_ch & (bus_addr == `MW_REG_PERIOD) & ~period_ok);
-  assign read_waits = bus_in_code;
+  assign read_waits = bus_in_code & code_written[bus_code_index];
 
   always @(*) begin
     if (bus_in_ch) begin
@@ -746,20 +745,8 @@ module mw_regs (
 
   // code ram window; bit 31 of a channel's last word holds no chip
 
-  // a word not written since reset reads as zero; its flag is taken with the
-  // request and the ram data of such a word are discarded
-  reg code_unwritten_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      code_unwritten_reg <= 1'b0;
-    end else if (m_code_rd) begin
-      code_unwritten_reg <= ~code_written[bus_code_index];
-    end
-  end
-
-  assign code_read_data = code_unwritten_reg ? 32'd0 : m_code_rdata;
-
+  // a word not written since reset reads as zero at once, without a ram
+  // access, so no ram word is read before it is written
   always @(posedge clk) begin
     if (!rst_n) begin
       code_written_reg <= {`MW_CODE_WORDS{1'b0}};
@@ -775,7 +762,7 @@ module mw_regs (
   wire write_last_word = (write_code_index[4:0] == `MW_CODE_LAST_WORD);
 
   assign m_code_wr = write_done & write_in_code;
-  assign m_code_rd = capture_read & bus_in_code;
+  assign m_code_rd = capture_read & read_waits;
   assign m_code_addr = m_code_wr ? write_code_index : bus_code_index;
   assign m_code_wdata = write_last_word ? (write_data & ~(32'd1 << `MW_CODE_LAST_BIT)) : write_data;
 
