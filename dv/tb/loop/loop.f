@@ -4,5 +4,6 @@ rtl/mw_cn0_table.v
 rtl/mw_loop_cordic.v
 rtl/mw_loop_mul.v
 rtl/mw_loop_seq.v
+rtl/mw_loop_record.v
 rtl/mw_loop_engine.v
 dv/tb/loop/tb_loop.sv

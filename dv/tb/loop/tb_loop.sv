@@ -11,10 +11,10 @@ module tb_loop;
   localparam EV_RESET = 3;
   localparam EV_CONFIG = 4;
   localparam EV_END = 5;
+  localparam EV_GEN_AT_ACK = 6;
 
   localparam OUT_UPDATE = 0;
   localparam OUT_RECORD = 1;
-  localparam OUT_LOCK_LOST = 2;
 
   logic clk = 0;
   always #5 clk = ~clk;
@@ -176,12 +176,22 @@ module tb_loop;
   int reset_left = 0;
   bit stimulus_done = 0;
   int overruns = 0;
+  logic [NCH-1:0] gen_at_ack_armed = 0;
+  logic [`MW_GEN_W-1:0] gen_at_ack_value[NCH];
 
   always @(posedge clk) begin
     logic [NCH-1:0] pending_next;
     cycle <= cycle + 1;
     pending_next = dump_pending;
-    if (m_dump_ack && rst_n) pending_next[m_dump_sel] = 0;
+    if (m_dump_ack && rst_n) begin
+      pending_next[m_dump_sel] = 0;
+
+      // a restart right after the engine took the dump makes its result stale
+      if (gen_at_ack_armed[m_dump_sel]) begin
+        ch_gen[m_dump_sel*`MW_GEN_W+:`MW_GEN_W] <= gen_at_ack_value[m_dump_sel];
+        gen_at_ack_armed[m_dump_sel] = 0;
+      end
+    end
     while (next_event < event_count && ev_cycle[next_event] == cycle + 1) begin
       logic [63:0] a[NARG];
       a = ev_arg[next_event];
@@ -202,9 +212,15 @@ module tb_loop;
           reg_init_code[a[0]] <= a[11];
         end
         EV_GEN: ch_gen[a[0]*`MW_GEN_W+:`MW_GEN_W] <= a[1];
+        EV_GEN_AT_ACK: begin
+          gen_at_ack_armed[a[0]] = 1;
+          gen_at_ack_value[a[0]] = a[1];
+        end
         EV_RESET: begin
           reset_left = a[0];
           pending_next = 0;
+          ch_gen <= 0;
+          gen_at_ack_armed = 0;
         end
         EV_CONFIG: begin
           cfg_pll_k1 <= a[0];
@@ -242,19 +258,48 @@ module tb_loop;
     m_dump_init_code <= reg_init_code[m_dump_sel];
   end
 
-  // update and record monitor
+  // update, status and record monitor
   int last_ack_ch = 0;
+  int last_ack_cycle = 0;
+  int search_start = 0;
+  logic [NCH-1:0] pending_1 = 0;
+  logic [NCH-1:0] pending_2 = 0;
   record_t record_open;
   int record_words = 0;
+  bit status_due = 0;
+  record_t status_entry;
+  int worst_service = 0;
 
   always @(posedge clk) begin
+    if (status_due) begin
+      status_entry.value[3] = ch_lock[status_entry.ch];
+      status_entry.value[4] = ch_fll[status_entry.ch];
+      status_entry.value[5] = ch_bitsync[status_entry.ch];
+      status_entry.value[6] = ch_cn0[status_entry.ch*`MW_CN0_W+:`MW_CN0_W];
+      observed.push_back(status_entry);
+      status_due = 0;
+    end
+    if (!rst_n) search_start = 0;
     if (rst_n) begin
       if (m_dump_ack) begin
         if (!dump_pending[m_dump_sel]) begin
           errors++;
           $display("ERROR: cycle %0d ack of channel %0d with no dump pending", cycle, m_dump_sel);
         end
+
+        // round robin: no channel between the search start and the one taken waited throughout
+        checks++;
+        for (int k = search_start; k != m_dump_sel; k = (k + 1) % NCH) begin
+          if (pending_1[k] && pending_2[k]) begin
+            errors++;
+            $display("ERROR: cycle %0d took channel %0d while channel %0d waited nearer the search start %0d",
+                     cycle, m_dump_sel, k, search_start);
+            break;
+          end
+        end
+        search_start = (m_dump_sel + 1) % NCH;
         last_ack_ch = m_dump_sel;
+        last_ack_cycle = cycle;
       end
       if (m_upd_valid) begin
         record_t entry;
@@ -264,13 +309,31 @@ module tb_loop;
         entry.value[0] = m_upd_gen;
         entry.value[1] = m_upd_carr;
         entry.value[2] = m_upd_code;
-        observed.push_back(entry);
+        entry.value[7] = lock_lost_evt[m_upd_ch];
+        if (lock_lost_evt & ~(NCH'(1) << m_upd_ch)) begin
+          errors++;
+          $display("ERROR: cycle %0d lock_lost_evt %h with an update of channel %0d", cycle,
+                   lock_lost_evt, m_upd_ch);
+        end
+        if (m_upd_ch != last_ack_ch) begin
+          errors++;
+          $display("ERROR: cycle %0d update of channel %0d during the service of channel %0d", cycle,
+                   m_upd_ch, last_ack_ch);
+        end
+        status_entry = entry;
+        status_due = 1;
+      end else if (lock_lost_evt != 0) begin
+        errors++;
+        $display("ERROR: cycle %0d lock_lost_evt without an update", cycle);
+      end
+      if (m_upd_valid || m_rec_valid) begin
+        if (cycle - last_ack_cycle > worst_service) worst_service = cycle - last_ack_cycle;
       end
       if (m_rec_valid) begin
         if (m_rec_first) begin
           if (record_words > 0) observed.push_back(record_open);
           record_open.kind = OUT_RECORD;
-          record_open.ch = last_ack_ch;
+          record_open.ch = m_rec_data[27:24];
           record_open.value = '{default: 0};
           record_words = 0;
         end
@@ -283,18 +346,11 @@ module tb_loop;
           record_open.value[0] = record_words;
         end
       end
-      for (int c = 0; c < NCH; c++) begin
-        if (lock_lost_evt[c]) begin
-          record_t entry;
-          entry.kind = OUT_LOCK_LOST;
-          entry.ch = c;
-          entry.value = '{default: 0};
-          observed.push_back(entry);
-        end
-      end
     end else if (record_words > 0) begin
       record_words = 0;
     end
+    pending_2 <= pending_1;
+    pending_1 <= dump_pending;
   end
 
   function automatic string describe(record_t entry);
@@ -308,7 +364,7 @@ module tb_loop;
     record_t want_list[$];
     record_t got_list[$];
     if (record_words > 0) observed.push_back(record_open);
-    for (int kind = 0; kind <= OUT_LOCK_LOST; kind++) begin
+    for (int kind = 0; kind <= OUT_RECORD; kind++) begin
       for (int c = 0; c < NCH; c++) begin
         want_list = expected.find(x) with (x.kind == kind && x.ch == c);
         got_list = observed.find(x) with (x.kind == kind && x.ch == c);
@@ -336,6 +392,11 @@ module tb_loop;
     load_files();
     wait (stimulus_done);
     compare_all();
+    checks++;
+    if (worst_service > 400) begin
+      errors++;
+      $display("ERROR: %0d clocks from a capture to its last output, above 400", worst_service);
+    end
     $display("%0d checks, %0d errors, %0d overruns in stimulus", checks, errors, overruns);
     if (checks == 0) $fatal(1, "no check made");
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
