@@ -275,7 +275,7 @@ Global
      - ``STATUS``
      - RO
      - 0
-     - bit 0 running, bit 1 holdover, bit 2 DAC high limit, bit 3 DAC low limit, bit 4 FIFO not empty (``FIFO_LEVEL`` nonzero), bit 5 SPI busy (a word pending or a frame in progress), bits 17:8 ``ACTIVE_PERIOD`` in ms
+     - bit 0 running, bit 1 holdover, bit 2 DAC high limit, bit 3 DAC low limit, bit 4 FIFO not empty (``FIFO_LEVEL`` nonzero), bit 5 SPI busy (a word pending, or a frame or the gap after it in progress), bits 17:8 ``ACTIVE_PERIOD`` in ms
    * - 0x000C
      - ``IRQ_STATUS``
      - W1C
