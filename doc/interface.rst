@@ -949,6 +949,10 @@ Where requests meet
      - the new record replaces the waiting one
    * - ``CH_CTRL.ENABLE`` cleared in the clock of a start
      - the channel stops; the start is dropped
+   * - ``START`` and ``TXCORR`` in one ``CH_CMD`` write
+     - the start wins and the correction is discarded
+   * - ``START`` and ``COMMIT`` in one ``CH_CMD`` write
+     - both happen; the set is tagged when it is copied at the next epoch, so it belongs to the new start
 
 Errors
 ------
