@@ -23,6 +23,8 @@ module mw_regs_chk (
     input logic m_code_rvalid
 );
 
+  localparam logic [`MW_APB_AW-1:0] CMD_ADDR = `MW_REG_CH_BASE | {8'h00, `MW_CH_CMD};
+
   logic [`MW_APB_AW-1:0] word_addr;
   logic setup;
   logic code_read;
@@ -68,6 +70,16 @@ module mw_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) setup && code_read |=> ##[0:15] s_apb_pready);
   a_acq_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) setup && acq_access |=> s_apb_pslverr);
+  a_id_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup && s_apb_pwrite && word_addr == `MW_REG_ID |=> s_apb_pslverr);
+  a_cmd_write_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup && !s_apb_pwrite && word_addr == CMD_ADDR |=> s_apb_pslverr);
+  a_period_range :
+  assert property (@(posedge clk) disable iff (!rst_n) setup && s_apb_pwrite && word_addr ==
+  `MW_REG_PERIOD
+  && (s_apb_pwdata < `MW_PERIOD_MS_MIN || s_apb_pwdata > `MW_PERIOD_MS_MAX) |=> s_apb_pslverr);
 
   // requester side of the bus
   a_access_follows_setup :
