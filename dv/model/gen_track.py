@@ -16,7 +16,7 @@ from mwmodel import signal
 FRAME_BASE = 8
 
 EV_START, EV_HO, EV_TXC, EV_AID, EV_ENABLE, EV_EPOCH = 1, 2, 3, 4, 5, 6
-EV_CODE_WR, EV_CODE_RD, EV_UPD, EV_RESET = 7, 8, 9, 10
+EV_CODE_WR, EV_CODE_RD, EV_UPD, EV_RESET, EV_HOLD = 7, 8, 9, 10, 11
 
 OUT_KIND = dict(dump=0, start_err=1, deadline=2, overrun=3, ho_drop=4, latch=5, gen=6, running=7)
 M32 = (1 << 32) - 1
@@ -39,6 +39,7 @@ class Run:
         self.dynamic = {}
         self.answer_seed = int(rng.integers(0, 1 << 31))
         self.code_plan = False
+        self.second_pass = None
 
     def clock_of(self, n, offset=0):
         return FRAME_BASE + 5 * n + offset
@@ -85,6 +86,8 @@ class Run:
         reset_left = 0
         after_reset = False
         dump_counts = {}
+        hold = 0
+        held = {}
         for n in range(self.count):
             if self.code_plan and n % 1500 == 700:
                 self.plan_code_writes(n, bank)
@@ -119,12 +122,21 @@ class Run:
                     produced = []
                     bank.sample(int(self.samples[n]), tick, epoch, produced, following)
                     for item in produced:
-                        out.append(item)
-                        if item[0] == "dump":
-                            channel = bank.channels[item[1]]
-                            item[3]["init"] = (channel.init_carr, channel.init_code)
-                            bank.ack(item[1])
-                            self.answer(n, item[1], item[3]["gen"], dump_counts)
+                        if item[0] != "dump":
+                            out.append(item)
+                            continue
+                        ch = item[1]
+                        channel = bank.channels[ch]
+                        item[3]["init"] = (channel.init_carr, channel.init_code)
+                        self.answer(n, ch, item[3]["gen"], dump_counts)
+                        if (hold >> ch) & 1:
+                            # a held dump is replaced by the next; the pending bit rose with the first
+                            if ch in held:
+                                item = (item[0], ch, held[ch][2], item[3])
+                            held[ch] = item
+                        else:
+                            out.append(item)
+                            bank.ack(ch)
                     if epoch:
                         for ch in bank.channels:
                             out.append(("latch", ch.index, (n, 0), ch.latch + (bank.meas_tick,)))
@@ -160,8 +172,15 @@ class Run:
                         bank.code_write(args[0], args[1] & M32)
                     elif kind == EV_CODE_RD:
                         args[1] = bank.ram[args[0]]
+                    elif kind == EV_HOLD:
+                        for ch in list(held):
+                            if not (args[0] >> ch) & 1:
+                                out.append(held.pop(ch))
+                                bank.ack(ch)
+                        hold = args[0]
                     elif kind == EV_RESET:
                         bank.reset()
+                        held = {}
                         reset_left = args[0] - 1
                         if reset_left == 0:
                             after_reset = True
@@ -459,7 +478,77 @@ def scenario_reset(run):
     return run
 
 
-SCENARIOS = dict(basic=(scenario_basic, 3 * 16368 + 800),
+def scenario_overrun(run):
+    """A dump left pending is replaced by the next one, with an overrun event."""
+    run.add(0, 1, EV_ENABLE, 0x3)
+    for ch in range(2):
+        spec = truth_start(run, ch, 25 + ch, 300 + ch, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-2000, 2000)))
+        run.code_write(3 + 7 * ch, 0, ch, spec["code_bits"])
+        launch(run, spec, 150 + ch, 2)
+    run.add(200, 0, EV_HOLD, 0x2)
+    run.add(300 + 2 * 16368 + 4000, 3, EV_HOLD, 0x0)
+    run.synthesize(list(run.trajectories.values()))
+    epochs(run, 1000, 5000)
+    return run
+
+
+def scenario_meet(run):
+    """Requests that meet on one channel in one clock or at one sample."""
+    run.add(0, 1, EV_ENABLE, 0x3F)
+    specs = []
+    for ch in range(6):
+        spec = truth_start(run, ch, 1 + 5 * ch, 300 + 2 * ch, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-2000, 2000)))
+        run.code_write(3 + 7 * ch, 0, ch, spec["code_bits"])
+        launch(run, spec, 150 + ch, 2)
+        specs.append(spec)
+    # an epoch strobe at channel 5's start sample latches the record's state
+    run.add(310, 0, EV_EPOCH)
+    run.add(900, 0, EV_EPOCH)
+
+    def at_epochs(run, out):
+        dumps = {}
+        for item in out:
+            if item[0] == "dump":
+                dumps.setdefault(item[1], []).append(item[2][0])
+        # channel 0: a loop update in the clock of its code epoch waits one more period
+        s = dumps[0][1]
+        run.add(s, 0, EV_UPD, 0, 1, 0x40001234, 0x10000123)
+        # channel 1: a correction in the code epoch's clock applies at the next one
+        s = dumps[1][0]
+        run.add(s, 0, EV_TXC, 1, 1, 4321)
+        # channel 2: an epoch strobe at its code epoch sample sees the state before the sample
+        run.add(dumps[2][1], 0, EV_EPOCH)
+        # channel 3: an update and a restart in one clock; the restart leaves no pending words
+        s = dumps[3][1] + 100
+        run.add(s, 1, EV_UPD, 3, 1, 0x45000000, 0x10100000)
+        spec = specs[3]
+        run.start(s, 1, 3, spec["carr"], spec["code"], spec["chip"], spec["frac"], spec["tx"],
+                  run.tick_of(s + 400))
+        # channel 4: a correction and a restart in one clock
+        s = dumps[4][1] + 200
+        run.add(s, 2, EV_TXC, 4, 1, 777777)
+        spec = specs[4]
+        run.start(s, 2, 4, spec["carr"], spec["code"], spec["chip"], spec["frac"], spec["tx"],
+                  run.tick_of(s + 300))
+        # channel 5: an enable clear in the clock of a start drops the start
+        s = dumps[5][1] + 300
+        run.add(s, 3, EV_ENABLE, 0x1F)
+        spec = specs[5]
+        run.start(s, 3, 5, spec["carr"], spec["code"], spec["chip"], spec["frac"], spec["tx"],
+                  run.tick_of(s + 300))
+        run.add(s + 10, 0, EV_ENABLE, 0x3F)
+
+    run.second_pass = at_epochs
+    run.synthesize(list(run.trajectories.values()))
+    epochs(run, 3000, 7001)
+    return run
+
+
+SCENARIOS = dict(overrun=(scenario_overrun, 3 * 16368 + 400),
+                 meet=(scenario_meet, 4 * 16368 + 400),
+                 basic=(scenario_basic, 3 * 16368 + 800),
                  wrap=(scenario_wrap, 16368 + 2500),
                  lowdop=(scenario_lowdop, 4 * 16368 + 600),
                  aid=(scenario_aid, 3 * 16368 + 400),
@@ -487,6 +576,9 @@ def main():
     run = Run(rng, count, tick0)
     builder(run)
     out = run.execute()
+    if run.second_pass is not None:
+        run.second_pass(run, out)
+        out = run.execute()
     if getattr(run, "aid_at_load", False):
         dumps = [item for item in out if item[0] == "dump"]
         first = [item for item in dumps if item[1] == 0][1][2][0]

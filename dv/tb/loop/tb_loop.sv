@@ -258,6 +258,40 @@ module tb_loop;
     m_dump_init_code <= reg_init_code[m_dump_sel];
   end
 
+  // status outputs read 0 while a channel's generation differs from its stored state's
+  logic [NCH-1:0] stored_valid = 0;
+  logic [`MW_GEN_W-1:0] stored_gen[NCH];
+  logic [NCH*`MW_GEN_W-1:0] gen_1 = 0;
+  logic [NCH-1:0] commit_1 = 0;
+  logic rst_1 = 0;
+  int zero_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rst_1) begin
+      for (int c = 0; c < NCH; c++) begin
+        if (!commit_1[c] && (!stored_valid[c] || gen_1[c*`MW_GEN_W+:`MW_GEN_W] != stored_gen[c]) &&
+            ch_gen[c*`MW_GEN_W+:`MW_GEN_W] == gen_1[c*`MW_GEN_W+:`MW_GEN_W]) begin
+          zero_checks++;
+          if (ch_lock[c] || ch_fll[c] || ch_bitsync[c] || ch_cn0[c*`MW_CN0_W+:`MW_CN0_W] != 0) begin
+            errors++;
+            if (errors < 40)
+              $display("ERROR: cycle %0d channel %0d status not zero with a stale or unseeded state",
+                       cycle, c);
+          end
+        end
+      end
+    end
+    commit_1 <= 0;
+    if (!rst_n) stored_valid <= 0;
+    else if (m_upd_valid) begin
+      stored_valid[m_upd_ch] <= 1;
+      stored_gen[m_upd_ch] <= m_upd_gen;
+      commit_1[m_upd_ch] <= 1;
+    end
+    gen_1 <= ch_gen;
+    rst_1 <= rst_n;
+  end
+
   // update, status and record monitor
   int last_ack_ch = 0;
   int last_ack_cycle = 0;
@@ -397,6 +431,7 @@ module tb_loop;
       errors++;
       $display("ERROR: %0d clocks from a capture to its last output, above 400", worst_service);
     end
+    checks += zero_checks;
     $display("%0d checks, %0d errors, %0d overruns in stimulus", checks, errors, overruns);
     if (checks == 0) $fatal(1, "no check made");
     if (errors != 0) $fatal(1, "%0d mismatches", errors);

@@ -16,6 +16,7 @@ module tb_track;
   localparam EV_CODE_RD = 8;
   localparam EV_UPD = 9;
   localparam EV_RESET = 10;
+  localparam EV_HOLD = 11;
 
   localparam OUT_DUMP = 0;
   localparam OUT_START_ERR = 1;
@@ -50,6 +51,7 @@ module tb_track;
 
   int checks = 0;
   int errors = 0;
+  logic [NCH-1:0] dump_hold = 0;
 
   // bank ports
   logic rst_n = 0;
@@ -338,6 +340,7 @@ module tb_track;
         s_upd_carr <= a[2];
         s_upd_code <= a[3];
       end
+      EV_HOLD: dump_hold <= a[0];
       EV_RESET: begin
         reset_left = a[0];
         ch_enable <= 0;
@@ -403,9 +406,9 @@ module tb_track;
       pending_seen = dump_pending;
       case (dump_state)
         0:
-        if (dump_pending != 0) begin
+        if ((dump_pending & ~dump_hold) != 0) begin
           for (int k = 1; k <= NCH; k++) begin
-            if (dump_pending[(dump_ch+k)%NCH]) begin
+            if (dump_pending[(dump_ch+k)%NCH] && !dump_hold[(dump_ch+k)%NCH]) begin
               dump_ch <= (dump_ch + k) % NCH;
               s_dump_sel <= (dump_ch + k) % NCH;
               break;
