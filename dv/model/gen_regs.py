@@ -1,0 +1,349 @@
+#!/usr/bin/env python3
+"""Writes the host operation lists of the top-level register tests, one NAME.ops each.
+
+Each line holds six hex fields: op, address, data, mask, pslverr and wait.
+"""
+import argparse
+import os
+import random
+
+from mwmodel import regs
+
+OP_WRITE = 0
+OP_READ = 1
+OP_IDLE = 2
+OP_SAMPLES = 3
+OP_IRQ = 4
+OP_RESET = 5
+OP_RESET_IN_TRANSFER = 6
+OP_GLITCH = 7
+OP_READ_TICK = 8
+OP_SETUP_IN_RESET = 9
+
+NO_WAIT = 1
+CODE_READ_WAIT = 16
+
+
+class Script:
+    def __init__(self, model):
+        self.model = model
+        self.lines = []
+
+    def add(self, op, address=0, data=0, mask=0, error=0, wait=0):
+        self.lines.append((op, address, data, mask, error, wait))
+
+    def write(self, address, data):
+        error = self.model.write(address, data)
+        self.add(OP_WRITE, address, data, 0, error, NO_WAIT)
+
+    def read(self, address):
+        data, mask, error = self.model.read(address)
+        # a code word not written since reset answers without a wait state
+        wait = CODE_READ_WAIT if address in self.model.code else NO_WAIT
+        self.add(OP_READ, address, data, mask, error, wait)
+
+    def read_pair(self, register):
+        self.read(register.address)
+        self.read(register.high)
+
+    def idle(self, clocks):
+        self.add(OP_IDLE, data=clocks)
+
+    def samples(self, on):
+        self.add(OP_SAMPLES, data=int(on))
+
+    def glitch(self, gap):
+        self.add(OP_GLITCH, data=gap)
+
+    def irq(self):
+        self.add(OP_IRQ, data=self.model.irq())
+
+    def reset(self, clocks):
+        self.model.reset()
+        self.add(OP_RESET, data=clocks)
+
+    def read_tick(self):
+        self.model.read(self.model.address_of("TICK_LO"))
+        self.add(OP_READ_TICK, self.model.address_of("TICK_LO"), 0, 0xFFFF_FFFF, 0, NO_WAIT)
+
+    def setup_in_reset(self, address, data, write, clocks):
+        """Setup clock in the last reset clock; the transfer completes after reset."""
+        self.model.reset()
+        if write:
+            error = self.model.write(address, data)
+            self.add(OP_SETUP_IN_RESET, address, data, (clocks << 1) | 1, error, 0)
+        else:
+            value, mask, error = self.model.read(address)
+            self.lines.append((OP_SETUP_IN_RESET, address, value, clocks << 1, error, mask))
+
+    def reset_in_transfer(self, address, data, write, clocks):
+        self.model.reset()
+        self.add(OP_RESET_IN_TRANSFER, address, data, int(write), 0, clocks)
+
+    def save(self, path):
+        with open(path, "w") as handle:
+            for fields in self.lines:
+                handle.write(" ".join(f"{value & 0xFFFF_FFFF:x}" for value in fields) + "\n")
+
+
+def high_words(model):
+    return {register.high for register in model.registers if register.high is not None}
+
+
+def read_all(script):
+    highs = high_words(script.model)
+    for register in script.model.registers:
+        if register.address in highs:
+            continue
+        if register.high is not None:
+            script.read_pair(register)
+        else:
+            script.read(register.address)
+
+
+def reset_values(script, rng):
+    # first access in the first clock after reset
+    script.reset(4)
+    script.read(script.model.address_of("ID"))
+    read_all(script)
+    script.reset(3)
+    script.read(script.model.address_of("PERIOD"))
+    script.read(script.model.address_of("WIDTH"))
+
+
+def random_operation(script, rng, targets, highs):
+    model = script.model
+    register = rng.choice(targets)
+    if rng.random() < 0.5 and regs.writable(register):
+        script.write(register.address, regs.random_value(rng, register))
+    elif register.address in highs:
+        low = next(r for r in model.registers if r.high == register.address)
+        script.read_pair(low)
+    elif register.high is not None:
+        script.read_pair(register)
+    else:
+        script.read(register.address)
+    if rng.random() < 0.1:
+        script.idle(rng.randint(1, 5))
+
+
+def traffic_targets(model):
+    # a run request or a channel command would start the epoch chain
+    excluded = {"CTRL", "IRQ_STATUS"} | {f"CH_CMD[{c}]" for c in range(regs.NCH)}
+    return [register for register in model.registers if register.name not in excluded]
+
+
+def random_traffic(script, rng, count):
+    script.reset(2)
+    targets = traffic_targets(script.model)
+    highs = high_words(script.model)
+    for _ in range(count):
+        random_operation(script, rng, targets, highs)
+    read_all(script)
+
+
+def errors(script, rng):
+    model = script.model
+    script.reset(2)
+    for address in regs.unmapped_addresses(rng, model, 60):
+        if rng.random() < 0.5:
+            script.write(address, rng.getrandbits(32))
+        else:
+            script.read(address)
+        script.write(address, rng.getrandbits(32))
+        script.read(address)
+
+    # read-only writes change nothing
+    read_only = [r for r in model.registers if r.access == regs.RO and r.name != "FIFO_DATA"]
+    for register in read_only:
+        script.write(register.address, rng.getrandbits(32))
+        if register.high is not None:
+            script.read_pair(register)
+        elif register.address not in high_words(model):
+            script.read(register.address)
+
+    # write-only reads
+    for channel in range(regs.NCH):
+        script.read(regs.channel_address(channel, 0x04))
+        script.write(regs.channel_address(channel, 0x04), 0)
+
+    # out-of-range period, with an in-range value in place
+    period = model.address_of("PERIOD")
+    script.write(period, rng.randint(regs.PERIOD_MIN, regs.PERIOD_MAX))
+    for value in [0, 1, 9, 1001, 1023, rng.randint(0, 9), rng.randint(1001, 1023)]:
+        script.write(period, value)
+        script.read(period)
+    for value in [10, 1000]:
+        script.write(period, value)
+        script.read(period)
+
+    # unused bits read as zero
+    for register in model.registers:
+        if register.access in (regs.RW, regs.SH) and register.name != "CTRL" and \
+                register.name != "PERIOD" and register.mask != 0xFFFF_FFFF:
+            script.write(register.address, 0xFFFF_FFFF)
+            script.read(register.address)
+    read_all(script)
+
+
+def snapshots(script, rng):
+    model = script.model
+    script.reset(2)
+
+    # each read-only pair has its own snapshot, zero after reset
+    for register in model.registers:
+        if register.high is not None:
+            script.read(register.high)
+    for register in model.registers:
+        if register.high is not None and register.name != "TICK_LO":
+            script.read_pair(register)
+    script.read(model.address_of("CORR_PS"))
+    for _ in range(5):
+        script.read_tick()
+        script.idle(rng.randint(0, 20))
+        script.read(model.by_name["TICK_HI"].address)
+
+    # read-write pairs have none: each word reads as it stands
+    pairs = [("START_LO", "START_HI"), ("PRESET_LO", "PRESET_HI")]
+    for channel in range(regs.NCH):
+        for low, high in [("INIT_TX_LO", "INIT_TX_HI"), ("INIT_START_LO", "INIT_START_HI"),
+                          ("PRED_C0_LO", "PRED_C0_HI"), ("PRED_TREF_LO", "PRED_TREF_HI")]:
+            pairs.append((f"{low}[{channel}]", f"{high}[{channel}]"))
+    for _ in range(60):
+        low, high = (model.by_name[name] for name in rng.choice(pairs))
+        script.write(low.address, rng.getrandbits(32))
+        script.write(high.address, regs.random_value(rng, high))
+        script.read(low.address)
+        script.write(high.address, regs.random_value(rng, high))
+        script.read(high.address)
+        script.write(low.address, rng.getrandbits(32))
+        script.read(high.address)
+        script.read(low.address)
+
+
+def interrupts(script, rng):
+    model = script.model
+    status = model.address_of("IRQ_STATUS")
+    enable = model.address_of("IRQ_ENABLE")
+    script.reset(2)
+    script.write(enable, 1 << regs.IRQ_CADENCE)
+    script.samples(True)
+    script.idle(300)
+    script.read(status)
+    script.irq()
+
+    # late sample, then sticky until written with one
+    script.glitch(6)
+    model.set_status(regs.IRQ_CADENCE)
+    script.idle(20)
+    script.irq()
+    script.read(status)
+    script.write(status, 0x1_FFFE)
+    script.read(status)
+    script.write(enable, 0)
+    script.idle(2)
+    script.irq()
+    script.write(enable, (1 << regs.IRQ_BITS) - 1)
+    script.idle(2)
+    script.irq()
+    script.write(status, 1 << regs.IRQ_CADENCE)
+    script.idle(2)
+    script.irq()
+    script.read(status)
+
+    # early samples
+    for gap in [4, 1, 9]:
+        script.glitch(gap)
+        model.set_status(regs.IRQ_CADENCE)
+        script.idle(20)
+        script.irq()
+        script.read(status)
+        script.write(status, 1 << regs.IRQ_CADENCE)
+        script.idle(2)
+        script.irq()
+        script.read(status)
+
+    # samples run through reset: the first one after it is no error
+    script.reset(7)
+    script.write(enable, 1)
+    script.idle(300)
+    script.irq()
+    script.read(status)
+    script.samples(False)
+
+
+def code_window(script, rng):
+    script.reset(2)
+    words = list(range(regs.CODE_WORDS))
+    # unwritten words read as zero
+    for word in rng.sample(words, 20):
+        script.read(regs.CODE_BASE + 4 * word)
+    for word in words:
+        script.write(regs.CODE_BASE + 4 * word, rng.getrandbits(32))
+    rng.shuffle(words)
+    for word in words:
+        script.read(regs.CODE_BASE + 4 * word)
+    for _ in range(300):
+        word = rng.randrange(regs.CODE_WORDS)
+        if rng.random() < 0.5:
+            script.write(regs.CODE_BASE + 4 * word, rng.getrandbits(32))
+        script.read(regs.CODE_BASE + 4 * word)
+
+    # written flags clear at reset
+    script.reset(3)
+    for word in rng.sample(words, 20):
+        script.read(regs.CODE_BASE + 4 * word)
+    for channel in range(regs.NCH):
+        address = regs.code_address(channel, 31)
+        script.write(address, 0xFFFF_FFFF)
+        script.read(address)
+
+
+def reset_traffic(script, rng):
+    script.reset(2)
+    targets = traffic_targets(script.model)
+    highs = high_words(script.model)
+    for round_number in range(10):
+        for _ in range(rng.randint(20, 200)):
+            random_operation(script, rng, targets, highs)
+        register = rng.choice([r for r in targets if regs.writable(r)])
+        write = rng.random() < 0.7
+        value = regs.random_value(rng, register)
+        if round_number % 2:
+            # a transfer whose setup clock falls in reset completes after it
+            script.setup_in_reset(register.address, value, write, rng.randint(1, 4))
+        else:
+            script.reset_in_transfer(register.address, value, write, rng.randint(1, 4))
+        if rng.random() < 0.3:
+            read_all(script)
+        else:
+            script.read(register.address)
+    read_all(script)
+
+
+SCRIPTS = {
+    "reset": reset_values,
+    "random": lambda script, rng: random_traffic(script, rng, 4000),
+    "errors": errors,
+    "snapshot": snapshots,
+    "irq": interrupts,
+    "code": code_window,
+    "reset_traffic": reset_traffic,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    for number, (name, build) in enumerate(sorted(SCRIPTS.items())):
+        rng = random.Random(args.seed * 1000 + number)
+        script = Script(regs.RegisterModel())
+        build(script, rng)
+        script.save(os.path.join(args.out, f"{name}.ops"))
+
+
+if __name__ == "__main__":
+    main()

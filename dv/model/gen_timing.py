@@ -1,0 +1,562 @@
+#!/usr/bin/env python3
+"""Writes the stimulus and expected results of the time base, PPS, SPI and FIFO tests."""
+import argparse
+import os
+import random
+
+from fractions import Fraction
+import math
+
+from mwmodel import timing
+
+
+def spi_trace(rng, path, clocks):
+    model = timing.SpiModel()
+    div = 2
+    cmd = 1
+    rst_n = 1
+    reset_left = 0
+    rate = 0.01
+    lines = []
+    c = 0
+    while c < clocks:
+        # reconfigure now and then, also in mid-frame
+        if rng.random() < 0.0005:
+            div = rng.choice([0, 1, 1, 2, 3, 4, 7, 255, rng.randint(0, 16)])
+            cmd = rng.getrandbits(4)
+        if rng.random() < 0.001:
+            rate = rng.choice([0.0005, 0.002, 0.01, 0.1, 0.5])
+        if reset_left == 0 and rng.random() < 0.0002:
+            reset_left = rng.randint(1, 4)
+        rst_n = 0 if reset_left else 1
+
+        # words at the clocks where frames meet
+        state = model.frame_start_clock
+        h = model.half
+        valid = rng.random() < rate
+        if state is not None and rng.random() < 0.3:
+            offset = c - state
+            if offset in (0, 49 * h, 50 * h - 1, 1 + 49 * h):
+                valid = True
+        if reset_left == 0 and lines and lines[-1][0] == 0:
+            # a word in the first clock after reset
+            valid = rng.random() < 0.5
+        word = rng.getrandbits(20)
+        out = model.step(rst_n, valid, word, div, cmd)
+        lines.append((rst_n, int(valid), word, div, cmd, out.sclk, out.mosi, out.cs_n,
+                       out.frame_start, out.frame_word, out.frame_word_known, out.frame_done,
+                       out.busy))
+        if reset_left:
+            reset_left -= 1
+        c += 1
+    with open(path, "w") as handle:
+        for fields in lines:
+            handle.write(" ".join(f"{value:x}" for value in fields) + "\n")
+
+
+def fifo_trace(rng, path, clocks):
+    model = timing.FifoModel()
+    lines = []
+    record_left = 0
+    thresh = 1
+    pop_rate = 0.5
+    push_rate = 0.3
+    reset_left = 0
+    started = False
+    for c in range(clocks):
+        if rng.random() < 0.002:
+            pop_rate = rng.choice([0.0, 0.0, 0.05, 0.3, 0.5, 0.9, 1.0])
+            push_rate = rng.choice([0.1, 0.5, 0.9, 1.0])
+        if reset_left == 0 and rng.random() < 0.0003:
+            reset_left = rng.randint(1, 3)
+        rst_n = 0 if reset_left else 1
+        if reset_left:
+            # the threshold changes only in reset
+            thresh = rng.choice([0, 1, 2, 8, 100, 249, 256, 300, rng.randrange(512)])
+        valid = 0
+        first = 0
+        if rst_n and rng.random() < push_rate:
+            valid = 1
+            if record_left > 0:
+                record_left -= 1
+            elif started or rng.random() < 0.7:
+                # words without a first word are legal only before the first record
+                first = 1
+                started = True
+                record_left = rng.randint(1, timing.REC_MAX_WORDS) - 1
+        elif not rst_n:
+            record_left = 0
+            started = False
+        pop = int(rng.random() < pop_rate)
+        data = rng.getrandbits(32)
+        out = model.step(rst_n, valid, first, data, pop, thresh)
+        lines.append((rst_n, valid, first, data, pop, thresh, out.empty, out.data, out.level,
+                      out.drop_count, out.drop_evt, out.avail_evt))
+        if reset_left:
+            reset_left -= 1
+    with open(path, "w") as handle:
+        for fields in lines:
+            handle.write(" ".join(f"{value:x}" for value in fields) + "\n")
+
+
+# time base and PPS scenarios
+
+ST_RESET = 1
+ST_SAMPLES = 2
+ST_RUN = 3
+ST_SHADOW = 4
+ST_DISC = 5
+ST_END = 9
+
+FIELD_INDEX = {name: index for index, name in enumerate(timing.SHADOW_FIELDS)}
+MS = timing.TICKS_PER_MS
+SAMPLE_END = 1 << 40
+
+
+def ticks_to_bias(ticks):
+    """32.32 two's complement bias of a tick value."""
+    return round(Fraction(ticks) * (1 << 32)) & ((1 << 64) - 1)
+
+
+def ps_to_bias(ps):
+    return ticks_to_bias(Fraction(ps) / timing.TICK_PS)
+
+
+class Scenario:
+    """Drives the model as the testbench will drive the harness, recording both."""
+
+    def __init__(self, rng, period_ms=10, width=8184):
+        self.rng = rng
+        self.model = timing.TimingModel()
+        self.stimulus = []
+        self.pulses = 0
+        self.edges = []
+        self.posts = []
+        self.epochs = []
+        self.steps = []
+        self.disc_delay = lambda epoch: rng.randint(20, 4000)
+        self.disc_value = lambda epoch: (0, 0, 0)
+        self.before_edge = None
+        self.at_edge = None
+        self.reset(0, 4)
+        self.shadow(0, "period", period_ms)
+        self.shadow(0, "width", width)
+        self.samples(6)
+        # settle the initial reset, so tick() is right for later clocks
+        while self.model.clock <= 5:
+            self.model.advance(5)
+
+    def reset(self, clock, length):
+        self.model.add_reset(clock, length)
+        self.stimulus.append((clock, ST_RESET, length))
+
+    def samples(self, start, end=SAMPLE_END):
+        self.model.add_samples(start, end)
+        self.stimulus.append((start, ST_SAMPLES, start, end))
+
+    def end_samples(self, clock):
+        # cuts the open segment at clock
+        start, _ = self.model.segments[-1]
+        self.model.segments[-1] = (start, clock)
+        self.stimulus.append((clock, ST_SAMPLES, start, clock))
+
+    def run(self, clock, start_tick):
+        self.model.add_run(clock, start_tick)
+        self.stimulus.append((clock, ST_RUN, start_tick & timing.TICK_MASK))
+
+    def shadow(self, clock, name, value):
+        if self.model.shadow_at(name, clock) == value and name != "step_arm":
+            return
+        self.model.set_shadow(clock, name, value)
+        self.stimulus.append((clock, ST_SHADOW, FIELD_INDEX[name], value & 0xFFFF_FFFF))
+
+    def disc(self, clock, bias, rate, holdover):
+        self.model.add_disc(clock, bias, rate, holdover)
+        self.stimulus.append((clock, ST_DISC, bias & ((1 << 64) - 1), rate & ((1 << 64) - 1),
+                              int(holdover)))
+
+    def start(self, clock=20, ahead=MS + 3000):
+        self.run(clock, self.model.tick(clock) + ahead)
+
+    def arm_step(self, edge_clock, ticks):
+        self.shadow(edge_clock - 1, "step", ticks & 0xFFFF_FFFF)
+        self.shadow(edge_clock - 1, "step_arm", 1)
+        self.shadow(edge_clock + 1, "step_arm", 0)
+
+    def go(self, pulses, limit=1 << 34):
+        """Runs until the given number of further edges, reacting to each event."""
+        target = self.pulses + pulses
+        while self.pulses < target:
+            events = self.model.advance(limit)
+            if not events:
+                raise RuntimeError(f"schedule stopped at clock {self.model.clock}")
+            for event in events:
+                self.react(event)
+        return self
+
+    def react(self, event):
+        model = self.model
+        if event.kind == timing.EV_EPOCH:
+            self.epochs.append(event.clock)
+            number = len(self.epochs)
+            bias, rate, holdover = self.disc_value(number)
+            self.disc(event.clock + self.disc_delay(number), bias, rate, holdover)
+        elif event.kind == timing.EV_POST:
+            self.posts.append(event)
+            if self.before_edge is not None:
+                self.before_edge(self, model.edge_due)
+        elif event.kind == timing.EV_EDGE:
+            self.pulses += 1
+            self.edges.append(event)
+            if self.at_edge is not None:
+                self.at_edge(self, event.clock)
+        elif event.kind == timing.EV_STEP:
+            self.steps.append(event)
+
+    def finish(self, tail=20):
+        end = self.model.clock + tail
+        # drain events up to the end
+        while self.model.clock <= end:
+            events = self.model.advance(end)
+            for event in events:
+                if event.kind == timing.EV_EPOCH:
+                    self.epochs.append(event.clock)
+        self.stimulus.append((end, ST_END))
+        self.end = end
+        return self
+
+
+def exact_fields(info):
+    exact = Fraction(info["exact"])
+    whole = math.floor(exact)
+    frac = round((exact - whole) * (1 << 64))
+    if frac == 1 << 64:
+        whole, frac = whole + 1, 0
+    return whole & timing.TICK_MASK, frac
+
+
+def write_scenario(scenario, out, name):
+    stimulus = sorted((item for item in scenario.stimulus if item[0] <= scenario.end),
+                      key=lambda item: (item[0], item[1] == ST_END))
+    with open(os.path.join(out, f"{name}.stim"), "w") as handle:
+        for item in stimulus:
+            fields = list(item) + [0] * (6 - len(item))
+            handle.write(" ".join(f"{value:x}" for value in fields) + "\n")
+    events = [event for event in scenario.model.events
+              if event.clock <= scenario.end and not event.info.get("dropped")]
+    events.sort(key=lambda event: (event.clock, event.kind))
+    with open(os.path.join(out, f"{name}.exp"), "w") as handle:
+        for event in events:
+            values = list(event.values)
+            if event.kind == timing.EV_POST:
+                whole, frac = exact_fields(event.info)
+                values += [whole, frac, event.info["boundary"]]
+            values += [0] * (6 - len(values))
+            handle.write(" ".join(f"{value & ((1 << 64) - 1):x}"
+                                  for value in [event.clock, event.kind] + values) + "\n")
+
+
+def random_bias(rng, ticks=20_000):
+    return ticks_to_bias(Fraction(rng.randint(-ticks << 32, ticks << 32), 1 << 32))
+
+
+def random_rate(rng, ticks_per_ms=50):
+    return rng.randint(-ticks_per_ms << 48, ticks_per_ms << 48) & ((1 << 64) - 1)
+
+
+def random_disc(rng):
+    def value(epoch):
+        pick = rng.random()
+        if pick < 0.08:
+            # far outside a quarter period, either sign
+            return random_bias(rng, 2_000_000), random_rate(rng), 0
+        if pick < 0.2:
+            return random_bias(rng), random_rate(rng), 1
+        return random_bias(rng), random_rate(rng), 0
+    return value
+
+
+def random_ps(rng):
+    if rng.random() < 0.1:
+        return rng.choice([-(1 << 31), (1 << 31) - 1, 0, 1, -1])
+    return rng.randint(-2_000_000, 2_000_000)
+
+
+def offsets(rng):
+    sc = Scenario(rng)
+    sc.disc_value = random_disc(rng)
+    sc.disc_delay = lambda epoch: rng.choice([1, 2, rng.randint(3, 300), rng.randint(300, 100_000)])
+
+    def before_edge(sc, edge):
+        for name in ("cable", "user", "width"):
+            if rng.random() < 0.5:
+                value = random_ps(rng) if name != "width" else rng.randint(0, 100_000)
+                sc.shadow(rng.randint(sc.model.clock, edge + 1000), name, value)
+    sc.before_edge = before_edge
+    sc.start()
+    return sc.go(16).finish()
+
+
+def late_writes(rng):
+    sc = Scenario(rng)
+    sc.disc_value = random_disc(rng)
+    sc.disc_delay = lambda epoch: rng.randint(20, 20_000)
+    distances = [1, 2, MS, MS - 1, 0, -1]
+
+    def before_edge(sc, edge):
+        # writes in the last millisecond, and in the edge clock and the one after
+        distance = distances.pop(0) if distances else rng.randint(1, MS)
+        name = rng.choice(["period", "cable", "user", "period", "width"])
+        if name == "period":
+            value = rng.choice([10, 11, 12, 17, 23, 10, 10])
+        elif name == "width":
+            value = rng.randint(0, 50_000)
+        else:
+            value = random_ps(rng)
+        clock = edge - distance
+        if clock >= sc.model.clock:
+            sc.shadow(clock, name, value)
+    sc.before_edge = before_edge
+    sc.start()
+    return sc.go(18).finish()
+
+
+def cable_sign(rng):
+    # a bias equal to the cable delay puts the pulse on the true boundary
+    sc = Scenario(rng)
+    cable = 200_000
+    sc.shadow(sc.model.clock, "cable", cable)
+    values = [cable, cable, 50_000, 50_000, 1_234_567, 1_234_567, 200_000, 200_000]
+    state = dict(cable=cable)
+
+    def before_edge(sc, edge):
+        if values:
+            state["next"] = values.pop(0)
+            sc.shadow(edge - rng.randint(1, MS), "cable", state["next"])
+    sc.before_edge = before_edge
+
+    def disc_value(epoch):
+        # the bias of epoch k goes with the cable delay copied at edge k
+        return ps_to_bias(state.get("next", cable)), 0, 0
+    sc.disc_value = disc_value
+    sc.disc_delay = lambda epoch: rng.randint(20, 3_000)
+    sc.start()
+    sc.go(10).finish()
+    return sc
+
+
+def step_plan(sc, rng, plan):
+    steps = list(plan)
+
+    def before_edge(sc, edge):
+        if steps:
+            ticks = steps.pop(0)
+            if ticks is not None:
+                sc.arm_step(edge, ticks)
+    sc.before_edge = before_edge
+
+
+def steps_10ms(rng):
+    sc = Scenario(rng)
+    period = 10 * MS
+    sc.disc_value = lambda epoch: (random_bias(rng, 3_000), random_rate(rng, 5), 0)
+    sc.disc_delay = lambda epoch: rng.randint(20, 10_000)
+    step_plan(sc, rng, [None, 1, -1, 5_000, -5_000, int(0.6 * period), -int(0.6 * period),
+                        int(2.5 * period), -int(3.3 * period), 29 * period + 7, None,
+                        -(7 * period + 3), rng.randint(-period, period), None])
+    sc.start()
+    return sc.go(17).finish()
+
+
+def early_edge_step(rng):
+    # a negative offset puts edge k before its boundary, then a step skips that boundary
+    sc = Scenario(rng)
+    sc.shadow(sc.model.clock, "cable", 50_000)
+    sc.disc_value = lambda epoch: (0, 0, 0)
+    sc.disc_delay = lambda epoch: rng.randint(20, 3_000)
+    thr = timing.THR_PER_MS * 10 + timing.THR_MARGIN
+    step_plan(sc, rng, [None, 100, None, -100, None, -(thr + 1_000), None, thr // 2, None])
+    sc.start()
+    return sc.go(12).finish()
+
+
+def steps_1s(rng):
+    sc = Scenario(rng)
+    second = 1000 * MS
+    bias = dict(value=ticks_to_bias(37))
+    sc.disc_value = lambda epoch: (bias["value"], random_rate(rng, 1), 0)
+    sc.disc_delay = lambda epoch: rng.randint(20, 5_000)
+    plan = [None, "long"]
+
+    def before_edge(sc, edge):
+        if not plan:
+            return
+        item = plan.pop(0)
+        if item == "long":
+            # a 1 s period from this edge, and a step that leaves the next boundary 0.3 s ahead
+            sc.shadow(edge - rng.randint(1, MS), "period", 1000)
+            sc.arm_step(edge, int(0.7 * second))
+            plan.extend(["over", "back", None])
+        elif item == "over":
+            # larger than the period: one boundary skipped
+            sc.arm_step(edge, int(1.7 * second))
+            bias["value"] = ticks_to_bias(-int(0.2 * second))
+        elif item == "back":
+            sc.arm_step(edge, -int(0.05 * second))
+            bias["value"] = ticks_to_bias(12)
+    sc.before_edge = before_edge
+    sc.start()
+    return sc.go(5).finish()
+
+
+def periods(rng):
+    sc = Scenario(rng)
+    plan = [25, 100, 10, 37, 10, 64, 10, 10, 13, 10]
+    sc.disc_delay = lambda epoch: rng.randint(20, 5_000)
+
+    def disc_value(epoch):
+        # large offsets, so a change to a shorter period skips boundaries
+        if rng.random() < 0.5:
+            return random_bias(rng, 400_000), random_rate(rng), 0
+        return random_bias(rng), random_rate(rng), 0
+    sc.disc_value = disc_value
+
+    def before_edge(sc, edge):
+        if plan:
+            sc.shadow(edge - rng.randint(1, 2 * MS), "period", plan.pop(0))
+    sc.before_edge = before_edge
+    sc.start()
+    return sc.go(13).finish()
+
+
+def widths(rng):
+    sc = Scenario(rng, width=1)
+    plan = [0, 1, 2, 8184, (1 << 24) - 1, 409_200, 409_199, 409_201, rng.randint(3, 400_000),
+            0]
+    sc.disc_value = lambda epoch: (random_bias(rng, 5_000), 0, 0)
+
+    def before_edge(sc, edge):
+        if plan:
+            sc.shadow(edge - rng.choice([0, 1, 5, 1000]), "width", plan.pop(0))
+    sc.before_edge = before_edge
+    sc.start()
+    return sc.go(12).finish()
+
+
+def resets(rng):
+    sc = Scenario(rng, width=20_000)
+    sc.disc_value = lambda epoch: (random_bias(rng, 5_000), random_rate(rng, 2), 0)
+    sc.disc_delay = lambda epoch: rng.randint(20, 3_000)
+    plan = ["pulse", None, "forming", None, None]
+
+    def at_edge(sc, edge):
+        if not plan:
+            return
+        item = plan.pop(0)
+        if item == "pulse":
+            # reset while the pin is high, then a run request, a sample and a
+            # disciplining result in the first clock after it
+            clock = edge + rng.randint(2, 10_000)
+            length = rng.randint(1, 4)
+            sc.reset(clock, length)
+            first = clock + length
+            sc.run(first, MS + 500)
+            sc.disc(first, random_bias(rng), 0, 0)
+    sc.at_edge = at_edge
+
+    def before_edge(sc, edge):
+        if plan and plan[0] == "forming":
+            plan.pop(0)
+            # reset after the posting, before the edge, with samples cut in it
+            clock = sc.model.clock + rng.randint(1, 100)
+            sc.reset(clock, 2)
+            sc.run(clock + 2 + 40, 2 * MS)
+    sc.before_edge = before_edge
+    sc.start()
+    return sc.go(8).finish()
+
+
+def cadence(rng):
+    sc = Scenario(rng)
+    sc.disc_value = lambda epoch: (random_bias(rng, 5_000), 0, 0)
+    sc.disc_delay = lambda epoch: rng.randint(20, 3_000)
+    gaps = [4, 6, 1, 2, 9, 100, 5, 3]
+
+    def before_edge(sc, edge):
+        # a few odd sample gaps between posting and edge
+        clock = sc.model.clock + 50
+        for _ in range(2):
+            if not gaps:
+                return
+            start, _ = sc.model.segments[-1]
+            last = clock - (clock - start) % timing.SAMPLE_SPACING
+            sc.end_samples(last)
+            clock = last + gaps.pop(0)
+            sc.samples(clock)
+            clock += rng.randint(100, 1_000)
+    sc.before_edge = before_edge
+    sc.start()
+    return sc.go(5).finish()
+
+
+def run_requests(rng):
+    sc = Scenario(rng)
+    sc.disc_value = lambda epoch: (random_bias(rng, 5_000), 0, 0)
+    sc.disc_delay = lambda epoch: rng.randint(20, 3_000)
+    # too close, in the past, exactly 1 ms ahead; a late sample just before a run
+    sc.run(20, sc.model.tick(20) + MS - 1)
+    sc.run(40, sc.model.tick(40) - 5)
+    sc.end_samples(96)
+    sc.samples(99)
+    sc.run(100, sc.model.tick(100) + MS)
+    # ignored while running
+    sc.run(300, sc.model.tick(300) + 5 * MS)
+    return sc.go(3).finish()
+
+
+def late_posting(rng):
+    sc = Scenario(rng)
+    period = 10 * MS
+    delays = [100, 100, int(0.95 * period), 100, int(0.93 * period), 200, 300]
+    sc.disc_value = lambda epoch: (random_bias(rng, 1_000), 0, 0)
+    sc.disc_delay = lambda epoch: delays.pop(0) if delays else 100
+    sc.start()
+    return sc.go(7).finish()
+
+
+SCENARIOS = {
+    "offsets": offsets,
+    "late_writes": late_writes,
+    "cable_sign": cable_sign,
+    "steps_10ms": steps_10ms,
+    "early_edge_step": early_edge_step,
+    "steps_1s": steps_1s,
+    "periods": periods,
+    "widths": widths,
+    "resets": resets,
+    "cadence": cadence,
+    "run_requests": run_requests,
+    "late_posting": late_posting,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--only", action="append", default=[])
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    wanted = lambda name: not args.only or name in args.only
+    if wanted("spi"):
+        spi_trace(random.Random(args.seed), os.path.join(args.out, "spi.trace"), 200_000)
+    if wanted("fifo"):
+        fifo_trace(random.Random(args.seed + 1), os.path.join(args.out, "fifo.trace"), 100_000)
+    for number, (name, build) in enumerate(sorted(SCENARIOS.items())):
+        if wanted(name):
+            scenario = build(random.Random(args.seed * 100 + number))
+            write_scenario(scenario, args.out, name)
+
+
+if __name__ == "__main__":
+    main()

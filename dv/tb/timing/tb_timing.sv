@@ -1,0 +1,547 @@
+`include "mw_defs.vh"
+
+module tb_timing;
+
+  localparam longint WATCHDOG = 400_000_000;
+
+  // stimulus kinds
+  localparam int ST_RESET = 1;
+  localparam int ST_SAMPLES = 2;
+  localparam int ST_RUN = 3;
+  localparam int ST_SHADOW = 4;
+  localparam int ST_DISC = 5;
+  localparam int ST_END = 9;
+
+  // expected event kinds
+  localparam int EV_EPOCH = 1;
+  localparam int EV_CADENCE = 2;
+  localparam int EV_RUN_ERR = 3;
+  localparam int EV_RUNNING = 4;
+  localparam int EV_TARGET = 5;
+  localparam int EV_POST = 6;
+  localparam int EV_EDGE = 7;
+  localparam int EV_STEP = 8;
+  localparam int EV_PPS = 9;
+  localparam int EV_ACTIVE = 10;
+  localparam int KINDS = 11;
+
+  localparam int SAMPLE_SPACING = 5;
+  localparam longint TICKS_PER_MS = 81840;
+
+  logic clk = 0;
+  always #5 clk = ~clk;
+
+  logic rst_n = 0;
+
+  // time base inputs
+  logic                        sample_valid = 0;
+  logic [                 1:0] sample_data = 0;
+  logic                        run_req = 0;
+  logic [      `MW_TICK_W-1:0] start_tick = 0;
+  logic [ `MW_PERIOD_MS_W-1:0] shd_period_ms = 10;
+  logic [        `MW_PS_W-1:0] shd_cable_ps = 0;
+  logic [        `MW_PS_W-1:0] shd_user_ps = 0;
+  logic [     `MW_WIDTH_W-1:0] shd_width = 8184;
+  logic [      `MW_STEP_W-1:0] shd_step = 0;
+  logic                        shd_step_arm = 0;
+  logic                        disc_done = 0;
+  logic [      `MW_BIAS_W-1:0] disc_bias = 0;
+  logic [      `MW_RATE_W-1:0] disc_rate = 0;
+  logic                        disc_holdover = 0;
+
+  // time base outputs
+  wire                         smp_valid;
+  wire  [                 1:0] smp_data;
+  wire  [      `MW_TICK_W-1:0] tick;
+  wire                         cadence_evt;
+  wire                         running;
+  wire                         run_err_evt;
+  wire                         step_evt;
+  wire  [ `MW_PERIOD_MS_W-1:0] act_period_ms;
+  wire  [     `MW_WIDTH_W-1:0] act_width;
+  wire                         epoch_stb;
+  wire  [                31:0] epoch_count;
+  wire                         target_valid;
+  wire  [      `MW_TICK_W-1:0] target_tick;
+  wire  [     `MW_TFRAC_W-1:0] target_frac;
+  wire                         clamp_evt;
+  wire                         tstep_stb;
+  wire  [      `MW_STEP_W-1:0] tstep_ticks;
+
+  // pps outputs
+  wire                         pps;
+  wire                         edge_stb;
+  wire                         corr_evt;
+  wire  [   `MW_CORR_PS_W-1:0] corr_ps;
+  wire  [      `MW_TICK_W-1:0] edge_tick;
+  wire                         late_evt;
+  wire  [                31:0] pps_count;
+
+  // spi
+  logic [   `MW_SPI_DIV_W-1:0] cfg_div = 2;
+  logic [   `MW_SPI_CMD_W-1:0] cfg_cmd = 1;
+  logic                        dac_valid = 0;
+  logic [       `MW_DAC_W-1:0] dac_word = 0;
+  wire                         spi_sclk;
+  wire                         spi_mosi;
+  wire                         spi_cs_n;
+  wire                         frame_start;
+  wire  [       `MW_DAC_W-1:0] frame_word;
+  wire                         frame_done;
+  wire                         spi_busy;
+
+  mw_timebase u_timebase (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_sample_valid(sample_valid),
+      .s_sample_data (sample_data),
+      .smp_valid     (smp_valid),
+      .smp_data      (smp_data),
+      .tick          (tick),
+      .cadence_evt   (cadence_evt),
+      .run_req       (run_req),
+      .start_tick    (start_tick),
+      .running       (running),
+      .run_err_evt   (run_err_evt),
+      .shd_period_ms (shd_period_ms),
+      .shd_cable_ps  (shd_cable_ps),
+      .shd_user_ps   (shd_user_ps),
+      .shd_width     (shd_width),
+      .shd_step      (shd_step),
+      .shd_step_arm  (shd_step_arm),
+      .step_evt      (step_evt),
+      .act_period_ms (act_period_ms),
+      .act_width     (act_width),
+      .epoch_stb     (epoch_stb),
+      .epoch_count   (epoch_count),
+      .disc_done     (disc_done),
+      .disc_bias     (disc_bias),
+      .disc_rate     (disc_rate),
+      .disc_holdover (disc_holdover),
+      .edge_stb      (edge_stb),
+      .m_target_valid(target_valid),
+      .m_target_tick (target_tick),
+      .m_target_frac (target_frac),
+      .clamp_evt     (clamp_evt),
+      .tstep_stb     (tstep_stb),
+      .tstep_ticks   (tstep_ticks)
+  );
+
+  mw_pps u_pps (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tick          (tick),
+      .s_target_valid(target_valid),
+      .s_target_tick (target_tick),
+      .s_target_frac (target_frac),
+      .act_width     (act_width),
+      .act_period_ms (act_period_ms),
+      .pps           (pps),
+      .edge_stb      (edge_stb),
+      .corr_evt      (corr_evt),
+      .corr_ps       (corr_ps),
+      .edge_tick     (edge_tick),
+      .late_evt      (late_evt),
+      .pps_count     (pps_count)
+  );
+
+  mw_dac_spi u_spi (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_div    (cfg_div),
+      .cfg_cmd    (cfg_cmd),
+      .s_dac_valid(dac_valid),
+      .s_dac_word (dac_word),
+      .m_spi_sclk (spi_sclk),
+      .m_spi_mosi (spi_mosi),
+      .m_spi_cs_n (spi_cs_n),
+      .frame_start(frame_start),
+      .frame_word (frame_word),
+      .frame_done (frame_done),
+      .busy       (spi_busy)
+  );
+
+  int checks = 0;
+  int errors = 0;
+  longint clock = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= 40) $display("ERROR: clock %0d: %s", clock, what);
+    end
+  endtask
+
+  string test_name;
+  string out_dir;
+
+  // stimulus
+
+  typedef struct {
+    longint clock;
+    int kind;
+    logic [63:0] value[4];
+  } stimulus_t;
+
+  stimulus_t stimulus[$];
+
+  typedef struct {
+    longint clock;
+    logic [63:0] value[6];
+  } event_t;
+
+  event_t expected[KINDS][$];
+
+  task automatic read_files();
+    int file;
+    logic [63:0] word[8];
+    file = $fopen({out_dir, "/", test_name, ".stim"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/%s.stim", out_dir, test_name);
+    while ($fscanf(file, "%h %h %h %h %h %h\n", word[0], word[1], word[2], word[3], word[4],
+                   word[5]) == 6) begin
+      stimulus_t item;
+      item.clock = word[0];
+      item.kind = word[1];
+      for (int i = 0; i < 4; i++) item.value[i] = word[2+i];
+      stimulus.push_back(item);
+    end
+    $fclose(file);
+    file = $fopen({out_dir, "/", test_name, ".exp"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/%s.exp", out_dir, test_name);
+    while ($fscanf(file, "%h %h %h %h %h %h %h %h\n", word[0], word[1], word[2], word[3], word[4],
+                   word[5], word[6], word[7]) == 8) begin
+      event_t item;
+      item.clock = word[0];
+      for (int i = 0; i < 6; i++) item.value[i] = word[2+i];
+      if (word[1] >= KINDS || word[1] == 0) $fatal(1, "bad event kind %0d", word[1]);
+      expected[word[1]].push_back(item);
+    end
+    $fclose(file);
+    if (stimulus.size() == 0) $fatal(1, "empty stimulus");
+  endtask
+
+  // sample source: segments of samples five clocks apart
+  longint segment_start = -1;
+  longint segment_end = -1;
+
+  // expected state followed clock by clock
+  logic [`MW_TICK_W-1:0] expected_tick;
+  logic expected_pps;
+  logic expected_running;
+  logic [`MW_PERIOD_MS_W-1:0] expected_period;
+  logic [`MW_WIDTH_W-1:0] expected_width;
+  longint reset_until = -1;
+  bit on_boundary;
+
+  // the posting that the next edge belongs to
+  longint post_clock = -1;
+  logic [`MW_TICK_W-1:0] post_edge;
+  bit post_late;
+  int postings = 0;
+  int edges = 0;
+
+  string kind_names[KINDS] = '{
+      "", "epoch", "cadence", "run_err", "running", "target", "posting", "edge", "step", "pps",
+      "active"
+  };
+
+  // an observed strobe against the next expected event of its kind
+  task automatic observe(input int kind, input logic [63:0] value[6], input int count);
+    event_t item;
+    if (expected[kind].size() == 0) begin
+      check(0, $sformatf("unexpected %s", kind_names[kind]));
+      return;
+    end
+    item = expected[kind].pop_front();
+    check(item.clock == clock, $sformatf("%s in clock %0d, expected in clock %0d", kind_names[kind],
+                                         clock, item.clock));
+    for (int i = 0; i < count; i++) begin
+      check(value[i] === item.value[i], $sformatf(
+            "%s value %0d: 0x%0h, expected 0x%0h", kind_names[kind], i, value[i], item.value[i]));
+    end
+  endtask
+
+  function automatic bit due(input int kind);
+    return expected[kind].size() != 0 && expected[kind][0].clock == clock;
+  endfunction
+
+  // exact residual: target minus edge in real ps, from the exact target
+  task automatic check_exact(input event_t item);
+    logic signed [191:0] residual;
+    logic signed [191:0] milli_ps;
+    logic signed [191:0] corr_milli;
+    logic signed [191:0] difference;
+    logic signed [191:0] frac;
+    logic signed [191:0] scale;
+    logic signed [191:0] ticks_per_unit;
+    longint whole_minus_edge;
+    scale = 64'd12_500_000_000;
+    ticks_per_unit = 1023;
+    frac = {128'b0, item.value[4]};
+    whole_minus_edge = longint'(item.value[3] - {16'b0, edge_tick});
+    whole_minus_edge = (whole_minus_edge <<< 16) >>> 16;
+    residual = whole_minus_edge;
+    residual = (residual <<< 64) + frac;
+    milli_ps = (residual * scale) / ticks_per_unit;
+    milli_ps = milli_ps >>> 64;
+    corr_milli = $signed(corr_ps);
+    corr_milli = corr_milli * 1000;
+    difference = corr_milli - milli_ps;
+    check(difference <= 1000 && difference >= -1000, $sformatf(
+          "correction %0d ps, exact residual %0d milli-ps", $signed(corr_ps), milli_ps));
+    // the edge is the tick nearest the exact target
+    check(residual <= (192'(1) <<< 63) + (192'(1) <<< 20) &&
+          residual >= -((192'(1) <<< 63) + (192'(1) <<< 20)),
+          $sformatf("edge %0d is not the tick nearest the exact target", edge_tick));
+    if (on_boundary) begin
+      check(edge_tick === item.value[5][`MW_TICK_W-1:0], $sformatf(
+            "edge %0d, true boundary %0d", edge_tick, item.value[5]));
+    end
+  endtask
+
+  longint count_check_epoch = -1;
+  longint count_check_pps = -1;
+
+  task automatic check_clock();
+    logic [63:0] value[6];
+    bit in_reset;
+    in_reset = clock <= reset_until;
+
+    if (in_reset) post_clock = -1;
+    if (!in_reset) begin
+      check(tick === expected_tick, $sformatf("tick %0d, expected %0d", tick, expected_tick));
+      check(running === expected_running, $sformatf("running %b", running));
+      check(act_period_ms === expected_period && act_width === expected_width, $sformatf(
+            "active period %0d width %0d, expected %0d and %0d", act_period_ms, act_width,
+            expected_period, expected_width));
+    end
+    check(pps === expected_pps, $sformatf("pps %b, expected %b", pps, expected_pps));
+    check(step_evt === tstep_stb, "step_evt differs from tstep_stb");
+
+    // counters are compared in the clock after their strobe
+    if (count_check_epoch >= 0) begin
+      check(epoch_count === 32'(count_check_epoch), $sformatf(
+            "epoch_count %0d after the strobe, expected %0d", epoch_count, count_check_epoch));
+      count_check_epoch = -1;
+    end
+    if (count_check_pps >= 0) begin
+      check(pps_count === 32'(count_check_pps), $sformatf(
+            "pps_count %0d after the edge, expected %0d", pps_count, count_check_pps));
+      count_check_pps = -1;
+    end
+    if (epoch_stb === 1'b1) begin
+      if (expected[EV_EPOCH].size() != 0) count_check_epoch = expected[EV_EPOCH][0].value[1];
+      value[0] = tick;
+      observe(EV_EPOCH, value, 1);
+    end
+    if (cadence_evt === 1'b1) observe(EV_CADENCE, value, 0);
+    if (run_err_evt === 1'b1) observe(EV_RUN_ERR, value, 0);
+    if (target_valid === 1'b1) begin
+      value[0] = target_tick;
+      value[1] = target_frac;
+      value[2] = clamp_evt;
+      observe(EV_TARGET, value, 3);
+    end else begin
+      check(clamp_evt !== 1'b1, "clamp_evt without a target");
+    end
+    if (corr_evt === 1'b1) begin
+      event_t item;
+      if (expected[EV_POST].size() != 0) item = expected[EV_POST][0];
+      value[0] = corr_ps;
+      value[1] = edge_tick;
+      value[2] = late_evt;
+      observe(EV_POST, value, 3);
+      if (item.clock == clock) check_exact(item);
+      check(post_clock < 0, "posting while an edge is outstanding");
+      post_clock = clock;
+      post_edge = edge_tick;
+      post_late = late_evt;
+      postings++;
+    end else begin
+      check(late_evt !== 1'b1, "late_evt without a posting");
+    end
+    if (edge_stb === 1'b1) begin
+      if (expected[EV_EDGE].size() != 0) count_check_pps = expected[EV_EDGE][0].value[1];
+      value[0] = tick;
+      observe(EV_EDGE, value, 1);
+      // one edge per posting, on its tick, at least 1 ms after it unless late
+      check(post_clock >= 0, "edge without a posting");
+      check(tick === post_edge, $sformatf("edge at tick %0d, posted %0d", tick, post_edge));
+      if (!post_late) begin
+        check(clock - post_clock >= TICKS_PER_MS, $sformatf(
+              "posted only %0d clocks before the edge", clock - post_clock));
+      end
+      post_clock = -1;
+      edges++;
+    end
+    if (tstep_stb === 1'b1) begin
+      value[0] = tstep_ticks;
+      observe(EV_STEP, value, 1);
+    end
+
+    // expected strobes that did not come
+    for (int kind = 1; kind < KINDS; kind++) begin
+      while (expected[kind].size() != 0 && expected[kind][0].clock < clock &&
+             kind != EV_PPS && kind != EV_ACTIVE && kind != EV_RUNNING) begin
+        check(0, $sformatf("missing %s of clock %0d", kind_names[kind], expected[kind][0].clock));
+        void'(expected[kind].pop_front());
+      end
+    end
+  endtask
+
+  // expected tick of the next clock
+  task automatic advance_expected(input bit step, input logic [31:0] step_ticks);
+    if (clock <= reset_until) expected_tick = 0;
+    else if (step) expected_tick = expected_tick + 1 + {{16{step_ticks[31]}}, step_ticks};
+    else expected_tick = expected_tick + 1;
+  endtask
+
+  task automatic apply_levels();
+    while (expected[EV_PPS].size() != 0 && expected[EV_PPS][0].clock == clock) begin
+      expected_pps = expected[EV_PPS][0].value[0][0];
+      void'(expected[EV_PPS].pop_front());
+    end
+    while (expected[EV_ACTIVE].size() != 0 && expected[EV_ACTIVE][0].clock == clock) begin
+      expected_period = expected[EV_ACTIVE][0].value[0];
+      expected_width = expected[EV_ACTIVE][0].value[1];
+      void'(expected[EV_ACTIVE].pop_front());
+    end
+    while (expected[EV_RUNNING].size() != 0 && expected[EV_RUNNING][0].clock == clock) begin
+      expected_running = 1;
+      void'(expected[EV_RUNNING].pop_front());
+    end
+  endtask
+
+  task automatic apply_stimulus();
+    run_req = 0;
+    disc_done = 0;
+    while (stimulus.size() != 0 && stimulus[0].clock == clock) begin
+      stimulus_t item;
+      item = stimulus.pop_front();
+      case (item.kind)
+        ST_RESET: reset_until = clock + item.value[0] - 1;
+        ST_SAMPLES: begin
+          segment_start = item.value[0];
+          segment_end = item.value[1];
+        end
+        ST_RUN: begin
+          run_req = 1;
+          start_tick = item.value[0];
+        end
+        ST_SHADOW:
+        case (item.value[0])
+          0: shd_period_ms = item.value[1];
+          1: shd_cable_ps = item.value[1];
+          2: shd_user_ps = item.value[1];
+          3: shd_width = item.value[1];
+          4: shd_step = item.value[1];
+          5: shd_step_arm = item.value[1][0];
+          default: $fatal(1, "bad shadow field %0d", item.value[0]);
+        endcase
+        ST_DISC: begin
+          disc_done = 1;
+          disc_bias = item.value[0];
+          disc_rate = item.value[1];
+          disc_holdover = item.value[2][0];
+        end
+        ST_END: ;
+        default: $fatal(1, "bad stimulus kind %0d", item.kind);
+      endcase
+    end
+    rst_n = !(clock <= reset_until);
+    sample_valid = clock >= segment_start && clock <= segment_end &&
+        (clock - segment_start) % SAMPLE_SPACING == 0;
+    if (sample_valid) sample_data = $urandom;
+  endtask
+
+  task automatic run_timing();
+    longint end_clock;
+    bit step;
+    logic [31:0] step_ticks;
+    read_files();
+    end_clock = stimulus[$].clock;
+    if (stimulus[$].kind != ST_END) $fatal(1, "stimulus has no end");
+    expected_tick = 0;
+    expected_pps = 0;
+    expected_running = 0;
+    expected_period = 1000;
+    expected_width = 8184;
+    for (clock = 0; clock <= end_clock; clock++) begin
+      @(negedge clk);
+      apply_stimulus();
+      apply_levels();
+      if (clock <= reset_until) expected_running = 0;
+      step = due(EV_STEP);
+      if (step) step_ticks = expected[EV_STEP][0].value[0][31:0];
+      @(posedge clk);
+      check_clock();
+      advance_expected(step, step_ticks);
+    end
+    for (int kind = 1; kind < KINDS; kind++) begin
+      check(expected[kind].size() == 0, $sformatf(
+            "%0d %s events left over", expected[kind].size(), kind_names[kind]));
+    end
+    $display("%s: %0d clocks, %0d postings, %0d edges", test_name, end_clock, postings, edges);
+  endtask
+
+  // DAC SPI master against its clock trace
+  task automatic run_spi();
+    int file;
+    logic [31:0] field[13];
+    int frames = 0;
+    logic previous_rst_n = 0;
+    file = $fopen({out_dir, "/spi.trace"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/spi.trace", out_dir);
+    while ($fscanf(file, "%h %h %h %h %h %h %h %h %h %h %h %h %h\n", field[0], field[1], field[2],
+                   field[3], field[4], field[5], field[6], field[7], field[8], field[9],
+                   field[10], field[11], field[12]) == 13) begin
+      @(negedge clk);
+      rst_n = field[0][0];
+      dac_valid = field[1][0];
+      dac_word = field[2];
+      cfg_div = field[3];
+      cfg_cmd = field[4];
+      @(posedge clk);
+      // registered outputs show the reset values from the clock after the first reset clock
+      if (rst_n || !previous_rst_n) begin
+        check(spi_sclk === field[5][0] && spi_mosi === field[6][0] && spi_cs_n === field[7][0],
+              $sformatf("sclk %b mosi %b cs_n %b, expected %0d %0d %0d", spi_sclk, spi_mosi,
+                        spi_cs_n, field[5], field[6], field[7]));
+        check(frame_start === field[8][0], $sformatf("frame_start %b", frame_start));
+        if (field[10][0] && rst_n) begin
+          check(frame_word === field[9][19:0], $sformatf("frame_word 0x%05h, expected 0x%05h",
+                                                          frame_word, field[9]));
+        end
+        check(frame_done === field[11][0], $sformatf("frame_done %b", frame_done));
+        check(spi_busy === field[12][0], $sformatf("busy %b, expected %0d", spi_busy, field[12]));
+      end
+      previous_rst_n = rst_n;
+      if (frame_done === 1'b1) frames++;
+      clock++;
+    end
+    $fclose(file);
+    $display("spi: %0d clocks, %0d frames", clock, frames);
+    if (frames == 0) $fatal(1, "no frame in the trace");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test= given");
+    if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "no +out= given");
+    on_boundary = $test$plusargs("on_boundary");
+    if (test_name == "spi") run_spi();
+    else run_timing();
+    $display("%s: %0d checks, %0d errors", test_name, checks, errors);
+    if (checks == 0 || errors != 0) $fatal(1, "%0d errors in %0d checks", errors, checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // cycle watchdog
+  longint cycles = 0;
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) $fatal(1, "watchdog: %0d clocks", WATCHDOG);
+  end
+
+endmodule

@@ -1,0 +1,264 @@
+`include "mw_defs.vh"
+
+module tb_top_regs;
+
+  localparam int WATCHDOG = 2_000_000;
+  localparam int CLOCKS_PER_SAMPLE = 5;
+
+  localparam int OP_WRITE = 0;
+  localparam int OP_READ = 1;
+  localparam int OP_IDLE = 2;
+  localparam int OP_SAMPLES = 3;
+  localparam int OP_IRQ = 4;
+  localparam int OP_RESET = 5;
+  localparam int OP_RESET_IN_TRANSFER = 6;
+  localparam int OP_GLITCH = 7;
+  localparam int OP_READ_TICK = 8;
+  localparam int OP_SETUP_IN_RESET = 9;
+
+  logic clk = 0;
+  always #5 clk = ~clk;
+
+  logic        rst_n = 0;
+  logic        sample_valid = 0;
+  logic [ 1:0] sample_data = 0;
+  wire         psel;
+  wire         penable;
+  wire         pwrite;
+  wire  [15:0] paddr;
+  wire  [31:0] pwdata;
+  wire  [31:0] prdata;
+  wire         pready;
+  wire         pslverr;
+  wire         irq;
+  wire         spi_sclk;
+  wire         spi_mosi;
+  wire         spi_cs_n;
+  wire         pps;
+
+  mw_gpsdo_top u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_sample_valid(sample_valid),
+      .s_sample_data (sample_data),
+      .s_apb_psel    (psel),
+      .s_apb_penable (penable),
+      .s_apb_pwrite  (pwrite),
+      .s_apb_paddr   (paddr),
+      .s_apb_pwdata  (pwdata),
+      .s_apb_prdata  (prdata),
+      .s_apb_pready  (pready),
+      .s_apb_pslverr (pslverr),
+      .irq           (irq),
+      .m_spi_sclk    (spi_sclk),
+      .m_spi_mosi    (spi_mosi),
+      .m_spi_cs_n    (spi_cs_n),
+      .pps           (pps)
+  );
+
+  apb_master u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  int checks = 0;
+  int errors = 0;
+  int line_number = 0;
+  longint unsigned cycle = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= 30) $display("ERROR: op %0d, cycle %0d: %s", line_number, cycle, what);
+    end
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // sample source: five clocks apart, with one odd gap on request
+  bit samples_on = 0;
+  int glitch_request = 0;
+  int gap = CLOCKS_PER_SAMPLE;
+  int since_sample = 0;
+  always @(negedge clk) begin
+    sample_valid = 0;
+    if (samples_on) begin
+      since_sample++;
+      if (since_sample >= gap) begin
+        sample_valid = 1;
+        sample_data = $urandom;
+        since_sample = 0;
+        gap = CLOCKS_PER_SAMPLE;
+        if (glitch_request != 0) begin
+          gap = glitch_request;
+          glitch_request = 0;
+        end
+      end
+    end
+  end
+
+  // outputs held while in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check(pready === 1'b0, "pready not low in reset");
+    end
+  end
+
+  task automatic reset_checks();
+    check(pps === 1'b0, "pps not low in reset");
+    check(irq === 1'b0, "irq not low in reset");
+    check(spi_sclk === 1'b0, "sclk not low in reset");
+    check(spi_cs_n === 1'b1, "cs_n not high in reset");
+  endtask
+
+  // T is zero in the first clock with rst_n high
+  longint unsigned release_cycle = 0;
+
+  task automatic run_reset(input int clocks);
+    rst_n = 0;
+    repeat (clocks) @(negedge clk);
+    reset_checks();
+    rst_n = 1;
+    release_cycle = cycle;
+  endtask
+
+  task automatic setup_in_reset(input logic [15:0] address, input logic [31:0] data,
+                                input bit write, input int clocks, input logic [31:0] mask,
+                                input logic expect_error);
+    int waits;
+    rst_n = 0;
+    repeat (clocks) @(negedge clk);
+    u_apb.setup(write, address, data);
+    @(negedge clk);
+    reset_checks();
+    rst_n = 1;
+    release_cycle = cycle;
+    u_apb.access();
+    waits = 0;
+    forever begin
+      @(posedge clk);
+      if (pready === 1'b1) break;
+      waits++;
+      if (waits > 4) break;
+    end
+    check(waits == 1, $sformatf("setup in reset: pready after %0d wait clocks, expected 1", waits));
+    check(pslverr === expect_error, $sformatf("setup in reset 0x%04h: pslverr %b", address,
+                                              pslverr));
+    if (!write) begin
+      check((prdata & mask) === (data & mask), $sformatf(
+            "setup in reset: read 0x%04h = 0x%08h, expected 0x%08h", address, prdata, data));
+    end
+    @(negedge clk);
+    u_apb.idle();
+  endtask
+
+  task automatic reset_in_transfer(input logic [15:0] address, input logic [31:0] data,
+                                   input bit write, input int clocks);
+    u_apb.setup(write, address, data);
+    @(negedge clk);
+    u_apb.access();
+    rst_n = 0;
+    repeat (clocks) @(negedge clk);
+    u_apb.idle();
+    reset_checks();
+    rst_n = 1;
+  endtask
+
+  string test_name;
+  string out_dir;
+
+  initial begin
+    int file;
+    int count;
+    logic [31:0] op, address, data, mask, expect_error, max_wait;
+    logic [31:0] read_data;
+    logic error;
+    int waits;
+    bit timed_out;
+
+    if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test= given");
+    if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "no +out= given");
+    file = $fopen({out_dir, "/", test_name, ".ops"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/%s.ops", out_dir, test_name);
+
+    @(negedge clk);
+    rst_n = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    release_cycle = cycle;
+    @(negedge clk);
+
+    forever begin
+      count = $fscanf(file, "%h %h %h %h %h %h\n", op, address, data, mask, expect_error,
+                      max_wait);
+      if (count != 6) break;
+      line_number++;
+      case (op)
+        OP_WRITE: begin
+          u_apb.transfer(1, address[15:0], data, max_wait, read_data, error, waits, timed_out);
+          check(!timed_out, $sformatf("write 0x%04h: no pready", address));
+          check(error === expect_error[0], $sformatf(
+                "write 0x%04h = 0x%08h: pslverr %b, expected %0d", address, data, error,
+                expect_error));
+          check(waits < max_wait, $sformatf("write 0x%04h: %0d wait states", address, waits));
+        end
+        OP_READ: begin
+          u_apb.transfer(0, address[15:0], 0, max_wait, read_data, error, waits, timed_out);
+          check(!timed_out, $sformatf("read 0x%04h: no pready", address));
+          check(error === expect_error[0], $sformatf(
+                "read 0x%04h: pslverr %b, expected %0d", address, error, expect_error));
+          check(!$isunknown(read_data & mask), $sformatf("read 0x%04h: unknown data", address));
+          check((read_data & mask) === (data & mask), $sformatf(
+                "read 0x%04h: 0x%08h, expected 0x%08h (mask 0x%08h)", address, read_data, data,
+                mask));
+          check(waits < max_wait, $sformatf("read 0x%04h: %0d wait states", address, waits));
+        end
+        OP_READ_TICK: begin
+          logic [31:0] tick;
+          tick = 32'(cycle - release_cycle);
+          u_apb.transfer(0, address[15:0], 0, max_wait, read_data, error, waits, timed_out);
+          check(!timed_out && error === 1'b0, "TICK_LO read failed");
+          check(read_data === tick, $sformatf("TICK_LO 0x%08h, expected 0x%08h", read_data,
+                                              tick));
+        end
+        OP_SETUP_IN_RESET:
+        setup_in_reset(address[15:0], data, mask[0], mask >> 1, max_wait, expect_error[0]);
+        OP_IDLE: repeat (data) @(negedge clk);
+        OP_SAMPLES: begin
+          samples_on = data[0];
+          since_sample = 0;
+        end
+        OP_GLITCH: begin
+          // the sample after the next comes data clocks after it
+          glitch_request = data;
+          repeat (data + 2 * CLOCKS_PER_SAMPLE + 1) @(negedge clk);
+        end
+        OP_IRQ: check(irq === data[0], $sformatf("irq %b, expected %0d", irq, data));
+        OP_RESET: run_reset(data);
+        OP_RESET_IN_TRANSFER: reset_in_transfer(address[15:0], data, mask[0], max_wait);
+        default: $fatal(1, "unknown op %0d at line %0d", op, line_number);
+      endcase
+    end
+    $fclose(file);
+
+    if (line_number == 0) $fatal(1, "empty operation list");
+    $display("%s: %0d operations, %0d checks, %0d errors", test_name, line_number, checks, errors);
+    if (checks == 0 || errors != 0) $fatal(1, "%0d errors in %0d checks", errors, checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d clocks", WATCHDOG);
+  end
+
+endmodule

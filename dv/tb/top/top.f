@@ -1,0 +1,8 @@
++incdir+rtl
+-f rtl/mw_gpsdo.f
+-f rtl/chk/mw_chk.f
+dv/macros/RM_IHPSG13_1P_1024x64_c2_bm_bist.v
+dv/macros/RM_IHPSG13_2P_512x32_c2_bm_bist.v
+dv/macros/RM_IHPSG13_2P_256x32_c2_bm_bist.v
+dv/tb/top/apb_master.sv
+dv/tb/top/tb_top_regs.sv
