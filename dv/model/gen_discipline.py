@@ -221,7 +221,363 @@ def scenario_holdover(out, seed):
     bench.close()
 
 
-SCENARIOS = dict(disc_loop=scenario_loop, disc_holdover=scenario_holdover)
+def disturb(bench, nanoseconds):
+    """Phase jump of the oscillator, seen by both loops."""
+    ticks = nanoseconds * 1e-9 * TICKS_PER_SECOND
+    delta = int(round(ticks * 2.0 ** STATE_FRAC))
+    bench.osc_state += delta
+    bench.double_state += ticks
+    bench.line("J", hex_word(delta, 128), hex_word(delta, 128))
+
+
+def directed_loop(out, name, seed, time_constant=300.0, drift_shift=8, preset_lsb=None,
+                  period=1000):
+    scenario = load_scenario(os.path.join(CASES, "discipline_loop.json"))
+    scenario["loop"]["time_constant_s"] = time_constant
+    scenario["loop"]["drift_shift"] = drift_shift
+    scenario["period_ms"] = period
+    if preset_lsb is not None:
+        scenario["loop"]["preset_lsb"] = preset_lsb
+    bench = Bench(os.path.join(out, name + ".vec"))
+    bench.reset()
+    setup_loop(bench, scenario, seed)
+    return bench, scenario
+
+
+def word_steps(bench, epochs, **options):
+    words = []
+    for _ in range(epochs):
+        out = bench.loop_epoch(**options)
+        if out["dac_valid"]:
+            words.append(out["dac_word"])
+    return [abs(b - a) for a, b in zip(words, words[1:])]
+
+
+def scenario_tc_switch(out, seed):
+    """Time constant switched three times during a 5 us pull-in."""
+    bench, scenario = directed_loop(out, "disc_tc_switch", seed, time_constant=30.0,
+                                    preset_lsb=2000)
+    disturb(bench, 5000.0)
+    osc = scenario["oscillator"]
+    for tau in (1000.0, 30.0, 300.0):
+        word_steps(bench, 8)
+        kp_old = gain_value(bench.shadow.kp)
+        kp, ki = loop_gains(osc["dac_gain"], tau, 0.707, 1000)
+        bench.set_shadow(kp=kp, ki=ki)
+        before = bench.model.b_last / 2.0 ** 32
+        bench.loop_epoch()
+        after = bench.model.b_last / 2.0 ** 32
+        # bumpless: the word moves by Kp_new db + Ki_new b; dropping the transfer of
+        # (Kp_old - Kp_new) b into I would add that term as a jump
+        limit = abs(gain_value(kp) * (after - before)) + abs(gain_value(ki) * after) + 2
+        jump = abs((kp_old - gain_value(kp)) * before)
+        assert jump > 4 * limit, "the steer is too small to show a bump"
+        bench.line("K", hex_word(int(limit), 32))
+    word_steps(bench, 200)
+    bench.close()
+
+
+def scenario_saturation(out, seed):
+    """DAC limits narrower than the oscillator offset: clamp, then recovery."""
+    bench, scenario = directed_loop(out, "disc_saturation", seed, time_constant=100.0)
+    center = bench.config.dac_center
+    bench.set_config(dac_min=center - 1200, dac_max=center + 1200)
+    high = 1200 << 32
+    low = -1200 << 32
+    for epoch in range(400):
+        bench.loop_epoch()
+        bench.line("Q", hex_word(high, 64), hex_word(low, 64))
+    disturb(bench, -20000.0)
+    for epoch in range(300):
+        bench.loop_epoch()
+        bench.line("Q", hex_word(high, 64), hex_word(low, 64))
+    bench.set_config(dac_min=center - 600, dac_max=center + 600)
+    for epoch in range(300):
+        bench.loop_epoch()
+        bench.line("Q", hex_word(600 << 32, 64), hex_word(-600 << 32, 64))
+    bench.set_config(dac_min=0, dac_max=0xFFFFF)
+    for epoch in range(600):
+        bench.loop_epoch()
+    bench.close()
+
+
+def scenario_limit_change(out, seed):
+    """Limits moved past the integrator, and DAC_MIN set above DAC_MAX, in steering
+    and in holdover."""
+    bench, scenario = directed_loop(out, "disc_limit_change", seed, time_constant=100.0)
+    center = bench.config.dac_center
+    for epoch in range(300):
+        bench.loop_epoch()
+    for low, high in ((center - 3000, center + 100), (center - 100, center + 3000)):
+        bench.set_config(dac_min=low, dac_max=high)
+        for epoch in range(30):
+            bench.loop_epoch()
+        bench.set_config(dac_min=0, dac_max=0xFFFFF)
+        for epoch in range(100):
+            bench.loop_epoch()
+    for low, high in ((center + 10, center - 10), (center + 3000, center - 3000),
+                      (center - 10, center - 20), (center + 20, center + 10)):
+        bench.set_config(dac_min=low, dac_max=high)
+        for epoch in range(20):
+            bench.loop_epoch()
+        bench.set_shadow(steer=1)
+        for epoch in range(5):
+            bench.loop_epoch()
+        bench.set_shadow(steer=0)
+        bench.set_config(dac_min=0, dac_max=0xFFFFF)
+        for epoch in range(100):
+            bench.loop_epoch()
+    bench.close()
+
+
+def scenario_holdover_cycle(out, seed):
+    """Automatic and commanded holdover, and entry during a pull-in."""
+    bench, scenario = directed_loop(out, "disc_holdover_cycle", seed, preset_lsb=1960,
+                                    drift_shift=10)
+    bench.set_config(hold_n=5)
+    for _ in range(6000):
+        bench.loop_epoch()
+    # outage: automatic holdover after HOLD_N epochs, then back
+    for _ in range(300):
+        bench.loop_epoch(valid=False)
+    for _ in range(600):
+        bench.loop_epoch()
+    # commanded holdover and exit
+    bench.set_shadow(steer=1)
+    for _ in range(300):
+        bench.loop_epoch()
+    bench.set_shadow(steer=0)
+    for _ in range(600):
+        bench.loop_epoch()
+    # an outage ends 300 ns off; a second one starts while the loop removes it
+    disturb(bench, 300.0)
+    while abs(bench.model.b_avg) > ticks_q32(100.0):
+        bench.loop_epoch()
+    for _ in range(9):
+        bench.loop_epoch(valid=False)
+    entry = bench.osc_state
+    bench.line("F", 2, 0)
+    for _ in range(3000):
+        bench.loop_epoch(valid=False)
+    print("holdover entered in a pull-in: moved %.1f ns over 3000 epochs" % (
+        bench.state_ns(bench.osc_state - entry)))
+    for _ in range(400):
+        bench.loop_epoch()
+    # hold count disabled: no automatic holdover
+    bench.set_config(hold_n=0)
+    for _ in range(30):
+        bench.loop_epoch(valid=False)
+    for _ in range(50):
+        bench.loop_epoch()
+    bench.close()
+
+
+def ticks_q32(nanoseconds):
+    return int(round(nanoseconds * 1e-9 * TICKS_PER_SECOND * 2 ** 32))
+
+
+def scenario_measure_only(out, seed):
+    bench, scenario = directed_loop(out, "disc_measure_only", seed, preset_lsb=1990)
+    for _ in range(800):
+        bench.loop_epoch()
+    bench.set_shadow(steer=2)
+    for _ in range(200):
+        bench.loop_epoch()
+    bench.set_shadow(steer=3)
+    for _ in range(20):
+        bench.loop_epoch()
+    bench.set_shadow(steer=0)
+    steps = word_steps(bench, 300)
+    # measure-only straight into holdover and back
+    bench.set_shadow(steer=2)
+    for _ in range(50):
+        bench.loop_epoch()
+    bench.set_shadow(steer=1)
+    for _ in range(50):
+        bench.loop_epoch()
+    bench.set_shadow(steer=0)
+    for _ in range(200):
+        bench.loop_epoch()
+    bench.close()
+
+
+def scenario_period_change(out, seed):
+    """Period changed while the drift is learned, then holdover (R7)."""
+    bench, scenario = directed_loop(out, "disc_period_change", seed, preset_lsb=1960,
+                                    drift_shift=8)
+    osc = scenario["oscillator"]
+    for _ in range(3000):
+        bench.loop_epoch()
+    drift_before = bench.model.drift
+    kp, ki = loop_gains(osc["dac_gain"], 300.0, 0.707, 100)
+    bench.set_shadow(kp=kp, ki=ki, drift_shift=11)
+    bench.loop_epoch(period=100)
+    for _ in range(6000):
+        bench.loop_epoch()
+    kp, ki = loop_gains(osc["dac_gain"], 300.0, 0.707, 10)
+    bench.set_shadow(kp=kp, ki=ki)
+    bench.loop_epoch(period=10)
+    for _ in range(3000):
+        bench.loop_epoch()
+    entry = bench.osc_state
+    bench.set_shadow(steer=1)
+    for _ in range(20000):
+        bench.loop_epoch()
+    print("period change: drift %g -> %g LSB/ms, holdover at 10 ms moved %.2f ns over 200 s" % (
+        drift_before / 2.0 ** 48, bench.model.drift / 2.0 ** 48,
+        bench.state_ns(bench.osc_state - entry)))
+    # back to 1 s in holdover
+    kp, ki = loop_gains(osc["dac_gain"], 300.0, 0.707, 1000)
+    bench.set_shadow(kp=kp, ki=ki)
+    bench.loop_epoch(period=1000)
+    for _ in range(200):
+        bench.loop_epoch()
+    bench.set_shadow(steer=0)
+    for _ in range(200):
+        bench.loop_epoch()
+    bench.close()
+
+
+def scenario_time_step(out, seed):
+    """Steps correct b_last and b_avg at an edge, in the sol_done clock and during
+    a processing, then holdover is entered (issue of a stale b_avg)."""
+    rng = random.Random(seed)
+    bench = Bench(os.path.join(out, "disc_time_step.vec"))
+    bench.reset()
+    bench.set_config(dac_center=0x80000, dac_min=0, dac_max=0xFFFFF, aid_gain=0x1_0000,
+                     aid_ref=0x7FF00, hold_n=4)
+    kp, ki = loop_gains(-1e-12, 300.0, 0.707, 1000)
+    bench.set_shadow(steer=0, kp=kp, ki=ki, avg_shift=4, rate_shift=3, drift_shift=6)
+    bench.edge(1000)
+    truth = 100 << 32
+
+    def measure():
+        return truth + rng.randint(-(1 << 31), 1 << 31)
+
+    for kind in ("edge", "done", "processing", "done_negative"):
+        for _ in range(40):
+            bench.edge()
+            bench.solve(1, measure())
+        step = -100 if kind != "done_negative" else 250
+        if kind == "edge":
+            bench.edge(step=step)
+            truth += step << 32
+            bench.solve(1, measure())
+        elif kind.startswith("done"):
+            bench.edge_and_solve(1, measure(), step=step)
+            truth += step << 32
+        else:
+            bench.solve(1, measure(), edge_delay=3, step=step)
+            truth += step << 32
+        for _ in range(5):
+            bench.edge()
+            bench.solve(1, measure())
+        bench.set_shadow(steer=1)
+        for _ in range(5):
+            bench.edge()
+            bench.solve(1, measure())
+        bench.set_shadow(steer=0)
+        truth = 100 << 32
+    # a step while in holdover and with no valid measurement
+    for _ in range(4):
+        bench.edge()
+        bench.solve(0, 0)
+    bench.edge(step=-7)
+    bench.solve(0, 0)
+    bench.edge()
+    bench.solve(1, measure())
+    bench.close()
+
+
+def scenario_random(out, seed, name="disc_random"):
+    rng = random.Random(seed * 1_000_003 + 17)
+    bench = Bench(os.path.join(out, name + ".vec"))
+    bench.reset()
+    bench.line("P", rng.choice([1, 2, 3]))
+
+    def random_gain():
+        value = rng.choice([0.0, rng.uniform(-3000, 3000), rng.uniform(0.001, 200),
+                            rng.uniform(1e-7, 1e-3)])
+        if rng.random() < 0.1:
+            return rng.getrandbits(32)
+        return gain_word(value)
+
+    def random_bias():
+        return rng.choice([rng.randint(-(1 << 36), 1 << 36), rng.randint(-(1 << 44), 1 << 44),
+                           rng.getrandbits(64), 0, (1 << 63) - 1, 1 << 63])
+
+    bench.set_config(dac_center=0x80000, dac_min=0x1000, dac_max=0xF0000, aid_gain=0x2_8000,
+                     aid_ref=0x80000, hold_n=3)
+    bench.set_shadow(steer=0, kp=gain_word(60.0), ki=gain_word(0.1), avg_shift=3, rate_shift=2,
+                     drift_shift=4)
+    bench.edge(1000)
+    for epoch in range(1500):
+        roll = rng.random()
+        if roll < 0.08:
+            bench.set_shadow(steer=rng.choice([0, 0, 1, 2, 3]))
+        elif roll < 0.14:
+            bench.set_shadow(kp=random_gain(), ki=random_gain())
+        elif roll < 0.17:
+            bench.set_shadow(avg_shift=rng.randrange(32), rate_shift=rng.randrange(32),
+                             drift_shift=rng.randrange(32))
+        elif roll < 0.20:
+            bench.set_shadow(preset=rng.choice([rng.getrandbits(64), rng.randint(-(1 << 45), 1 << 45)]),
+                             preset_arm=1)
+        elif roll < 0.24:
+            # crossed limits have a test of their own
+            center = rng.choice([0x80000, rng.getrandbits(20)])
+            low, high = sorted((rng.choice([0, rng.getrandbits(20)]),
+                                rng.choice([0xFFFFF, rng.getrandbits(20)])))
+            # moves that leave I outside the bound have a test of their own
+            integ = bench.model.integ >> 32
+            low = min(low, center + integ - 1)
+            high = max(high, center + integ + 1)
+            if low < 0 or high > 0xFFFFF:
+                center = bench.config.dac_center
+                low = bench.config.dac_min
+                high = bench.config.dac_max
+            bench.set_config(dac_center=center, dac_min=low, dac_max=high,
+                             aid_gain=rng.getrandbits(32), aid_ref=rng.getrandbits(20),
+                             hold_n=rng.choice([0, 1, 2, 5, rng.getrandbits(16)]))
+        elif roll < 0.26:
+            bench.line("P", rng.choice([1, 2, 5]))
+        kind = rng.random()
+        valid = rng.random() < 0.8
+        bias = random_bias()
+        if kind < 0.55:
+            period = rng.choice([None] * 8 + [10, 100, 1000, rng.randint(10, 1000)])
+            step = rng.choice([None] * 9 + [rng.randint(-(1 << 31), (1 << 31) - 1)])
+            bench.edge(period, step)
+            bench.solve(valid, bias)
+        elif kind < 0.65:
+            bench.solve(valid, bias)
+        elif kind < 0.72:
+            bench.solve(valid, bias, edge_delay=rng.randint(1, 4),
+                        step=rng.choice([None, rng.randint(-100000, 100000)]))
+        elif kind < 0.80:
+            bench.edge_and_solve(valid, bias, step=rng.choice([None, rng.randint(-100000, 100000)]))
+        elif kind < 0.83:
+            # reset in mid-processing; an edge or a solution in the first clock after it
+            bench.cut(valid, bias, rng.randint(0, 30), rng.randint(1, 4))
+            if rng.random() < 0.5:
+                bench.edge()
+            bench.solve(valid, random_bias())
+        elif kind < 0.85:
+            bench.reset(rng.randint(1, 5))
+            bench.solve(valid, bias)
+        else:
+            bench.edge()
+            bench.solve(valid, bias)
+    bench.close()
+
+
+SCENARIOS = dict(disc_loop=scenario_loop, disc_holdover=scenario_holdover,
+                 disc_tc_switch=scenario_tc_switch, disc_saturation=scenario_saturation,
+                 disc_limit_change=scenario_limit_change,
+                 disc_holdover_cycle=scenario_holdover_cycle,
+                 disc_measure_only=scenario_measure_only,
+                 disc_period_change=scenario_period_change, disc_time_step=scenario_time_step,
+                 disc_random=scenario_random)
 
 
 def main():
@@ -231,10 +587,12 @@ def main():
     parser.add_argument("--only", action="append")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    for name, function in SCENARIOS.items():
-        if args.only and name not in args.only:
-            continue
-        function(args.out, args.seed)
+    # a test folder named after a scenario (or a scenario and a suffix) gets that one alone
+    folder = os.path.basename(os.path.normpath(args.out))
+    matches = [name for name in SCENARIOS if folder == name or folder.startswith(name + "_")]
+    chosen = args.only or ([max(matches, key=len)] if matches else list(SCENARIOS))
+    for name in chosen:
+        SCENARIOS[name](args.out, args.seed)
 
 
 if __name__ == "__main__":

@@ -305,10 +305,12 @@ def main():
     parser.add_argument("--only", action="append")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    for name, function in SCENARIOS.items():
-        if args.only and name not in args.only:
-            continue
-        function(args.out, args.seed)
+    # a test folder named after a scenario (or a scenario and a suffix) gets that one alone
+    folder = os.path.basename(os.path.normpath(args.out))
+    matches = [name for name in SCENARIOS if folder == name or folder.startswith(name + "_")]
+    chosen = args.only or ([max(matches, key=len)] if matches else list(SCENARIOS))
+    for name in chosen:
+        SCENARIOS[name](args.out, args.seed)
 
 
 if __name__ == "__main__":

@@ -306,6 +306,9 @@ module tb_discipline;
     end
   endtask
 
+  logic [`MW_DAC_W-1:0] previous_word = '0;
+  logic [`MW_DAC_W-1:0] last_word = '0;
+
   task automatic check_outputs(input string line);
     logic [127:0] field[17];
     int count;
@@ -329,6 +332,10 @@ module tb_discipline;
     check("sat_evt", sat_events, field[11]);
     check("holdover_evt", holdover_events, field[12]);
     check("preset_evt", preset_events, field[13]);
+    if (field[0] != 0) begin
+      previous_word = last_word;
+      last_word = dac_event_word;
+    end
     if (field[0] != 0) begin
       check("carr_aid", carr_aid, field[14]);
       check("code_aid", code_aid, field[15]);
@@ -489,6 +496,37 @@ module tb_discipline;
           end
         end
         "X": check_outputs(line);
+        "J": begin
+          // phase disturbance of the oscillator
+          void'($sscanf(line, "J %h %h", a, b));
+          osc_state = osc_state + $signed(a);
+          osc_double_state = osc_double_state + $signed(b);
+        end
+        "K": begin
+          // step of the DAC word between the last two words within a limit
+          logic signed [31:0] difference;
+          void'($sscanf(line, "K %h", a));
+          difference = $signed({12'd0, last_word}) - $signed({12'd0, previous_word});
+          if (difference < 0) difference = -difference;
+          checks++;
+          if (difference > $signed(a[31:0])) begin
+            errors++;
+            $display("MISMATCH line %0d epoch %0d DAC word stepped by %0d, limit %0d", line_number,
+                     epoch, difference, a[31:0]);
+          end
+        end
+        "Q": begin
+          // integrator within the DAC limits
+          logic signed [63:0] integ;
+          void'($sscanf(line, "Q %h %h", a, b));
+          integ = $signed(stat_integ);
+          checks++;
+          if (integ > $signed(a[63:0]) || integ < $signed(b[63:0])) begin
+            errors++;
+            $display("MISMATCH line %0d epoch %0d integrator %h outside %h..%h", line_number, epoch,
+                     stat_integ, b[63:0], a[63:0]);
+          end
+        end
         "P": begin
           void'($sscanf(line, "P %h", a));
           spi_half = a;
