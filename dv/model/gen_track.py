@@ -2,7 +2,7 @@
 """Stimulus and expected results for the tracking bank testbench.
 
 The scenario is the test name (the last part of --out, without the
-track_ prefix) unless --scenario is given.
+track_, cmodel_ and csignal_ prefixes) unless --scenario is given.
 """
 import argparse
 import os
@@ -70,6 +70,9 @@ class Run:
             self.add(n + slot, phase, EV_CODE_WR, 32 * ch + index, word, slide=True)
 
     def synthesize(self, trajectories, cn0_noise=True, threshold=1.0):
+        self.noise_seed = int(self.rng.integers(1, 1 << 31))
+        self.noise_sigma = 1.0 if cn0_noise else 0.0
+        self.threshold = threshold
         if cn0_noise:
             self.samples = signal.synthesize(trajectories, 0, self.count, self.rng, 1.0, threshold)
         else:
@@ -237,6 +240,14 @@ class Run:
             for key in sorted(merged):
                 for kind, args in merged[key]:
                     handle.write(f"{key[0]} {key[1]} {kind} " + " ".join(f"{a:x}" for a in args) + "\n")
+        with open(os.path.join(directory, "signal.txt"), "w") as handle:
+            handle.write(f"{self.noise_seed} {self.noise_sigma:.17g} {self.threshold:.17g}\n")
+            for index, trajectory in enumerate(self.trajectories.values()):
+                values = [trajectory.chip0, signal.CHIP_RATE + trajectory.code_doppler,
+                          trajectory.code_doppler_rate, trajectory.carrier_phase0,
+                          trajectory.if_freq + trajectory.doppler, trajectory.doppler_rate,
+                          trajectory.cn0_dbhz]
+                handle.write(f"{index} {trajectory.prn} " + " ".join(f"{v:.17g}" for v in values) + "\n")
         with open(os.path.join(directory, "expected.txt"), "w") as handle:
             for item in out:
                 name, ch, position = item[0], item[1], item[2]
@@ -565,8 +576,9 @@ def main():
     parser.add_argument("--scenario")
     args = parser.parse_args()
     name = args.scenario or os.path.basename(os.path.normpath(args.out))
-    if name.startswith("track_"):
-        name = name[len("track_"):]
+    for prefix in ("track_", "cmodel_", "csignal_"):
+        if name.startswith(prefix):
+            name = name[len(prefix):]
     name = name.split("_seed")[0]
     if name not in SCENARIOS:
         sys.exit(f"unknown scenario {name}")

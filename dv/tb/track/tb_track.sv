@@ -23,9 +23,49 @@ module tb_track;
   localparam OUT_DEADLINE = 2;
   localparam OUT_OVERRUN = 3;
   localparam OUT_HO_DROP = 4;
+  localparam OUT_LATCH = 5;
+  localparam OUT_GEN = 6;
+  localparam OUT_RUNNING = 7;
 
   logic clk = 0;
   always #5 clk = ~clk;
+
+  // channel-and-signal model in C
+  import "DPI-C" function void mw_bank_reset();
+  import "DPI-C" function void mw_bank_code_write(input int address, input int data);
+  import "DPI-C" function int mw_bank_code_word(input int address);
+  import "DPI-C" function void mw_bank_enable(input int mask);
+  import "DPI-C" function void mw_bank_update(input int ch, input int gen, input int carr, input int code);
+  import "DPI-C" function void mw_bank_txc(input int ch, input int gen, input int ticks);
+  import "DPI-C" function void mw_bank_start(input int ch, input int carr, input int code, input int chip,
+                                             input int frac, input longint tx, input longint start_tick,
+                                             input int handover);
+  import "DPI-C" function void mw_bank_aid(input int carr, input int code, input int rem);
+  import "DPI-C" function void mw_bank_ack(input int ch);
+  import "DPI-C" function int mw_bank_clock(input int valid, input int data, input longint tick, input int epoch);
+  import "DPI-C" function void mw_bank_event(input int index, output int kind, output int ch,
+                                             output longint v0, output longint v1, output longint v2,
+                                             output longint v3, output longint v4, output longint v5,
+                                             output longint v6, output longint v7);
+  import "DPI-C" function void mw_bank_dump(input int ch, output longint gen, output longint first,
+                                            output longint ie, output longint qe, output longint ip,
+                                            output longint qp, output longint il, output longint ql,
+                                            output longint tx, output longint init_carr,
+                                            output longint init_code);
+  import "DPI-C" function void mw_sig_noise(input longint seed, input real sigma, input real threshold);
+  import "DPI-C" function void mw_sig_config(input int index, input int prn, input real chip0,
+                                             input real chip_rate, input real chip_accel,
+                                             input real carrier0, input real carrier_freq,
+                                             input real carrier_accel, input real cn0_dbhz);
+  import "DPI-C" function int mw_sig_sample(input longint n);
+
+  // +cmodel: expected values from the C model in lockstep; +csignal: samples from its synthesizer
+  bit use_c = 0;
+  bit use_c_signal = 0;
+  bit epoch_now;
+  bit c_pending[12];
+  int c_rise_sample[12];
+  int c_rise_offset[12];
 
   // stimulus
   string out_dir;
@@ -209,6 +249,31 @@ module tb_track;
       .overrun_evt      (overrun_evt)
   );
 
+  task automatic load_signal();
+    int fd;
+    int code;
+    int index;
+    int prn;
+    longint seed;
+    real sigma;
+    real threshold;
+    real values[7];
+    fd = $fopen({out_dir, "/signal.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/signal.txt", out_dir);
+    code = $fscanf(fd, "%d %f %f\n", seed, sigma, threshold);
+    if (code != 3) $fatal(1, "signal.txt: bad noise line");
+    mw_sig_noise(seed, sigma, threshold);
+    while (!$feof(fd)) begin
+      code = $fscanf(fd, "%d %d %f %f %f %f %f %f %f\n", index, prn, values[0], values[1], values[2],
+                     values[3], values[4], values[5], values[6]);
+      if (code <= 0) break;
+      if (code != 9) $fatal(1, "signal.txt: unparsed line");
+      mw_sig_config(index, prn, values[0], values[1], values[2], values[3], values[4], values[5],
+                    values[6]);
+    end
+    $fclose(fd);
+  endtask
+
   // stimulus and expected files
   task automatic load_files();
     int fd;
@@ -241,6 +306,16 @@ module tb_track;
       if (event_count >= MAX_EVENTS) $fatal(1, "too many events");
     end
     $fclose(fd);
+
+    use_c = $test$plusargs("cmodel");
+    use_c_signal = $test$plusargs("csignal");
+    if (use_c_signal && !use_c) $fatal(1, "+csignal needs +cmodel");
+    if (use_c) begin
+      mw_bank_reset();
+      for (int c = 0; c < NCH; c++) c_pending[c] = 0;
+    end
+    if (use_c_signal) load_signal();
+    if (use_c) return;
 
     fd = $fopen({out_dir, "/expected.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/expected.txt", out_dir);
@@ -288,6 +363,7 @@ module tb_track;
     a = ev_arg[index];
     case (ev_kind[index])
       EV_START: begin
+        if (use_c) mw_bank_start(a[0], a[1], a[2], a[3], a[4], a[5], a[6], 0);
         s_start_valid <= 1;
         s_start_ch <= a[0];
         s_start_carr <= a[1];
@@ -298,6 +374,7 @@ module tb_track;
         s_start_tick <= a[6];
       end
       EV_HO: begin
+        if (use_c) mw_bank_start(a[0], a[1], a[2], a[3], a[4], a[5], a[6], 1);
         s_ho_valid <= 1;
         s_ho_ch <= a[0];
         s_ho_carr <= a[1];
@@ -308,20 +385,29 @@ module tb_track;
         s_ho_tick <= a[6];
       end
       EV_TXC: begin
+        if (use_c) mw_bank_txc(a[0], a[1], a[2]);
         s_txc_valid <= 1;
         s_txc_ch <= a[0];
         s_txc_gen <= a[1];
         s_txc_ticks <= a[2];
       end
       EV_AID: begin
+        if (use_c) mw_bank_aid(a[0], a[1], a[2]);
         aid_valid <= 1;
         carr_aid <= a[0];
         code_aid <= a[1];
         code_aid_rem <= a[2];
       end
-      EV_ENABLE: ch_enable <= a[0];
-      EV_EPOCH: epoch_stb <= 1;
+      EV_ENABLE: begin
+        if (use_c) mw_bank_enable(a[0]);
+        ch_enable <= a[0];
+      end
+      EV_EPOCH: begin
+        epoch_stb <= 1;
+        epoch_now = 1;
+      end
       EV_CODE_WR: begin
+        if (use_c) mw_bank_code_write(a[0], a[1]);
         s_code_wr <= 1;
         s_code_addr <= a[0];
         s_code_wdata <= a[1];
@@ -330,10 +416,12 @@ module tb_track;
         s_code_rd <= 1;
         s_code_addr <= a[0];
         code_read_addr.push_back(a[0]);
+        if (use_c) a[1] = mw_bank_code_word(a[0]);
         code_read_clock.push_back(cycle + 1);
         code_read_expect.push_back(a[1]);
       end
       EV_UPD: begin
+        if (use_c) mw_bank_update(a[0], a[1], a[2], a[3]);
         s_upd_valid <= 1;
         s_upd_ch <= a[0];
         s_upd_gen <= a[1];
@@ -342,11 +430,48 @@ module tb_track;
       end
       EV_HOLD: dump_hold <= a[0];
       EV_RESET: begin
+        if (use_c) begin
+          mw_bank_reset();
+          for (int c = 0; c < NCH; c++) c_pending[c] = 0;
+        end
         reset_left = a[0];
         ch_enable <= 0;
       end
       default: $fatal(1, "unknown event kind %0d", ev_kind[index]);
     endcase
+  endtask
+
+  // one clock of the C model; its events become expected records
+  task automatic c_step(bit valid, logic [1:0] data, longint unsigned tick_now, bit epoch, int clock);
+    int count;
+    int kind;
+    int ch;
+    longint v[8];
+    record_t entry;
+    int offset;
+    count = mw_bank_clock(valid, data, tick_now, epoch);
+    for (int i = 0; i < count; i++) begin
+      mw_bank_event(i, kind, ch, v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7]);
+      entry.kind = kind;
+      entry.ch = ch;
+      entry.value = '{default: 0};
+      for (int k = 0; k < 8; k++) entry.value[k] = v[k];
+      if (kind == OUT_LATCH) begin
+        entry.sample = position(clock, offset);
+        entry.offset = 0;
+        expected.push_back(entry);
+      end else if (kind == OUT_DUMP) begin
+        if (!c_pending[ch]) begin
+          c_rise_sample[ch] = position(clock + 1, offset);
+          c_rise_offset[ch] = offset;
+        end
+        c_pending[ch] = 1;
+      end else begin
+        entry.sample = position(clock + 1, offset);
+        entry.offset = offset;
+        expected.push_back(entry);
+      end
+    end
   endtask
 
   always @(posedge clk) begin
@@ -355,6 +480,7 @@ module tb_track;
     frame_phase = (cycle + 1 - frame_base) % 5;
     tick <= tick0 + cycle + 1;
     clear_strobes();
+    epoch_now = 0;
     if (cycle + 1 >= frame_base && !stimulus_done) begin
       while (next_event < event_count && ev_sample[next_event] == sample_index &&
              ev_offset[next_event] == frame_phase) begin
@@ -370,9 +496,14 @@ module tb_track;
         reset_left--;
       end else rst_n <= 1;
       if (frame_phase == 0 && sample_index < sample_count) begin
+        if (use_c_signal) samples[sample_index] = mw_sig_sample(sample_index);
         smp_valid <= !in_reset;
         smp_data <= samples[sample_index];
       end else smp_valid <= 0;
+      if (use_c && !in_reset) begin
+        c_step(frame_phase == 0 && sample_index < sample_count, samples[sample_index],
+               tick0 + cycle + 1, epoch_now, cycle + 1);
+      end
       if (sample_index >= sample_count) stimulus_done = 1;
     end else smp_valid <= 0;
   end
@@ -438,6 +569,20 @@ module tb_track;
           entry.value[9] = s_dump_init_carr;
           entry.value[10] = s_dump_init_code;
           observed.push_back(entry);
+          if (use_c) begin
+            longint d[11];
+            if (!c_pending[dump_ch]) begin
+              errors++;
+              $display("ERROR: channel %0d dump captured while the model holds none", dump_ch);
+            end
+            mw_bank_dump(dump_ch, d[0], d[1], d[2], d[3], d[4], d[5], d[6], d[7], d[8], d[9], d[10]);
+            entry.sample = c_rise_sample[dump_ch];
+            entry.offset = c_rise_offset[dump_ch];
+            for (int k = 0; k < 11; k++) entry.value[k] = d[k];
+            expected.push_back(entry);
+            c_pending[dump_ch] = 0;
+            mw_bank_ack(dump_ch);
+          end
           s_dump_ack <= 1;
           dump_state <= 3;
         end
@@ -483,8 +628,6 @@ module tb_track;
   end
 
   // generation and running changes, outside reset and its first clock
-  localparam OUT_GEN = 6;
-  localparam OUT_RUNNING = 7;
   logic [NCH*`MW_GEN_W-1:0] gen_seen = 0;
   logic [NCH-1:0] running_seen = 0;
   logic rst_seen = 0;
@@ -516,7 +659,6 @@ module tb_track;
   end
 
   // epoch latch readout through the measurement mux
-  localparam OUT_LATCH = 5;
   int latch_state = 0;
   int latch_ch = 0;
   int latch_epoch_sample = 0;

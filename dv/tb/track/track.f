@@ -4,4 +4,5 @@ rtl/mw_track_arbiter.v
 rtl/mw_track_channel.v
 rtl/mw_track_bank.v
 dv/macros/RM_IHPSG13_2P_512x32_c2_bm_bist.v
+dv/c/mw_chan_model.c
 dv/tb/track/tb_track.sv
