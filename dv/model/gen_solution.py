@@ -295,7 +295,317 @@ def scenario_random(out, seed):
     bench.close()
 
 
-SCENARIOS = dict(sol_random=scenario_random)
+def exact_latch(bench, ch, pr, valid=1, gen=None):
+    """Latch whose pseudorange is exactly pr (a multiple of 16, in 32.32)."""
+    assert pr % 16 == 0
+    inverse = pow(5, -1, 1 << 28)
+    frac = ((-pr // 16) * inverse) % (1 << 28)
+    frac += bench.rng.randrange(16) << 28
+    whole = (pr + 80 * frac) >> 32
+    assert (whole << 32) - 80 * frac == pr
+    chip = bench.rng.randrange(1023)
+    tx_tick = wrap(bench.tick - whole - 80 * chip, 48)
+    bench.latch(ch, Latch(valid=valid, gen=bench.gens[ch] if gen is None else gen, chip=chip,
+                          frac=frac, tx_tick=tx_tick, carr_cyc=bench.rng.getrandbits(32),
+                          carr_phase=bench.rng.getrandbits(32)))
+
+
+class Sky:
+    """Satellites with flat predictions (c1 = c2 = 0) and exact residuals."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.c0 = {}
+
+    def predict(self, ch, commit=True, gap=1):
+        c0 = (self.bench.rng.randint(67_000_000, 86_000_000) * 82) << 16
+        self.c0[ch] = c0
+        self.bench.predict(ch, c0, 0, 0, wrap(self.bench.tick, 48))
+        if commit:
+            self.bench.commit(ch, gap=gap)
+
+    def measure(self, residuals, valid=None):
+        """residuals: channel -> residual in 2^-16 tick."""
+        for ch, residual in residuals.items():
+            exact_latch(self.bench, ch, self.c0[ch] + (residual << 16),
+                        valid=1 if valid is None else valid)
+
+
+def ns16(nanoseconds):
+    return int(round(nanoseconds * 1e-9 * 81.84e6 * 2 ** 16))
+
+
+def scenario_outliers(out, seed):
+    bench = open_bench(out, "sol_outliers", seed)
+    sky = Sky(bench)
+    start(bench, 0)
+    bench.channels(enable=mask(12), lock=mask(12))
+    for ch in range(NCH):
+        sky.predict(ch)
+    threshold = ns16(50.0)
+    bench.config(thresh=threshold, slew=ns16(1.0))
+    cases = [
+        {0: 100, 1: 200, 2: -300, 3: 150, 4: ns16(400)},
+        {0: 0, 1: 1000, 2: 2000, 3: 1000 + threshold + 1},
+        {0: 0, 1: 1000, 2: 2000, 3: 1000 + threshold + 2},
+        {0: 0, 1: 2 * threshold + 10, 2: 2 * threshold + 20, 3: 3 * threshold},
+        {0: 5, 1: -(1 << 40)},
+        {0: 5, 1: 6, 2: 7 + threshold, 3: 6 - threshold, 4: 6, 5: 6},
+        {ch: 77 for ch in range(NCH)},
+        {ch: (ch - 6) * threshold // 3 for ch in range(NCH)},
+        {0: 1, 1: 1 + 2 * threshold + 2, 2: 1 - 2 * threshold - 2},
+    ]
+    for residuals in cases:
+        for enabled in (mask(12), 0b1011, 0b111):
+            advance(bench, jitter=False)
+            chosen = {ch: r for ch, r in residuals.items() if (enabled >> ch) & 1}
+            bench.channels(enable=enabled, lock=enabled)
+            sky.measure(chosen)
+            bench.epoch()
+    bench.config(thresh=0)
+    advance(bench)
+    sky.measure(cases[0])
+    bench.channels(enable=0b11111, lock=0b11111)
+    bench.epoch()
+    for weights in ((1, 2, 3, 4, 5), (0, 65535, 1, 0, 7), (65535,) * 5):
+        for ch, weight in enumerate(weights):
+            bench.weight(ch, weight)
+        bench.config(thresh=threshold)
+        advance(bench)
+        sky.measure(cases[0])
+        bench.epoch()
+    bench.close()
+
+
+def scenario_set_change(out, seed):
+    """A satellite leaves and joins the set, single-satellite takeover (R2)."""
+    bench = open_bench(out, "sol_set_change", seed)
+    sky = Sky(bench)
+    start(bench, 0)
+    limit = ns16(1.0)
+    bench.config(thresh=ns16(100.0), slew=limit)
+    bench.channels(enable=0b111, lock=0b111)
+    for ch in range(4):
+        sky.predict(ch)
+    bias = ns16(3.0)
+    errors = {0: ns16(12.0), 1: 0, 2: ns16(-3.0), 3: ns16(7.0)}
+
+    def run(channels, epochs, check=True):
+        bench.channels(enable=channels, lock=channels)
+        for _ in range(epochs):
+            advance(bench)
+            sky.measure({ch: bias + errors[ch] for ch in range(4) if (channels >> ch) & 1})
+            bench.epoch()
+            if check:
+                bench.line("J", hex_word(limit << 16, 64), 0)
+
+    run(0b111, 3, check=False)
+    run(0b110, 30)
+    run(0b1110, 30)
+    run(0b1111, 30)
+    bench.weight(3, 9)
+    run(0b1101, 30)
+    run(0b1000, 30)
+    # single satellite on channel 2, then channel 3 takes over at a pulse
+    bench.edge(single=1, single_ch=2)
+    run(0b1100, 30)
+    bench.edge(single=1, single_ch=3)
+    run(0b1100, 30)
+    # the designated satellite sets and another is designated
+    bench.edge(single=1, single_ch=1)
+    run(0b0010, 30)
+    # holdover: the first valid epoch after it is a set change with no common satellite
+    bench.config(holdover=1)
+    bench.config(holdover=0)
+    errors[1] = ns16(-9.0)
+    run(0b0010, 30)
+    bench.edge(single=0, single_ch=0)
+    run(0b1111, 30)
+    bench.close()
+
+
+def scenario_first_epoch(out, seed):
+    """First valid epoch after reset with a 3 ms bias, then an outage (case 4)."""
+    bench = open_bench(out, "sol_first_epoch", seed)
+    sky = Sky(bench)
+    start(bench, 0)
+    bench.config(thresh=ns16(100.0), slew=ns16(1.0))
+    bench.channels(enable=0b1111, lock=0b1111)
+    for ch in range(4):
+        sky.predict(ch)
+    bias = 3 * TICKS_PER_MS << 16
+
+    def run(channels, epochs, valid=1):
+        bench.channels(enable=channels, lock=channels)
+        for _ in range(epochs):
+            advance(bench)
+            sky.measure({ch: bias + ch * 1000 for ch in range(4) if (channels >> ch) & 1},
+                        valid=valid)
+            bench.epoch()
+
+    # an invalid epoch first, then the first valid one
+    run(0b1111, 1, valid=0)
+    run(0b1111, 3)
+    # outage too short for holdover, with a time step inside it
+    run(0, 3)
+    bench.edge(step=-3 * TICKS_PER_MS)
+    bias -= 3 * TICKS_PER_MS << 16
+    run(0, 2)
+    run(0b0110, 5)
+    # reset in mid-traffic: the next first epoch again reports the whole bias
+    bench.reset()
+    bias = -7 * TICKS_PER_MS << 16
+    for ch in range(4):
+        sky.predict(ch)
+    run(0b1111, 3)
+    bench.close()
+
+
+def scenario_channel_reuse(out, seed):
+    """A channel restarted on another satellite, single-satellite mode (case 5)."""
+    bench = open_bench(out, "sol_channel_reuse", seed)
+    sky = Sky(bench)
+    start(bench, 0)
+    limit = ns16(1.0)
+    bench.config(thresh=0, slew=limit)
+    bench.edge(single=1, single_ch=0)
+    bench.channels(enable=0b1, lock=0b1)
+    sky.predict(0)
+    bias = ns16(40.0)
+
+    def run(epochs, error, check=True):
+        for _ in range(epochs):
+            advance(bench)
+            sky.measure({0: bias + error})
+            bench.epoch()
+            if check:
+                bench.line("J", hex_word(limit << 16, 64), 0)
+
+    run(3, 0, check=False)
+    run(5, 0)
+    # restart on satellite B, its prediction committed before the next epoch
+    gens = list(bench.gens)
+    gens[0] = (gens[0] + 1) & 15
+    bench.channels(enable=0, gens=gens)
+    bench.channels(enable=1)
+    sky.predict(0)
+    run(30, ns16(20.0))
+    # restart on satellite C, its prediction committed only after the next epoch
+    gens[0] = (gens[0] + 1) & 15
+    bench.channels(enable=0, gens=gens)
+    bench.channels(enable=1)
+    sky.predict(0, commit=False)
+    run(2, ns16(-15.0), check=False)
+    bench.commit(0)
+    run(30, ns16(-15.0), check=False)
+    # generation wraps after sixteen restarts
+    for _ in range(16):
+        gens[0] = (gens[0] + 1) & 15
+        bench.channels(gens=gens)
+        advance(bench)
+        sky.measure({0: bias})
+        bench.epoch()
+    sky.predict(0)
+    run(10, ns16(5.0), check=False)
+    bench.close()
+
+
+def scenario_step_in_solve(out, seed):
+    """Time steps around and inside a solve (case 2)."""
+    bench = open_bench(out, "sol_step_in_solve", seed)
+    sky = Sky(bench)
+    start(bench, 0)
+    bench.config(thresh=ns16(100.0), slew=ns16(1.0))
+    bench.channels(enable=0b111, lock=0b111)
+    for ch in range(3):
+        sky.predict(ch)
+    placements = [dict(stb_step=-100), dict(step=-100), dict(mid_step=(20, -100)),
+                  dict(mid_step=(400, -100)), dict(done_step=-100), dict(after=-100),
+                  dict(step=55, mid_step=(3, 45)), dict(stb_step=-1, step=-2, mid_step=(9, -97))]
+    for placement in placements:
+        bias = 100 << 16
+        total = sum(value[1] if isinstance(value, tuple) else value
+                    for value in placement.values())
+        late = placement.get("done_step", 0) + placement.get("after", 0)
+        for _ in range(4):
+            advance(bench)
+            sky.measure({ch: bias + ch * 500 for ch in range(3)})
+            bench.epoch()
+        advance(bench)
+        sky.measure({ch: bias + ch * 500 for ch in range(3)})
+        after = placement.pop("after", None)
+        bench.epoch(**placement)
+        if after is not None:
+            # clear of the next epoch_stb clock, whose latches would be on the old scale
+            bench.edge(step=after)
+            bench.idle(2)
+        # later epochs are latched on the stepped scale; a step after the solve
+        # is left to the user of the earlier result
+        bias += total << 16
+        for index in range(4):
+            advance(bench)
+            sky.measure({ch: bias + ch * 500 for ch in range(3)})
+            bench.epoch()
+            bench.line("J", hex_word(1 << 16, 64), hex_word(late << 32 if index == 0 else 0, 64))
+        # a set change on the first epoch after a step
+        bench.channels(enable=0b11, lock=0b11)
+        advance(bench)
+        sky.measure({ch: bias + ch * 500 for ch in range(2)})
+        bench.epoch(mid_step=(30, 100))
+        bias += 100 << 16
+        bench.channels(enable=0b111, lock=0b111)
+        advance(bench)
+        sky.measure({ch: bias + ch * 500 for ch in range(3)})
+        bench.epoch()
+    bench.close()
+
+
+def scenario_commit_epoch(out, seed):
+    """Commits in the epoch_stb and latch_done clocks belong to the next epoch."""
+    bench = open_bench(out, "sol_commit_epoch", seed)
+    sky = Sky(bench)
+    start(bench, 0)
+    bench.channels(enable=0b11, lock=0b11)
+    for ch in range(2):
+        sky.predict(ch)
+    for gap in (None, 0, 1, 2):
+        for _ in range(2):
+            advance(bench)
+            sky.measure({0: 1000, 1: 2000})
+            bench.epoch()
+        old = dict(sky.c0)
+        sky.predict(0, commit=False)
+        sky.predict(1, commit=False)
+        new = dict(sky.c0)
+        sky.c0 = old
+        advance(bench)
+        sky.measure({0: 1000, 1: 2000})
+        if gap is None:
+            bench.commit(1, gap=0)
+            bench.epoch(commit_ch=0)
+        else:
+            bench.commit(0, gap=gap)
+            bench.commit(1, gap=gap)
+            sky.c0 = new
+            exact_latch(bench, 0, sky.c0[0] + (1000 << 16))
+            exact_latch(bench, 1, sky.c0[1] + (2000 << 16))
+            bench.epoch()
+        for ch in range(2):
+            for field in range(6):
+                bench.line("U", hex_word(ch, 4), field, hex_word(bench.model.staging[ch].read(field), 32))
+        sky.c0 = new
+        for _ in range(2):
+            advance(bench)
+            sky.measure({0: 1000, 1: 2000})
+            bench.epoch()
+    bench.close()
+
+
+SCENARIOS = dict(sol_random=scenario_random, sol_outliers=scenario_outliers,
+                 sol_set_change=scenario_set_change, sol_first_epoch=scenario_first_epoch,
+                 sol_channel_reuse=scenario_channel_reuse,
+                 sol_step_in_solve=scenario_step_in_solve,
+                 sol_commit_epoch=scenario_commit_epoch)
 
 
 def main():

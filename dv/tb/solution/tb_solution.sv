@@ -313,12 +313,14 @@ module tb_solution;
           @(posedge clk);
           edge_stb <= 1'b0;
           tstep_stb <= 1'b0;
+          wait (done_events != 0);
         end
         "J": begin
           // output step between the last two solutions within a limit
+          // a step after the earlier result moves the later one by that step
           logic signed [63:0] difference;
-          void'($sscanf(line, "J %h", a));
-          difference = $signed(last_bias) - $signed(previous_bias);
+          void'($sscanf(line, "J %h %h", a, b));
+          difference = $signed(last_bias) - $signed(previous_bias) - $signed(b[63:0]);
           if (difference < 0) difference = -difference;
           check("output step within the slew limit", difference <= $signed(a[63:0]), 1'b1);
         end
