@@ -303,6 +303,8 @@ module tb_loop;
   bit status_due = 0;
   record_t status_entry;
   int worst_service = 0;
+  int record_left = 0;
+  int last_commit_cycle = -10;
 
   always @(posedge clk) begin
     if (status_due) begin
@@ -363,6 +365,26 @@ module tb_loop;
       if (m_upd_valid || m_rec_valid) begin
         if (cycle - last_ack_cycle > worst_service) worst_service = cycle - last_ack_cycle;
       end
+      // records: from the clock after the commit, one word a clock with no gap
+      if (m_rec_valid && m_rec_first) begin
+        checks++;
+        if (record_left != 0 || cycle != last_commit_cycle + 1 || m_rec_data[31:28] == 0) begin
+          errors++;
+          $display("ERROR: cycle %0d record header %h, %0d words left, commit in cycle %0d", cycle,
+                   m_rec_data, record_left, last_commit_cycle);
+        end
+        record_left = m_rec_data[19:16] - 1;
+      end else if (m_rec_valid) begin
+        if (record_left == 0) begin
+          errors++;
+          $display("ERROR: cycle %0d record word beyond the header's length", cycle);
+        end else record_left--;
+      end else if (record_left != 0) begin
+        errors++;
+        $display("ERROR: cycle %0d gap in a record with %0d words left", cycle, record_left);
+        record_left = 0;
+      end
+      if (m_upd_valid) last_commit_cycle = cycle;
       if (m_rec_valid) begin
         if (m_rec_first) begin
           if (record_words > 0) observed.push_back(record_open);
@@ -380,8 +402,9 @@ module tb_loop;
           record_open.value[0] = record_words;
         end
       end
-    end else if (record_words > 0) begin
+    end else begin
       record_words = 0;
+      record_left = 0;
     end
     pending_2 <= pending_1;
     pending_1 <= dump_pending;
