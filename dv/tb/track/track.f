@@ -4,5 +4,7 @@ rtl/mw_track_arbiter.v
 rtl/mw_track_channel.v
 rtl/mw_track_bank.v
 dv/macros/RM_IHPSG13_2P_512x32_c2_bm_bist.v
+rtl/chk/mw_track_channel_chk.sv
+rtl/chk/mw_track_bank_chk.sv
 dv/c/mw_chan_model.c
 dv/tb/track/tb_track.sv
