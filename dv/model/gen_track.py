@@ -81,6 +81,7 @@ class Run:
     # the model with a loop stand-in that answers every dump
     def execute(self):
         bank = bank_model.TrackBank()
+        self.bank = bank
         self.dynamic = {}
         self.answer_rng = np.random.default_rng(self.answer_seed)
         out = []
@@ -419,6 +420,19 @@ def scenario_restart(run):
     run.start(170, 0, 6, 0x40000300, 0x10000030, 1010, 5, 4000, run.tick_of(3000, 0), handover=True)
     run.start(175, 2, 6, 0x40000400, 0x10000040, 1011, 6, 5000, run.tick_of(3100, 0), handover=True)
     run.code_write(25, 0, 6, b["code_bits"])
+    # channel numbers above 11 are ignored without an event
+    run.start(180, 0, 13, 0x40000000, 0x10000000, 5, 0, 1000, run.tick_of(900, 0))
+    run.add(180, 1, EV_UPD, 14, 0, 0x1, 0x2)
+    run.add(180, 2, EV_TXC, 15, 0, 5)
+    # a host record replaces one still waiting; 64 ticks ahead is accepted
+    run.start(182, 0, 7, 0x40000500, 0x10000050, 100, 0, 6000, run.tick_of(2000, 0))
+    run.start(186, 1, 7, 0x40000600, 0x10000060, 101, 0, 7000, run.tick_of(2100, 0))
+    run.start(188, 2, 8, 0x40000700, 0x10000070, 102, 0, 8000, run.tick_of(188, 2) + 64)
+    run.code_write(30, 0, 7, a["code_bits"])
+    run.code_write(40, 0, 8, b["code_bits"])
+    # half the tick range ahead is in the past; one tick less waits
+    run.start(190, 0, 9, 0x40000000, 0x10000000, 5, 0, 1000, run.tick_of(190, 0) + (1 << 47))
+    run.start(191, 0, 10, 0x40000000, 0x10000000, 5, 0, 1000, run.tick_of(191, 0) + (1 << 47) - 1)
 
     # channel 0 moves to a new satellite just after its second dump; the old update is in flight
     n_restart = 300 + 2 * 16368 + 3000
@@ -588,6 +602,12 @@ def main():
     run = Run(rng, count, tick0)
     builder(run)
     out = run.execute()
+    if name == "wrap":
+        # every replica position must meet the code wrap and a word boundary
+        for chip in (1022, 0, 31, 32, 991, 992):
+            for h in range(3):
+                if not run.bank.positions.get((chip, h)):
+                    sys.exit(f"wrap scenario missed chip {chip} with dither position {h}")
     if run.second_pass is not None:
         run.second_pass(run, out)
         out = run.execute()

@@ -115,6 +115,7 @@ class TrackBank:
         self.prev_enable = 0
         self.meas_tick = 0
         self.clock = 0
+        self.positions = {}
 
     def code_write(self, address, value):
         ch, word = divmod(address, 32)
@@ -157,6 +158,9 @@ class TrackBank:
             j = (((channel.P >> 21) + dc) >> 8) & 7
             h = ((channel.F >> 20) + dk) >> 11
             offsets = REPLICA[h]
+            if (channel.K & 31) in (0, 30, 31) or channel.K == CHIPS - 1:
+                key = (channel.K, h)
+                self.positions[key] = self.positions.get(key, 0) + 1
             cos = COS[j]
             sin = SIN[j]
             sums = channel.sums

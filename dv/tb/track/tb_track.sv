@@ -712,6 +712,22 @@ module tb_track;
     end
   end
 
+  // latch_done in the clock after each epoch strobe
+  logic epoch_1 = 0;
+  logic rst_1 = 0;
+  always @(posedge clk) begin
+    if (rst_n && rst_1) begin
+      checks++;
+      if (latch_done !== epoch_1) begin
+        errors++;
+        $display("ERROR: cycle %0d latch_done %b, epoch strobe in the clock before %b", cycle,
+                 latch_done, epoch_1);
+      end
+    end
+    epoch_1 <= epoch_stb && rst_n;
+    rst_1 <= rst_n;
+  end
+
   // code RAM host reads
   always @(posedge clk) begin
     if (rst_n && s_code_rvalid) begin
