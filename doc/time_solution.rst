@@ -80,7 +80,9 @@ Channel c is *measured* when all of these hold:
 A measured channel is *eligible* when its weight is nonzero and, in
 single-satellite mode, c equals the active ``SINGLE_CH``. The active copies of
 ``MODE.SINGLE`` and ``MODE.SINGLE_CH`` (``shd_single``, ``shd_single_ch``) are
-taken in every ``edge_stb`` clock. Single-satellite mode needs no other rule.
+taken in every ``edge_stb`` clock, and a solve uses the copies as they stand
+at its ``latch_done`` clock. An edge in that clock counts for the next
+epoch. Single-satellite mode needs no other rule.
 The count is then one, the median test does not run, and the weighted mean of
 one residual is that residual.
 

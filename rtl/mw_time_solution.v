@@ -149,6 +149,8 @@ module mw_time_solution (
   // active mode copies
   reg                         single_reg;
   reg     [     `MW_CH_W-1:0] single_ch_reg;
+  reg                         solve_single_reg;
+  reg     [     `MW_CH_W-1:0] solve_single_ch_reg;
 
   // sequencer and work registers
   reg     [              5:0] pc_reg;
@@ -323,7 +325,7 @@ module mw_time_solution (
   wire cur_measured = ch_enable[ch_reg] && ch_lock[ch_reg] && m_meas_valid &&
       (m_meas_gen == cur_gen) && sel_valid && (sel_gen == m_meas_gen);
   wire cur_eligible = cur_measured && (cur_weight != {`MW_WEIGHT_W{1'b0}}) &&
-      (!single_reg || (single_ch_reg == ch_reg));
+      (!solve_single_reg || (solve_single_ch_reg == ch_reg));
 
   // ranking compare
   wire [`MW_BIAS_W-1:0] res_this = res_reg[ch_reg];
@@ -530,66 +532,68 @@ module mw_time_solution (
         prev_res_reg[i] <= {`MW_BIAS_W{1'b0}};
         prev_gen_reg[i] <= {`MW_GEN_W{1'b0}};
       end
-      meas_reg          <= {NCH{1'b0}};
-      elig_reg          <= {NCH{1'b0}};
-      rej_reg           <= {NCH{1'b0}};
-      used_reg          <= {NCH{1'b0}};
-      prev_used_reg     <= {NCH{1'b0}};
-      prev_raw_reg      <= {`MW_BIAS_W{1'b0}};
-      any_valid_reg     <= 1'b0;
-      prev_corr_reg     <= {`MW_STEP_W{1'b0}};
-      snap_reg          <= {`MW_STEP_W{1'b0}};
-      win_reg           <= {`MW_STEP_W{1'b0}};
-      res_corr_reg      <= {`MW_STEP_W{1'b0}};
-      step_d1_reg       <= 1'b0;
-      step_d1_ticks_reg <= {`MW_STEP_W{1'b0}};
-      hold_d1_reg       <= 1'b0;
-      mark_reg          <= 1'b0;
-      mark_used_reg     <= 1'b0;
-      single_reg        <= 1'b0;
-      single_ch_reg     <= {`MW_CH_W{1'b0}};
-      pc_reg            <= PC_IDLE;
-      ret_reg           <= PC_IDLE;
-      issued_reg        <= 1'b0;
-      ch_reg            <= {`MW_CH_W{1'b0}};
-      other_reg         <= {`MW_CH_W{1'b0}};
-      rank_reg          <= {`MW_CH_W{1'b0}};
-      ts_reg            <= {`MW_TICK_W{1'b0}};
-      chip_reg          <= {`MW_CHIP_W{1'b0}};
-      frac_reg          <= {`MW_NCO_W{1'b0}};
-      tx_reg            <= {`MW_TICK_W{1'b0}};
-      count_reg         <= 32'd0;
-      dt_reg            <= 32'd0;
-      pr_reg            <= {`MW_BIAS_W{1'b0}};
-      tmp_reg           <= {W{1'b0}};
-      hi_part_reg       <= {`MW_BIAS_W{1'b0}};
-      acc_reg           <= {W{1'b0}};
-      wsum_reg          <= 32'd0;
-      val_reg           <= {`MW_BIAS_W{1'b0}};
-      wm_mask_reg       <= {NCH{1'b0}};
-      wm_prev_reg       <= 1'b0;
-      neg_reg           <= 1'b0;
-      med_lo_reg        <= {`MW_BIAS_W{1'b0}};
-      med_hi_reg        <= {`MW_BIAS_W{1'b0}};
-      med_reg           <= {`MW_BIAS_W{1'b0}};
-      raw_reg           <= {`MW_BIAS_W{1'b0}};
-      mean_cur_reg      <= {`MW_BIAS_W{1'b0}};
-      mean_prev_reg     <= {`MW_BIAS_W{1'b0}};
-      praw_reg          <= {`MW_BIAS_W{1'b0}};
-      step_reg          <= {`MW_BIAS_W{1'b0}};
-      x_reg             <= {`MW_BIAS_W{1'b0}};
-      toffs_new_reg     <= {`MW_BIAS_W{1'b0}};
-      bias_new_reg      <= {`MW_BIAS_W{1'b0}};
-      common_reg        <= {NCH{1'b0}};
-      slew_sub_reg      <= 1'b0;
-      done_reg          <= 1'b0;
-      valid_out_reg     <= 1'b0;
-      bias_out_reg      <= {`MW_BIAS_W{1'b0}};
-      raw_out_reg       <= {`MW_BIAS_W{1'b0}};
-      toffs_reg         <= {`MW_BIAS_W{1'b0}};
-      used_out_reg      <= {NCH{1'b0}};
-      count_out_reg     <= {`MW_CH_W{1'b0}};
-      tick_out_reg      <= {`MW_TICK_W{1'b0}};
+      meas_reg            <= {NCH{1'b0}};
+      elig_reg            <= {NCH{1'b0}};
+      rej_reg             <= {NCH{1'b0}};
+      used_reg            <= {NCH{1'b0}};
+      prev_used_reg       <= {NCH{1'b0}};
+      prev_raw_reg        <= {`MW_BIAS_W{1'b0}};
+      any_valid_reg       <= 1'b0;
+      prev_corr_reg       <= {`MW_STEP_W{1'b0}};
+      snap_reg            <= {`MW_STEP_W{1'b0}};
+      win_reg             <= {`MW_STEP_W{1'b0}};
+      res_corr_reg        <= {`MW_STEP_W{1'b0}};
+      step_d1_reg         <= 1'b0;
+      step_d1_ticks_reg   <= {`MW_STEP_W{1'b0}};
+      hold_d1_reg         <= 1'b0;
+      mark_reg            <= 1'b0;
+      mark_used_reg       <= 1'b0;
+      single_reg          <= 1'b0;
+      single_ch_reg       <= {`MW_CH_W{1'b0}};
+      solve_single_reg    <= 1'b0;
+      solve_single_ch_reg <= {`MW_CH_W{1'b0}};
+      pc_reg              <= PC_IDLE;
+      ret_reg             <= PC_IDLE;
+      issued_reg          <= 1'b0;
+      ch_reg              <= {`MW_CH_W{1'b0}};
+      other_reg           <= {`MW_CH_W{1'b0}};
+      rank_reg            <= {`MW_CH_W{1'b0}};
+      ts_reg              <= {`MW_TICK_W{1'b0}};
+      chip_reg            <= {`MW_CHIP_W{1'b0}};
+      frac_reg            <= {`MW_NCO_W{1'b0}};
+      tx_reg              <= {`MW_TICK_W{1'b0}};
+      count_reg           <= 32'd0;
+      dt_reg              <= 32'd0;
+      pr_reg              <= {`MW_BIAS_W{1'b0}};
+      tmp_reg             <= {W{1'b0}};
+      hi_part_reg         <= {`MW_BIAS_W{1'b0}};
+      acc_reg             <= {W{1'b0}};
+      wsum_reg            <= 32'd0;
+      val_reg             <= {`MW_BIAS_W{1'b0}};
+      wm_mask_reg         <= {NCH{1'b0}};
+      wm_prev_reg         <= 1'b0;
+      neg_reg             <= 1'b0;
+      med_lo_reg          <= {`MW_BIAS_W{1'b0}};
+      med_hi_reg          <= {`MW_BIAS_W{1'b0}};
+      med_reg             <= {`MW_BIAS_W{1'b0}};
+      raw_reg             <= {`MW_BIAS_W{1'b0}};
+      mean_cur_reg        <= {`MW_BIAS_W{1'b0}};
+      mean_prev_reg       <= {`MW_BIAS_W{1'b0}};
+      praw_reg            <= {`MW_BIAS_W{1'b0}};
+      step_reg            <= {`MW_BIAS_W{1'b0}};
+      x_reg               <= {`MW_BIAS_W{1'b0}};
+      toffs_new_reg       <= {`MW_BIAS_W{1'b0}};
+      bias_new_reg        <= {`MW_BIAS_W{1'b0}};
+      common_reg          <= {NCH{1'b0}};
+      slew_sub_reg        <= 1'b0;
+      done_reg            <= 1'b0;
+      valid_out_reg       <= 1'b0;
+      bias_out_reg        <= {`MW_BIAS_W{1'b0}};
+      raw_out_reg         <= {`MW_BIAS_W{1'b0}};
+      toffs_reg           <= {`MW_BIAS_W{1'b0}};
+      used_out_reg        <= {NCH{1'b0}};
+      count_out_reg       <= {`MW_CH_W{1'b0}};
+      tick_out_reg        <= {`MW_TICK_W{1'b0}};
     end else begin
       done_reg          <= 1'b0;
       step_d1_reg       <= tstep_stb;
@@ -624,15 +628,17 @@ module mw_time_solution (
       case (pc_reg)
         PC_IDLE: begin
           if (latch_done) begin
-            ts_reg        <= meas_tick;
-            snap_reg      <= prev_corr_reg - step_d1;
-            win_reg       <= step_d1 + step_now;
-            mark_used_reg <= mark_reg;
-            ch_reg        <= {`MW_CH_W{1'b0}};
-            meas_reg      <= {NCH{1'b0}};
-            elig_reg      <= {NCH{1'b0}};
-            rej_reg       <= {NCH{1'b0}};
-            pc_reg        <= PC_RD_SEL;
+            ts_reg              <= meas_tick;
+            snap_reg            <= prev_corr_reg - step_d1;
+            win_reg             <= step_d1 + step_now;
+            mark_used_reg       <= mark_reg;
+            solve_single_reg    <= single_reg;
+            solve_single_ch_reg <= single_ch_reg;
+            ch_reg              <= {`MW_CH_W{1'b0}};
+            meas_reg            <= {NCH{1'b0}};
+            elig_reg            <= {NCH{1'b0}};
+            rej_reg             <= {NCH{1'b0}};
+            pc_reg              <= PC_RD_SEL;
           end
         end
 
