@@ -16,7 +16,7 @@ from mwmodel import signal
 FRAME_BASE = 8
 
 EV_START, EV_HO, EV_TXC, EV_AID, EV_ENABLE, EV_EPOCH = 1, 2, 3, 4, 5, 6
-EV_CODE_WR, EV_CODE_RD, EV_UPD, EV_RESET, EV_HOLD = 7, 8, 9, 10, 11
+EV_CODE_WR, EV_CODE_RD, EV_UPD, EV_RESET, EV_HOLD, EV_ACQ_RD = 7, 8, 9, 10, 11, 12
 
 OUT_KIND = dict(dump=0, start_err=1, deadline=2, overrun=3, ho_drop=4, latch=5, gen=6, running=7)
 M32 = (1 << 32) - 1
@@ -174,7 +174,7 @@ class Run:
                         bank.aid_rem = args[2] & 0x7FF
                     elif kind == EV_CODE_WR:
                         bank.code_write(args[0], args[1] & M32)
-                    elif kind == EV_CODE_RD:
+                    elif kind in (EV_CODE_RD, EV_ACQ_RD):
                         args[1] = bank.ram[args[0]]
                     elif kind == EV_HOLD:
                         for ch in list(held):
@@ -224,6 +224,12 @@ class Run:
             word = bank_model.word_of(ch.K)
             for target in ((word + 3) % 32, (word - 3) % 32):
                 value = int(rng.integers(0, 1 << 32))
+                address = 32 * ch.index + target
+                # a read of the same word close by would see either value
+                if any(kind in (EV_CODE_RD, EV_ACQ_RD) and args[0] == address
+                       for near in range(n - 10, n + 40) for offset in range(5)
+                       for kind, args in self.events.get((near, offset), [])):
+                    continue
                 self.add(n + int(rng.integers(1, 20)), int(rng.integers(0, 5)), EV_CODE_WR,
                          32 * ch.index + target, value, dynamic=True, slide=True)
 
@@ -474,7 +480,9 @@ def scenario_coderam(run):
     run.code_plan = True
     epochs(run, 1500, 4000)
     for n in range(400, run.count - 100, 733):
-        run.add(n, int(run.rng.integers(0, 5)), EV_CODE_RD, int(run.rng.integers(0, 384)), 0)
+        offset = int(run.rng.integers(0, 5))
+        run.add(n, offset, EV_CODE_RD, int(run.rng.integers(0, 384)), 0)
+        run.add(n + int(run.rng.integers(0, 2)), offset, EV_ACQ_RD, int(run.rng.integers(0, 384)), 0)
     return run
 
 

@@ -17,6 +17,7 @@ module tb_track;
   localparam EV_UPD = 9;
   localparam EV_RESET = 10;
   localparam EV_HOLD = 11;
+  localparam EV_ACQ_RD = 12;
 
   localparam OUT_DUMP = 0;
   localparam OUT_START_ERR = 1;
@@ -349,6 +350,7 @@ module tb_track;
     aid_valid <= 0;
     s_code_wr <= 0;
     s_code_rd <= 0;
+    s_acq_rd <= 0;
     s_upd_valid <= 0;
     epoch_stb <= 0;
   endfunction
@@ -357,6 +359,8 @@ module tb_track;
   logic [31:0] code_read_expect[$];
   logic [`MW_CODE_AW-1:0] code_read_addr[$];
   int code_read_clock[$];
+  logic [31:0] acq_read_expect[$];
+  int acq_read_clock[$];
 
   task automatic apply_event(int index);
     logic [63:0] a[7];
@@ -429,6 +433,13 @@ module tb_track;
         s_upd_code <= a[3];
       end
       EV_HOLD: dump_hold <= a[0];
+      EV_ACQ_RD: begin
+        s_acq_rd <= 1;
+        s_acq_addr <= a[0];
+        if (use_c) a[1] = mw_bank_code_word(a[0]);
+        acq_read_expect.push_back(a[1]);
+        acq_read_clock.push_back(cycle + 1);
+      end
       EV_RESET: begin
         if (use_c) begin
           mw_bank_reset();
@@ -728,6 +739,28 @@ module tb_track;
     rst_1 <= rst_n;
   end
 
+  // code RAM reads of the acquisition port
+  always @(posedge clk) begin
+    if (rst_n && s_acq_rvalid) begin
+      checks++;
+      if (acq_read_expect.size() == 0) begin
+        errors++;
+        $display("ERROR: acquisition read data without a read");
+      end else begin
+        logic [31:0] want;
+        want = acq_read_expect.pop_front();
+        if (cycle - acq_read_clock.pop_front() > 15) begin
+          errors++;
+          $display("ERROR: acquisition read answered later than 15 clocks");
+        end
+        if (s_acq_rdata !== want) begin
+          errors++;
+          $display("ERROR: acquisition read got %h, expected %h", s_acq_rdata, want);
+        end
+      end
+    end
+  end
+
   // code RAM host reads
   always @(posedge clk) begin
     if (rst_n && s_code_rvalid) begin
@@ -795,6 +828,10 @@ module tb_track;
     wait (stimulus_done);
     repeat (200) @(posedge clk);
     compare_all();
+    if (acq_read_expect.size() != 0) begin
+      errors++;
+      $display("ERROR: %0d acquisition reads never answered", acq_read_expect.size());
+    end
     if (code_read_expect.size() != 0) begin
       errors++;
       $display("ERROR: %0d code reads never answered", code_read_expect.size());
