@@ -276,6 +276,10 @@ def scenario_random(out, seed):
         kind = rng.random()
         if kind < 0.05:
             bench.epoch(reset_after=rng.randint(1, 300))
+            if rng.random() < 0.4:
+                # latch_done in the first clock after reset, with nothing committed
+                bench.epoch()
+                advance(bench)
             bench.config(single=0, single_ch=0)
             for ch in range(NCH):
                 if bench.preds[ch] is not None:
