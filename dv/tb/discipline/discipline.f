@@ -3,4 +3,6 @@ rtl/mw_div_iter.v
 rtl/mw_sol_alu.v
 rtl/mw_disc_aid.v
 rtl/mw_discipline.v
+rtl/chk/mw_div_iter_chk.sv
+rtl/chk/mw_discipline_chk.sv
 dv/tb/discipline/tb_discipline.sv

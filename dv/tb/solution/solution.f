@@ -8,4 +8,6 @@ rtl/mw_div_iter.v
 rtl/mw_sol_alu.v
 rtl/mw_sol_pred.v
 rtl/mw_time_solution.v
+rtl/chk/mw_div_iter_chk.sv
+rtl/chk/mw_time_solution_chk.sv
 dv/tb/solution/tb_solution.sv
