@@ -118,7 +118,9 @@ processing. The steps, in order:
      increment is refused: ``I1 = I`` and u and w are formed again with I.
    * In steering, when p_v is high and P equals P_prev,
      ``drift = clampD(filt(drift, rate(I1 - I, P), DRIFT_SHIFT))``.
-   * ``I = I1``.
+   * ``I = I1``, with no further bound. A refused increment therefore leaves I
+     exactly as it was, also when the host has moved the limits so that I lies
+     outside the new bound.
 #. **DAC word.** The word is w clamped: ``DAC_MAX`` when w > ``DAC_MAX``
    (``sat_hi``), else ``DAC_MIN`` when w < ``DAC_MIN`` (``sat_lo``), else w.
    ``sat_evt`` pulses when it was clamped.

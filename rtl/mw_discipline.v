@@ -290,11 +290,7 @@ module mw_discipline (
   endfunction
 
   // integrator bound from the registered limits
-  wire [W-1:0] bound_in = (pc_reg == PC_PRESET) ? sext(
-      preset_reg
-  ) : (pc_reg == PC_LP_COMMIT) ? sext(
-      integ_new_reg
-  ) : tmp_reg;
+  wire [W-1:0] bound_in = (pc_reg == PC_PRESET) ? sext(preset_reg) : tmp_reg;
   wire bound_fits = (bound_in[W-1:53] == {(W - 53) {bound_in[53]}});
   wire [21:0] bound_top = bound_in[53:32];
   wire [21:0] lim_hi_ext = {lim_hi_reg[LIM_W-1], lim_hi_reg};
@@ -907,7 +903,7 @@ module mw_discipline (
         end
 
         PC_LP_COMMIT: begin
-          integ_reg    <= bound_out;
+          integ_reg    <= integ_new_reg;
           word_run_reg <= 1'b1;
           pc_reg       <= PC_CLAMP;
         end

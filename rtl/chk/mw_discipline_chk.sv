@@ -20,6 +20,7 @@ module mw_discipline_chk (
     input logic                     sat_evt,
 
     input logic [`MW_BIAS_W-1:0] integ_reg,
+    input logic [`MW_BIAS_W-1:0] integ_new_reg,
     input logic [`MW_RATE_W-1:0] drift_reg,
     input logic [   `MW_DAC_W:0] lim_hi_reg,
     input logic [   `MW_DAC_W:0] lim_lo_reg,
@@ -64,6 +65,16 @@ module mw_discipline_chk (
       IntegMax
   ) && $signed(
       integ_reg
+  ) >= $signed(
+      IntegMin
+  ));
+  a_integ_new_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      integ_new_reg
+  ) <= $signed(
+      IntegMax
+  ) && $signed(
+      integ_new_reg
   ) >= $signed(
       IntegMin
   ));
@@ -148,13 +159,13 @@ bind mw_discipline mw_discipline_chk u_mw_discipline_chk (
     .sat_lo(sat_lo),
     .sat_evt(sat_evt),
     .integ_reg(integ_reg),
+    .integ_new_reg (integ_new_reg),
     .drift_reg(drift_reg),
     .lim_hi_reg(lim_hi_reg),
     .lim_lo_reg(lim_lo_reg),
     .idle(pc_reg == PC_IDLE),
     .book(pc_reg == PC_BOOK),
     .clamp(pc_reg == PC_CLAMP),
-    .integ_write   ((pc_reg == PC_TR_BOUND) || (pc_reg == PC_PRESET && preset_arm_reg) ||
-                    (pc_reg == PC_LP_COMMIT)),
+    .integ_write   ((pc_reg == PC_TR_BOUND) || (pc_reg == PC_PRESET && preset_arm_reg)),
     .aid_idle(u_aid.state_reg == 4'd0)
 );
