@@ -353,12 +353,20 @@ Two SymbiYosys proofs repeat the central properties as immediate assertions:
      - Property
      - Depth
    * - ``pps_one_pulse``
-     - ``mw_pps`` with a 10 ms period, a free tick counter and free targets
-     - every posting gives exactly one edge, no edge without a posting, and
-       the pin is high only for its width after an edge
-     - unbounded (k-induction)
+     - ``mw_pps`` with a 10 ms period, a constant free width, a free tick
+       counter that may jump in the clock of an edge, and free targets
+     - an edge only after a posting and at the posted tick, no second posting
+       before that edge, the posted edge fires when T reaches it, the pin rises
+       only at an edge and stays high for exactly the limited width
+     - unbounded (k-induction, depth 4)
    * - ``edge_target``
-     - ``mw_timebase`` with ``mw_pps``, free disciplining inputs
-     - at every posting, edge tick x 2^48 plus the internal correction equals
-       the target taken in, modulo 2^96
-     - unbounded (k-induction)
+     - ``mw_timebase`` with ``mw_pps``, every input free
+     - every target sent finds the PPS idle, and at every posting the edge tick
+       x 2^48 plus the internal correction equals the target sent, modulo
+       2^96
+     - unbounded (k-induction, depth 3)
+
+Both harnesses also assert the internal invariants that make the induction
+step hold (for example, that the tick before the edge is one less than the
+posted edge tick while an edge is armed). They run with ``sby -f`` in their
+own directories under ``dv/formal``.

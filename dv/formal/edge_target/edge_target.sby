@@ -1,0 +1,20 @@
+[tasks]
+prove
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I. --top edge_target mw_timebase_mul.v mw_timebase.v mw_pps.v edge_target.sv
+prep -top edge_target
+
+[files]
+../../../rtl/mw_defs.vh
+../../../rtl/mw_timebase_mul.v
+../../../rtl/mw_timebase.v
+../../../rtl/mw_pps.v
+edge_target.sv
