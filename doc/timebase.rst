@@ -131,7 +131,10 @@ which all of the following hold:
 * boundary k+1 is settled (the clock after the passing check at the latest),
 * epoch k is solved: a ``disc_done`` has arrived in an earlier clock since
   the previous formation started, or epoch k was skipped by a time step. A
-  ``disc_done`` in clock S itself counts for the next formation.
+  ``disc_done`` in clock S itself counts for the next formation. Only a
+  ``disc_done`` in a clock where ``running`` is high counts, so the target of
+  pulse 1 always waits for a ``disc_done`` after the start. Every
+  ``disc_done`` updates the kept bias, rate and holdover flag.
 
 The operands (kept bias, rate and holdover flag, active period, cable delay
 and user offset, and the settled boundary) are taken in clock S.
@@ -211,12 +214,16 @@ The step is followed by the settling check of the schedule:
   usual from the next clock, now against the stepped T, and skips every
   boundary less than THR ahead.
 * When edge k fired before T(k) (a negative offset), the pending boundary
-  T(k) is checked in the clock after the edge against the stepped T. No epoch
-  strobe is given in that clock. If T(k) is less than THR ahead it is skipped. Epoch k then
-  counts as solved, and the target of the next pulse is formed from the kept
-  bias (that of epoch k-1, corrected by D), the kept rate and the kept
-  holdover flag. The schedule then advances as usual. If T(k) is at least THR
-  ahead, epoch k stays pending and is strobed in the new time scale.
+  T(k) is checked in the clock after the edge (clock e + 1) against the
+  stepped T. No epoch strobe is given in that clock. If T(k) is less than THR
+  ahead it is skipped. Epoch k then counts as solved, and the target of the
+  next pulse is formed from the kept bias (that of epoch k-1, corrected by
+  D), the kept rate and the kept holdover flag. The skip only marks epoch k:
+  the pending boundary is still T(k), and the ordinary check starts in clock
+  e + 2 from T(k), so its first check advances to T(k+1) as after any epoch.
+  Boundary k+1 is therefore settled in clock e + 4 at the earliest. If T(k)
+  is at least THR ahead, epoch k stays pending and is strobed in the new time
+  scale.
 
 A step larger than the period skips as many boundaries as needed, one per
 clock, so the next target is never in the past and the pulse train never

@@ -354,7 +354,7 @@ module mw_timebase (
         settled_reg <= 1'b0;
       end
 
-      if (disc_done || recheck_skip) begin
+      if ((disc_done && running_reg) || recheck_skip) begin
         solved_reg <= 1'b1;
       end else if (form_start || run_start) begin
         solved_reg <= 1'b0;
