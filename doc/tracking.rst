@@ -5,13 +5,16 @@ The tracking bank (``mw_track_bank``) holds twelve channels
 (``mw_track_channel``), the code RAM with its read arbiter, the global code
 aid remainder accumulator, the dump and measurement read muxes and the start
 logic. Each channel keeps its whole state in its own flops and processes a
-sample in the clock of its ``smp_valid``. Samples may arrive in any clock,
-also in consecutive clocks, and every sample is processed in full in its own
-clock, so the sample cadence never changes the result.
+sample in two clocks, the clock of its ``smp_valid`` and the next. Every
+result is defined per sample, so the sample cadence does not change it, with
+one exception: a sample that arrives in the clock right after a used sample is
+not used at all, by any channel or by the global accumulator. The nominal
+cadence of five clocks, and any spacing of two clocks or more, loses nothing.
+Such a close sample is always a cadence error at the time base.
 
 Numbers below are unsigned unless stated otherwise. Additions on the NCOs are
 modulo the width of their result. "Clock s" is the clock in which
-``smp_valid`` is high for the sample in question.
+``smp_valid`` is high for the used sample in question.
 
 Channel state
 -------------
@@ -86,8 +89,8 @@ otherwise.
    checked.
 
 The replica of a sample therefore uses the phases before that sample's
-advance. The global accumulator advances once in every clock with
-``smp_valid``, whether or not any channel runs.
+advance. The global accumulator advances once for every used sample, whether
+or not any channel runs.
 
 Carrier NCO
 -----------
@@ -105,8 +108,8 @@ Code NCO and the aid remainder
 ------------------------------
 
 The bank holds one global accumulator A (11 bits, reset to 0 by ``rst_n`` and
-by nothing else). In every clock with ``smp_valid`` it computes, with R_A the
-``code_aid_rem`` in force:
+by nothing else). For every used sample it computes, with R_A the
+``code_aid_rem`` in force for that sample (see Aids):
 
     S = A + R_A, a = 1 if S >= 1540 else 0, A becomes (S - 1540 a) mod 2^11.
 
@@ -229,12 +232,13 @@ and the first flag clears. The period that begins at the start sample is
 period 0 and its dump is dump 0, which carries ``s_dump_first`` high. Dump 0
 can hold fewer samples than a full period.
 
-``dump_pending`` bit c rises in clock s + 1. The dump register does not change
-while the bit is set, except that a new dump replaces it. A dump whose clock
-finds the bit set and no acknowledge for the channel in that clock raises
-``overrun_evt`` bit c in clock s + 1. An acknowledge (``s_dump_ack`` with
-``s_dump_sel`` = c) clears the bit in the next clock. An acknowledge in the
-clock of a new dump of the same channel leaves the bit set, with the new dump
+The dump register is written at the end of clock s + 1, and ``dump_pending``
+bit c rises in clock s + 2. The dump register does not change while the bit
+is set, except that a new dump replaces it. A new dump that finds the bit set
+in clock s + 1, with no acknowledge for the channel in that clock, raises
+``overrun_evt`` bit c in clock s + 2. An acknowledge (``s_dump_ack`` with
+``s_dump_sel`` = c) clears the bit in the next clock. An acknowledge in clock
+s + 1 of a new dump of the same channel leaves the bit set, with the new dump
 and no overrun.
 
 ``s_dump_*`` are registered: they show the dump register of the channel given
@@ -251,16 +255,17 @@ Loop words and the deadline
 ``s_upd_gen`` equals the channel's generation in the same clock (as shown on
 ``ch_gen``). A later update replaces an earlier one that has not been loaded.
 
-At a code epoch the pending words, as they stood before clock s, are loaded
-into WC and WK if their valid flag is set, and the flag clears. The new words
-govern the increments from the next sample on. An update accepted in clock s
-itself waits for the next code epoch. With dump k taken at the code epoch that
+At a code epoch the pending words are loaded into WC and WK if their valid
+flag is set, and the flag clears. The pending words are those of the last
+update accepted in a clock up to and including clock s, and an update accepted
+in clock s + 1 or later waits for the next code epoch. The new words govern the
+increments from the next sample on. With dump k taken at the code epoch that
 ends period k, the loop engine's update for dump k is loaded at the code epoch
 that ends period k + 1 and governs period k + 2.
 
 The deadline check is armed from the second code epoch after a start. At an
 armed code epoch with no valid pending words, WC and WK are kept and
-``deadline_evt`` bit c is high in clock s + 1. The words then stay in force for
+``deadline_evt`` bit c is high in clock s + 2. The words then stay in force for
 one more period, and a late update is loaded at the following code epoch.
 
 Aids
@@ -278,41 +283,46 @@ Starts
 A start record (carrier word, code word, chip index, chip fraction,
 transmit-epoch tick, start tick) arrives from the host on ``s_start_*`` or
 from acquisition on ``s_ho_*``. Both words exclude the aid. The chip index
-must be 0 to 1022. A record in clock c is checked in that clock against the
-tick T_c of that clock:
+must be 0 to 1022. A record in clock c is checked in clock c + 2 against the
+tick T_c of clock c:
 
     d = (start tick - T_c) mod 2^48
 
 The record is rejected when d is 2^47 or more (a start tick in the past) or
 when d is less than 64. The 64 ticks leave time to fetch the channel's first
 three code words. A rejected record changes nothing in the channel and raises
-``start_err_evt`` bit c in clock c + 1.
+``start_err_evt`` bit c in clock c + 3.
 
-An accepted record takes effect at the end of clock c, so a sample in clock c
-is still processed by the previous run. The channel then stops whatever it
-was doing, G advances by one (modulo 16, seen on ``ch_gen`` from
-clock c + 1), and the channel enters the waiting mode with:
+An accepted record takes effect at the end of clock c + 2, and the channel
+processes no sample in clock c + 2. The channel stops whatever it was doing,
+G advances by one (modulo 16, seen on ``ch_gen`` from clock c + 3), and the
+channel enters the waiting mode with:
 
 * P = 0, C = 0, F and K from the record, X from the record,
 * WC and WK from the record, also kept as the init words for ``s_dump_init_*``,
 * R = the channel's seed, every sum 0,
 * pending words and pending correction invalid, epoch count 0, first flag set.
 
-The channel then runs from the first sample whose tick is at or after the
-start tick, and that sample is processed as described above with the record's
-state. ``ch_running`` rises in the clock after the start sample. The
+The channel then runs from the first used sample whose clock s satisfies
+
+    (tick of clock s - 2 + 2 - start tick) mod 2^48 < 2^47
+
+and that sample is processed as described above with the record's state.
+While the tick counts one per clock this is the first sample whose tick is at
+or after the start tick. Across a time step the tick of two clocks earlier
+decides. ``ch_running`` rises in the clock after the start sample. The
 channel's first three code words are fetched within 48 clocks of the record,
 so the start sample always finds them, unless a time step moves the tick past
 the start tick before then, in which case the start waits for the words.
 
-A start record for a channel whose ``ch_enable`` bit is low in clock c, or
-for a channel number above 11, is ignored without an event. A host record in
-clock c replaces a record still waiting on the same channel.
+A start record for a channel whose ``ch_enable`` bit is low in clock c + 2, or
+for a channel number above 11, is ignored without an event. A host record
+replaces a record still waiting on the same channel.
 
-A handover is dropped, with ``ho_drop_evt`` high in clock c + 1, when a host
-record for the same channel arrives in the same clock c, or when the channel
-is waiting on a host record. Otherwise it is checked and taken like a host
-record, and it replaces a waiting handover.
+A handover is dropped, with ``ho_drop_evt`` high in clock c + 3, when a host
+record for the same channel arrived in the same clock c, or when the channel
+is waiting on a host record in clock c + 2. Otherwise it is checked and taken
+like a host record, and it replaces a waiting handover.
 
 Enable and generation
 ---------------------
@@ -334,10 +344,14 @@ Transmit-epoch correction
 ``s_txc_valid`` with ``s_txc_ch`` = c and ``s_txc_gen`` equal to the channel's
 generation in that clock stores ``s_txc_ticks`` (32-bit two's complement) as
 the channel's pending correction, replacing one not yet applied. A command
-with another generation is ignored. At the next code epoch whose clock is
-after the command's clock, X becomes (X + 81,840 + the correction,
-sign-extended) mod 2^48 and the correction becomes invalid. A start or an
-enable clear discards it. The dump at that epoch still carries the old X.
+with another generation is ignored. At a code epoch in clock s, X becomes
+(X + 81,840 + C) mod 2^48, where C is the correction that was pending in
+clock s - 2 (commands accepted up to clock s - 3), sign-extended, or zero if
+none was. That correction then leaves the pending state, unless a command
+accepted in clock s - 2 or later has replaced it, in which case the newer
+correction stays pending for the next code epoch. A start or an enable clear
+discards a pending correction. The dump at that epoch still carries the old
+X.
 
 Epoch latch
 -----------
@@ -351,7 +365,9 @@ the same sample does not reach the latch. ``latch_done`` is high in the clock
 after ``epoch_stb``, and the latched values and ``meas_tick`` hold until the
 next epoch strobe. ``s_meas_*`` are registered: they show the latch of the
 channel given by ``s_meas_sel`` in the previous clock. When ``s_meas_valid``
-is low the other values carry no meaning.
+is low the other values carry no meaning. An epoch strobe that comes with a
+sample that is not used (one clock after a used sample) leaves every channel's
+``s_meas_valid`` low.
 
 Code RAM and arbiter
 --------------------
@@ -377,10 +393,10 @@ same way.
 
 A channel holds the word of chip K, the following word and the last chip of
 the preceding word. When the chip index enters a new word, the channel asks
-for the word after it in the next clock. The word arrives within 15 clocks,
-while the channel needs it only after at least 30 more chip advances, which
-take at least 30 samples because a sample advances the code by less than one
-chip. No channel ever waits for a chip. Word 31 holds chips 992 to 1022, so
+for the word after it from the next clock on. The word arrives within 15
+clocks, while the channel needs it only after at least 30 more chip advances,
+which take at least 30 samples, or 60 clocks, because a sample advances the
+code by less than one chip. No channel ever waits for a chip. Word 31 holds chips 992 to 1022, so
 the word after word 31 is word 0.
 
 A host write to a word that a running channel still has to fetch reaches the
@@ -395,8 +411,8 @@ Port timing
 
    * - Input in clock c
      - Effect
-   * - ``smp_valid`` (sample clock s)
-     - sample processed in clock s; dump, ``overrun_evt`` and ``deadline_evt`` in clock s + 1
+   * - ``smp_valid`` (used sample, clock s)
+     - sample processed in clocks s and s + 1; ``dump_pending``, ``overrun_evt`` and ``deadline_evt`` in clock s + 2
    * - ``epoch_stb``
      - ``latch_done`` and the latch readable in clock c + 1
    * - ``s_dump_sel``, ``s_meas_sel``
@@ -404,9 +420,11 @@ Port timing
    * - ``s_dump_ack``
      - pending bit low in clock c + 1
    * - ``s_start_valid``, ``s_ho_valid``
-     - new generation or ``start_err_evt``, ``ho_drop_evt`` in clock c + 1
-   * - ``s_upd_valid``, ``s_txc_valid``
-     - pending in clock c + 1, used at the first code epoch after clock c
+     - new generation or ``start_err_evt``, ``ho_drop_evt`` in clock c + 3
+   * - ``s_upd_valid``
+     - pending in clock c + 1, used at the first code epoch in clock c or later
+   * - ``s_txc_valid``
+     - pending in clock c + 1, used at the first code epoch in clock c + 3 or later
    * - ``aid_valid``
      - aids used by samples after clock c
    * - ``ch_enable`` bit low
@@ -423,14 +441,16 @@ Proof and assertions
 The proof in ``dv/formal/nco_integral`` takes one channel at reduced widths
 (12-bit phase fraction and chip fraction, 4-bit cycle count, 63 chips a code
 period, 16-bit ticks, 8-bit correction) with every input free, except that a
-start comes only while the channel is enabled, a start chip is a valid chip
-and a code word is granted only when requested. Beside the channel the harness
+start comes only while the channel is enabled, a start chip is a valid chip,
+a code word is granted only when requested and samples are at least two
+clocks apart, as the bank guarantees. Beside the channel the harness
 keeps its own integrals in wide arithmetic: the carrier phase as one
 cycles-and-fraction sum of the increments, the code phase as chips times
 2^12 plus fraction reduced modulo one code period, and the transmit-epoch
 tick. It keeps its own words in force, pending words and pending correction
-by the rules above. It asserts in every clock after a start that the
-channel's phases, transmit-epoch tick and words equal its own, and at every
+by the rules above. It asserts in every clock after a start and between
+samples that the channel's phases, transmit-epoch tick and words equal its
+own, in every clock that the pending words and correction do, and at every
 epoch latch and dump that the values at the ports equal the harness's values
 at that sample. The aids, the remainder carry, loop updates, corrections,
 starts and enable clears arrive at any clock. The proof is unbounded, by

@@ -101,59 +101,151 @@ module mw_track_bank (
   localparam GEN_W = `MW_GEN_W;
   localparam CHIP_W = `MW_CHIP_W;
   localparam WORD_AW = CHIP_W - 5;
-  localparam [TICK_W-1:0] START_LEAD = 64;
+  localparam TICK_LO_W = 32;
+  localparam CMP_W = 16;
+  localparam START_W = 3 * NCO_W + CHIP_W + 2 * TICK_W;
   localparam [`MW_AID_REM_W:0] AID_DIV = `MW_AID_DIV;
   localparam integer SEED_BASE = 32'h4d57_0000;
   localparam integer SEED_STEP = 32'h0000_1111;
 
-  // aid registers and the code aid remainder accumulator
+  // samples less than two clocks apart are not used
+  reg sample_used_d_reg;
+  wire sample_used = smp_valid && !sample_used_d_reg;
+
+  // aid registers and the code aid remainder accumulator, whose carry is
+  // registered ahead for the next sample
   reg [NCO_W-1:0] carr_aid_reg;
   reg [NCO_W-1:0] code_aid_reg;
   reg [`MW_AID_REM_W-1:0] aid_rem_reg;
   reg [`MW_AID_REM_W-1:0] rem_acc_reg;
+  reg rem_carry_reg;
 
   wire [`MW_AID_REM_W:0] rem_sum = {1'b0, rem_acc_reg} + {1'b0, aid_rem_reg};
   wire rem_carry = rem_sum >= AID_DIV;
   wire [`MW_AID_REM_W-1:0] rem_left = rem_carry ? rem_sum[`MW_AID_REM_W-1:0] - AID_DIV[`MW_AID_REM_W-1:0] :
       rem_sum[`MW_AID_REM_W-1:0];
+  wire [`MW_AID_REM_W-1:0] rem_acc_next = sample_used ? rem_left : rem_acc_reg;
+  wire [`MW_AID_REM_W-1:0] aid_rem_next = aid_valid ? code_aid_rem : aid_rem_reg;
+  wire [`MW_AID_REM_W:0] rem_sum_next = {1'b0, rem_acc_next} + {1'b0, aid_rem_next};
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      sample_used_d_reg <= 1'b0;
       carr_aid_reg <= {NCO_W{1'b0}};
       code_aid_reg <= {NCO_W{1'b0}};
-      aid_rem_reg  <= {`MW_AID_REM_W{1'b0}};
-      rem_acc_reg  <= {`MW_AID_REM_W{1'b0}};
+      aid_rem_reg <= {`MW_AID_REM_W{1'b0}};
+      rem_acc_reg <= {`MW_AID_REM_W{1'b0}};
+      rem_carry_reg <= 1'b0;
     end else begin
+      sample_used_d_reg <= sample_used;
       if (aid_valid) begin
         carr_aid_reg <= carr_aid;
         code_aid_reg <= code_aid;
-        aid_rem_reg  <= code_aid_rem;
       end
-      if (smp_valid) begin
-        rem_acc_reg <= rem_left;
-      end
+      aid_rem_reg   <= aid_rem_next;
+      rem_acc_reg   <= rem_acc_next;
+      rem_carry_reg <= rem_sum_next >= AID_DIV;
     end
   end
 
-  // start tick lead check, carry-select on the high part
-  function start_ok;
-    input [TICK_W-1:0] start_tick;
-    input [TICK_W-1:0] now;
-    reg [32:0] lo;
-    reg [TICK_W-33:0] hi0;
-    reg [TICK_W-33:0] hi1;
-    reg [TICK_W-1:0] lead;
+  // tick history for the start comparisons
+  reg [TICK_W-1:0] tick_d1_reg;
+  reg [TICK_W-1:CMP_W] tick_hi_d2_reg;
+  always @(posedge clk) begin
+    tick_d1_reg <= tick;
+    tick_hi_d2_reg <= tick_d1_reg[TICK_W-1:CMP_W];
+  end
+
+  // start records: registered, then the low half of the lead, then the decision
+  reg host_v1_reg;
+  reg [`MW_CH_W-1:0] host_ch1_reg;
+  reg [START_W-1:0] host_rec1_reg;
+  reg host_v2_reg;
+  reg [`MW_CH_W-1:0] host_ch2_reg;
+  reg [START_W-1:0] host_rec2_reg;
+  reg [CMP_W-1:6] host_lead_lo_reg;
+  reg host_lead_borrow_reg;
+  reg [TICK_W-1:CMP_W] host_tick_hi_reg;
+  reg ho_v1_reg;
+  reg [`MW_CH_W-1:0] ho_ch1_reg;
+  reg [START_W-1:0] ho_rec1_reg;
+  reg ho_v2_reg;
+  reg [`MW_CH_W-1:0] ho_ch2_reg;
+  reg [START_W-1:0] ho_rec2_reg;
+  reg [CMP_W-1:6] ho_lead_lo_reg;
+  reg ho_lead_borrow_reg;
+  reg [TICK_W-1:CMP_W] ho_tick_hi_reg;
+  reg host_collide1_reg;
+  reg host_collide2_reg;
+
+  wire [START_W-1:0] host_rec = {
+    s_start_carr, s_start_code, s_start_chip, s_start_frac, s_start_tx_tick, s_start_tick
+  };
+  wire [START_W-1:0] ho_rec = {s_ho_carr, s_ho_code, s_ho_chip, s_ho_frac, s_ho_tx_tick, s_ho_tick};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CMP_W:0] host_lead_lo = {1'b0, host_rec1_reg[CMP_W-1:0]} - {1'b0, tick_d1_reg[CMP_W-1:0]};
+  wire [CMP_W:0] ho_lead_lo = {1'b0, ho_rec1_reg[CMP_W-1:0]} - {1'b0, tick_d1_reg[CMP_W-1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_v1_reg <= 1'b0;
+      host_v2_reg <= 1'b0;
+      ho_v1_reg   <= 1'b0;
+      ho_v2_reg   <= 1'b0;
+    end else begin
+      host_v1_reg <= s_start_valid;
+      host_v2_reg <= host_v1_reg;
+      ho_v1_reg   <= s_ho_valid;
+      ho_v2_reg   <= ho_v1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    host_ch1_reg <= s_start_ch;
+    host_rec1_reg <= host_rec;
+    host_ch2_reg <= host_ch1_reg;
+    host_rec2_reg <= host_rec1_reg;
+    host_lead_lo_reg <= host_lead_lo[CMP_W-1:6];
+    host_lead_borrow_reg <= host_lead_lo[CMP_W];
+    host_tick_hi_reg <= tick_d1_reg[TICK_W-1:CMP_W];
+    ho_ch1_reg <= s_ho_ch;
+    ho_rec1_reg <= ho_rec;
+    ho_ch2_reg <= ho_ch1_reg;
+    ho_rec2_reg <= ho_rec1_reg;
+    ho_lead_lo_reg <= ho_lead_lo[CMP_W-1:6];
+    ho_lead_borrow_reg <= ho_lead_lo[CMP_W];
+    ho_tick_hi_reg <= tick_d1_reg[TICK_W-1:CMP_W];
+    host_collide1_reg <= s_start_valid && s_ho_valid && (s_start_ch == s_ho_ch);
+    host_collide2_reg <= host_collide1_reg;
+  end
+
+  // lead check: middle half with the low borrow, high part by carry select
+  function lead_ok;
+    input [TICK_W-1:CMP_W] start_tick;
+    input [TICK_W-1:CMP_W] now_hi;
+    input [CMP_W-1:6] lead_lo;
+    input lead_borrow;
+    reg [TICK_LO_W-CMP_W:0] mid;
+    reg [TICK_W-TICK_LO_W-1:0] hi0;
+    reg [TICK_W-TICK_LO_W-1:0] hi1;
+    reg [TICK_W-TICK_LO_W-1:0] hi;
     begin
-      lo = {1'b0, start_tick[31:0]} - {1'b0, now[31:0]};
-      hi0 = start_tick[TICK_W-1:32] - now[TICK_W-1:32];
-      hi1 = start_tick[TICK_W-1:32] + ~now[TICK_W-1:32];
-      lead = {lo[32] ? hi1 : hi0, lo[31:0]};
-      start_ok = !lead[TICK_W-1] && (lead >= START_LEAD);
+      mid = {1'b0, start_tick[TICK_LO_W-1:CMP_W]} - {1'b0, now_hi[TICK_LO_W-1:CMP_W]} -
+          {{(TICK_LO_W - CMP_W) {1'b0}}, lead_borrow};
+      hi0 = start_tick[TICK_W-1:TICK_LO_W] - now_hi[TICK_W-1:TICK_LO_W];
+      hi1 = start_tick[TICK_W-1:TICK_LO_W] + ~now_hi[TICK_W-1:TICK_LO_W];
+      hi = mid[TICK_LO_W-CMP_W] ? hi1 : hi0;
+      lead_ok = !hi[TICK_W-TICK_LO_W-1] && ((|hi) || (|mid[TICK_LO_W-CMP_W-1:0]) || (|lead_lo));
     end
   endfunction
 
-  wire host_ok = start_ok(s_start_tick, tick);
-  wire ho_ok = start_ok(s_ho_tick, tick);
+  wire host_ok = lead_ok(
+      host_rec2_reg[TICK_W-1:CMP_W], host_tick_hi_reg, host_lead_lo_reg, host_lead_borrow_reg
+  );
+  wire ho_ok = lead_ok(
+      ho_rec2_reg[TICK_W-1:CMP_W], ho_tick_hi_reg, ho_lead_lo_reg, ho_lead_borrow_reg
+  );
 
   wire [NCH-1:0] waiting_host;
   wire [NCH-1:0] host_hit;
@@ -166,9 +258,9 @@ module mw_track_bank (
   genvar c;
   generate
     for (c = 0; c < NCH; c = c + 1) begin : g_start
-      assign host_hit[c] = s_start_valid && (s_start_ch == c) && ch_enable[c];
-      assign ho_hit[c] = s_ho_valid && (s_ho_ch == c) && ch_enable[c];
-      assign ho_drop_hit[c] = ho_hit[c] && ((s_start_valid && (s_start_ch == c)) || waiting_host[c]);
+      assign host_hit[c] = host_v2_reg && (host_ch2_reg == c) && ch_enable[c];
+      assign ho_hit[c] = ho_v2_reg && (ho_ch2_reg == c) && ch_enable[c];
+      assign ho_drop_hit[c] = ho_hit[c] && (host_collide2_reg || waiting_host[c]);
       assign load_host[c] = host_hit[c] && host_ok;
       assign load_ho[c] = ho_hit[c] && !ho_drop_hit[c] && ho_ok;
       assign start_err[c] = (host_hit[c] && !host_ok) || (ho_hit[c] && !ho_drop_hit[c] && !ho_ok);
@@ -307,6 +399,7 @@ module mw_track_bank (
       wire [GEN_W-1:0] channel_gen = gen[c*GEN_W+:GEN_W];
       wire upd_we = s_upd_valid && (s_upd_ch == c) && (s_upd_gen == channel_gen);
       wire txc_we = s_txc_valid && (s_txc_ch == c) && (s_txc_gen == channel_gen);
+      wire [START_W-1:0] start_rec = load_host[c] ? host_rec2_reg : ho_rec2_reg;
       localparam integer SEED_VALUE = SEED_BASE + SEED_STEP * (c + 1);
       localparam [30:0] SEED = SEED_VALUE[30:0];
 
@@ -315,22 +408,23 @@ module mw_track_bank (
       ) u_channel (
           .clk            (clk),
           .rst_n          (rst_n),
-          .smp_valid      (smp_valid),
+          .smp_valid      (sample_used),
           .smp_data       (smp_data),
-          .tick           (tick),
+          .tick_lo_d1     (tick_d1_reg[CMP_W-1:0]),
+          .tick_hi_d2     (tick_hi_d2_reg),
           .epoch_stb      (epoch_stb),
           .enable         (ch_enable[c]),
           .carr_aid       (carr_aid_reg),
           .code_aid       (code_aid_reg),
-          .code_carry     (rem_carry),
+          .code_carry     (rem_carry_reg),
           .start_load     (load_host[c] || load_ho[c]),
           .start_host     (load_host[c]),
-          .start_carr     (load_host[c] ? s_start_carr : s_ho_carr),
-          .start_code     (load_host[c] ? s_start_code : s_ho_code),
-          .start_chip     (load_host[c] ? s_start_chip : s_ho_chip),
-          .start_frac     (load_host[c] ? s_start_frac : s_ho_frac),
-          .start_tx_tick  (load_host[c] ? s_start_tx_tick : s_ho_tx_tick),
-          .start_tick     (load_host[c] ? s_start_tick : s_ho_tick),
+          .start_carr     (start_rec[START_W-1-:NCO_W]),
+          .start_code     (start_rec[START_W-1-NCO_W-:NCO_W]),
+          .start_chip     (start_rec[START_W-1-2*NCO_W-:CHIP_W]),
+          .start_frac     (start_rec[2*TICK_W+NCO_W-1-:NCO_W]),
+          .start_tx_tick  (start_rec[2*TICK_W-1-:TICK_W]),
+          .start_tick     (start_rec[TICK_W-1:0]),
           .upd_we         (upd_we),
           .upd_carr       (s_upd_carr),
           .upd_code       (s_upd_code),

@@ -10,16 +10,19 @@ module mw_track_channel #(
     parameter GEN_W = `MW_GEN_W,
     parameter TXC_W = `MW_STEP_W,
     parameter CODE_TICKS = `MW_TICKS_PER_MS,
-    parameter [30:0] SEED = 31'h4d57_1111
+    parameter [30:0] SEED = 31'h4d57_1111,
+    parameter TICK_HI_W = TICK_W - TICK_LO_W,
+    parameter CMP_W = TICK_LO_W / 2
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire              smp_valid,
-    input wire [       1:0] smp_data,
-    input wire [TICK_W-1:0] tick,
-    input wire              epoch_stb,
-    input wire              enable,
+    input wire                  smp_valid,
+    input wire [           1:0] smp_data,
+    input wire [     CMP_W-1:0] tick_lo_d1,
+    input wire [TICK_W-1:CMP_W] tick_hi_d2,
+    input wire                  epoch_stb,
+    input wire                  enable,
 
     input wire [NCO_W-1:0] carr_aid,
     input wire [NCO_W-1:0] code_aid,
@@ -76,8 +79,9 @@ module mw_track_channel #(
 );
 
   localparam WORD_AW = CHIP_W - 5;
+  localparam LO_W = NCO_W / 2;
+  localparam HI_W = NCO_W - LO_W;
   localparam [CHIP_W-1:0] LAST_CHIP = {{(CHIP_W - 1) {1'b1}}, 1'b0};
-  localparam TICK_HI_W = TICK_W - TICK_LO_W;
   localparam [TICK_W-1:0] CODE_TICKS_W = CODE_TICKS;
   localparam [WORD_AW-1:0] WORD_ONE = {{(WORD_AW - 1) {1'b0}}, 1'b1};
   localparam [CHIP_W-1:0] CHIP_ONE = {{(CHIP_W - 1) {1'b0}}, 1'b1};
@@ -100,12 +104,20 @@ module mw_track_channel #(
   reg first_reg;
   reg pend_valid_reg;
   reg txc_valid_reg;
+  reg txc_tag_reg;
   reg dump_pending_reg;
   reg deadline_evt_reg;
   reg overrun_evt_reg;
   reg meas_valid_reg;
+  reg stage2_reg;
+  reg [HI_W:0] carr_inc_hi_reg;
+  reg [1:0] carr_lo_carry_reg;
+  reg carr_inc_carry_reg;
+  reg [HI_W:0] code_inc_hi_reg;
+  reg [1:0] code_lo_carry_reg;
+  reg code_inc_carry_reg;
 
-  // nco and replica state
+  // nco state
   reg [NCO_W-1:0] carr_phase_reg;
   reg [CYC_W-1:0] carr_cyc_reg;
   reg carr_cyc_carry_reg;
@@ -124,7 +136,27 @@ module mw_track_channel #(
   reg [NCO_W-1:0] pend_code_reg;
   reg [TXC_W-1:0] txc_reg;
 
+  // transmit-epoch tick pipeline
+  reg [TICK_LO_W-1:0] tx_add_lo_reg;
+  reg [TICK_HI_W-1:0] tx_add_hi_reg;
+  reg tx_add_incl_reg;
+  reg tx_add_tag_reg;
+  reg [TICK_LO_W-1:0] tx_sum_lo_reg;
+  reg tx_sum_carry_reg;
+  reg [TICK_HI_W-1:0] tx_sum_add_hi_reg;
+  reg tx_sum_incl_reg;
+  reg tx_sum_tag_reg;
+  reg [TICK_W-1:0] tx_next_reg;
+  reg tx_next_incl_reg;
+  reg tx_next_tag_reg;
+
+  // start tick comparison pipeline
+  reg [CMP_W-1:1] since_lo_reg;
+  reg since_borrow_reg;
+
+  // correlators
   reg [ACC_W-1:0] acc_reg[0:5];
+  reg [3:0] prod_reg[0:5];
   reg [ACC_W-1:0] dump_acc_reg[0:5];
   reg [TICK_W-1:0] dump_tx_reg;
   reg [GEN_W-1:0] dump_gen_reg;
@@ -150,50 +182,46 @@ module mw_track_channel #(
   reg [1:0] rd_dest_reg;
   reg rd_drop_reg;
 
-  // start condition
-  wire [TICK_LO_W:0] since_lo = {1'b0, tick[TICK_LO_W-1:0]} - {1'b0, start_tick_reg[TICK_LO_W-1:0]};
-  wire [TICK_HI_W-1:0] since_hi0 = tick[TICK_W-1:TICK_LO_W] - start_tick_reg[TICK_W-1:TICK_LO_W];
-  wire [TICK_HI_W-1:0] since_hi1 = tick[TICK_W-1:TICK_LO_W] + ~start_tick_reg[TICK_W-1:TICK_LO_W];
-  wire since_neg = since_lo[TICK_LO_W] ? since_hi1[TICK_HI_W-1] : since_hi0[TICK_HI_W-1];
+  // start condition: the tick two clocks back, plus two, against the start tick
+  wire [CMP_W:0] since_lo = {1'b0, tick_lo_d1} - {1'b0, start_tick_reg[CMP_W-1:0]};
+  wire [TICK_LO_W-CMP_W:0] since_mid = {1'b0, tick_hi_d2[TICK_LO_W-1:CMP_W]} -
+      {1'b0, start_tick_reg[TICK_LO_W-1:CMP_W]} - {{(TICK_LO_W - CMP_W) {1'b0}}, since_borrow_reg};
+  wire [TICK_HI_W-1:0] since_hi0 = tick_hi_d2[TICK_W-1:TICK_LO_W] - start_tick_reg[TICK_W-1:TICK_LO_W];
+  wire [TICK_HI_W-1:0] since_hi1 = tick_hi_d2[TICK_W-1:TICK_LO_W] + ~start_tick_reg[TICK_W-1:TICK_LO_W];
+  wire [TICK_HI_W-1:0] since_hi = since_mid[TICK_LO_W-CMP_W] ? since_hi1 : since_hi0;
+  wire since_ones = &{since_hi, since_mid[TICK_LO_W-CMP_W-1:0], since_lo_reg[CMP_W-1:2]};
+  wire start_due = !since_hi[TICK_HI_W-1] || (since_ones && since_lo_reg[1]);
 
   wire enable_clear = enable_reg && !enable;
-  wire start_now = (mode_reg == MODE_WAIT) && !since_neg && init_ready_reg;
-  wire advance = smp_valid && enable && ((mode_reg == MODE_RUN) || start_now);
+  wire start_now = (mode_reg == MODE_WAIT) && start_due && init_ready_reg;
+  wire advance = smp_valid && enable && !start_load && ((mode_reg == MODE_RUN) || start_now);
 
-  // carrier nco
-  // the increment wraps modulo 2^NCO_W first, so its own carry is taken back out of the sum
-  wire [NCO_W:0] carr_sum = {1'b0, carr_phase_reg} + {1'b0, carr_word_reg} + {1'b0, carr_aid};
-  wire [NCO_W:0] carr_inc = {1'b0, carr_word_reg} + {1'b0, carr_aid};
-  wire carr_step = carr_sum[NCO_W] ^ carr_inc[NCO_W];
+  // Both NCOs add in two halves, the low half in the sample's clock and the high half in the
+  // next, because samples are at least two clocks apart. The increment wraps first, so the
+  // carry of the increment itself is taken back out of the carry of the sum.
+  wire [LO_W+1:0] carr_lo_sum = {2'b00, carr_phase_reg[LO_W-1:0]} +
+      {2'b00, carr_word_reg[LO_W-1:0]} + {2'b00, carr_aid[LO_W-1:0]};
+  wire [LO_W:0] carr_inc_lo = {1'b0, carr_word_reg[LO_W-1:0]} + {1'b0, carr_aid[LO_W-1:0]};
+  wire [HI_W:0] carr_inc_hi = {1'b0, carr_word_reg[NCO_W-1:LO_W]} + {1'b0, carr_aid[NCO_W-1:LO_W]};
+  wire [HI_W+1:0] carr_hi_sum = {2'b00, carr_phase_reg[NCO_W-1:LO_W]} + {1'b0, carr_inc_hi_reg} +
+      {{HI_W{1'b0}}, carr_lo_carry_reg};
+  wire [HI_W+1:0] carr_inc_sum = {1'b0, carr_inc_hi_reg} + {{(HI_W + 1) {1'b0}}, carr_inc_carry_reg};
+  wire carr_step = carr_hi_sum[HI_W] ^ carr_inc_sum[HI_W];
 
-  // code nco
-  wire [NCO_W:0] code_sum = {1'b0, code_frac_reg} + {1'b0, code_word_reg} + {1'b0, code_aid} +
-      {{NCO_W{1'b0}}, code_carry};
-  wire [NCO_W:0] code_inc = {1'b0, code_word_reg} + {1'b0, code_aid} + {{NCO_W{1'b0}}, code_carry};
-  wire chip_step = code_sum[NCO_W] ^ code_inc[NCO_W];
+  wire [LO_W+1:0] code_lo_sum = {2'b00, code_frac_reg[LO_W-1:0]} +
+      {2'b00, code_word_reg[LO_W-1:0]} + {2'b00, code_aid[LO_W-1:0]} + {{(LO_W + 1) {1'b0}}, code_carry};
+  wire [LO_W:0] code_inc_lo = {1'b0, code_word_reg[LO_W-1:0]} + {1'b0, code_aid[LO_W-1:0]} +
+      {{LO_W{1'b0}}, code_carry};
+  wire [HI_W:0] code_inc_hi = {1'b0, code_word_reg[NCO_W-1:LO_W]} + {1'b0, code_aid[NCO_W-1:LO_W]};
+  wire [HI_W+1:0] code_hi_sum = {2'b00, code_frac_reg[NCO_W-1:LO_W]} + {1'b0, code_inc_hi_reg} +
+      {{HI_W{1'b0}}, code_lo_carry_reg};
+  wire [HI_W+1:0] code_inc_sum = {1'b0, code_inc_hi_reg} + {{(HI_W + 1) {1'b0}}, code_inc_carry_reg};
+  wire chip_step = code_hi_sum[HI_W] ^ code_inc_sum[HI_W];
+
+  // second clock of a sample
   wire at_last_chip = chip_reg == LAST_CHIP;
-  wire code_epoch = advance && chip_step && at_last_chip;
-
-  // transmit-epoch tick, carry-select on the high part
-  wire [TXC_W-1:0] txc_add = txc_valid_reg ? txc_reg : {TXC_W{1'b0}};
-  wire [TICK_W-1:0] txc_ext = {{(TICK_W - TXC_W) {txc_add[TXC_W-1]}}, txc_add};
-  wire [TICK_LO_W+1:0] tx_lo_sum = {2'b00, tx_tick_reg[TICK_LO_W-1:0]} +
-      {2'b00, CODE_TICKS_W[TICK_LO_W-1:0]} + {2'b00, txc_ext[TICK_LO_W-1:0]};
-  wire [TICK_HI_W-1:0] tx_hi_base = tx_tick_reg[TICK_W-1:TICK_LO_W] +
-      CODE_TICKS_W[TICK_W-1:TICK_LO_W] + txc_ext[TICK_W-1:TICK_LO_W];
-  wire [TICK_HI_W-1:0] tx_hi_plus1 = tx_tick_reg[TICK_W-1:TICK_LO_W] +
-      CODE_TICKS_W[TICK_W-1:TICK_LO_W] + txc_ext[TICK_W-1:TICK_LO_W] + {{(TICK_HI_W - 1) {1'b0}}, 1'b1};
-  wire [TICK_HI_W-1:0] tx_hi_plus2 = tx_tick_reg[TICK_W-1:TICK_LO_W] +
-      CODE_TICKS_W[TICK_W-1:TICK_LO_W] + txc_ext[TICK_W-1:TICK_LO_W] + {{(TICK_HI_W - 2) {1'b0}}, 2'd2};
-  reg [TICK_HI_W-1:0] tx_hi_next;
-  always @(*) begin
-    case (tx_lo_sum[TICK_LO_W+1:TICK_LO_W])
-      2'd0: tx_hi_next = tx_hi_base;
-      2'd1: tx_hi_next = tx_hi_plus1;
-      default: tx_hi_next = tx_hi_plus2;
-    endcase
-  end
-  wire [TICK_W-1:0] tx_tick_next = {tx_hi_next, tx_lo_sum[TICK_LO_W-1:0]};
+  wire chip_move = stage2_reg && chip_step;
+  wire code_epoch = chip_move && at_last_chip;
 
   // dither and carrier table index
   wire [7:0] carr_dither = lfsr_reg[7:0];
@@ -244,12 +272,8 @@ module mw_track_channel #(
   wire sin_neg = carr_index[2];
   wire sample_neg = smp_data[1];
   wire [2:0] sample_mag = smp_data[0] ? 3'd3 : 3'd1;
-  wire [ACC_W-1:0] mag_i = {
-    {(ACC_W - 4) {1'b0}}, cos_big ? {sample_mag, 1'b0} : {1'b0, sample_mag}
-  };
-  wire [ACC_W-1:0] mag_q = {
-    {(ACC_W - 4) {1'b0}}, cos_big ? {1'b0, sample_mag} : {sample_mag, 1'b0}
-  };
+  wire [3:0] mag_i = cos_big ? {sample_mag, 1'b0} : {1'b0, sample_mag};
+  wire [3:0] mag_q = cos_big ? {1'b0, sample_mag} : {sample_mag, 1'b0};
 
   wire [5:0] prod_neg;
   assign prod_neg[0] = sample_neg ^ cos_neg ^ chip_early;
@@ -263,14 +287,20 @@ module mw_track_channel #(
   genvar g;
   generate
     for (g = 0; g < 6; g = g + 1) begin : g_acc
-      wire [ACC_W-1:0] magnitude = (g % 2 == 0) ? mag_i : mag_q;
-      wire [ACC_W-1:0] addend = prod_neg[g] ? ~magnitude : magnitude;
-      assign acc_next[g*ACC_W+:ACC_W] = acc_reg[g] + addend + {{(ACC_W - 1) {1'b0}}, prod_neg[g]};
+      wire [3:0] magnitude = (g % 2 == 0) ? mag_i : mag_q;
+      wire [3:0] product = prod_neg[g] ? 4'd0 - magnitude : magnitude;
+      assign acc_next[g*ACC_W+:ACC_W] = acc_reg[g] + {{(ACC_W - 4) {prod_reg[g][3]}}, prod_reg[g]};
+
+      always @(posedge clk) begin
+        if (advance) begin
+          prod_reg[g] <= product;
+        end
+      end
 
       always @(posedge clk) begin
         if (start_load || code_epoch) begin
           acc_reg[g] <= {ACC_W{1'b0}};
-        end else if (advance) begin
+        end else if (stage2_reg) begin
           acc_reg[g] <= acc_next[g*ACC_W+:ACC_W];
         end
       end
@@ -290,8 +320,10 @@ module mw_track_channel #(
       host_reg <= 1'b0;
       enable_reg <= 1'b0;
       gen_reg <= {GEN_W{1'b0}};
+      stage2_reg <= 1'b0;
     end else begin
       enable_reg <= enable;
+      stage2_reg <= advance;
       if (!enable) begin
         mode_reg <= MODE_IDLE;
       end else if (start_load) begin
@@ -306,16 +338,20 @@ module mw_track_channel #(
     end
   end
 
-  // per-run flags
+  // per-run flags, settled in the second clock of a sample
   always @(posedge clk) begin
     if (!rst_n) begin
       epochs_reg <= 2'd0;
       first_reg <= 1'b0;
       pend_valid_reg <= 1'b0;
       txc_valid_reg <= 1'b0;
+      txc_tag_reg <= 1'b0;
       deadline_evt_reg <= 1'b0;
     end else begin
       deadline_evt_reg <= code_epoch && (epochs_reg != 2'd0) && !pend_valid_reg;
+      if (txc_we) begin
+        txc_tag_reg <= !txc_tag_reg;
+      end
       if (!enable || start_load) begin
         epochs_reg <= 2'd0;
         first_reg <= start_load;
@@ -335,7 +371,7 @@ module mw_track_channel #(
         end
         if (txc_we) begin
           txc_valid_reg <= 1'b1;
-        end else if (code_epoch) begin
+        end else if (code_epoch && tx_next_incl_reg && (tx_next_tag_reg == txc_tag_reg)) begin
           txc_valid_reg <= 1'b0;
         end
       end
@@ -350,6 +386,50 @@ module mw_track_channel #(
     if (txc_we) begin
       txc_reg <= txc_ticks;
     end
+  end
+
+  // next transmit-epoch tick, three clocks from the correction to the sum
+  wire [TICK_W-1:0] txc_ext = {{(TICK_W - TXC_W) {txc_reg[TXC_W-1]}}, txc_reg};
+  wire [TICK_LO_W:0] tx_add_lo = {1'b0, CODE_TICKS_W[TICK_LO_W-1:0]} +
+      {1'b0, txc_valid_reg ? txc_ext[TICK_LO_W-1:0] : {TICK_LO_W{1'b0}}};
+  wire [TICK_HI_W-1:0] tx_add_hi = CODE_TICKS_W[TICK_W-1:TICK_LO_W] +
+      (txc_valid_reg ? txc_ext[TICK_W-1:TICK_LO_W] : {TICK_HI_W{1'b0}}) +
+      {{(TICK_HI_W - 1) {1'b0}}, tx_add_lo[TICK_LO_W]};
+  wire [TICK_LO_W:0] tx_sum_lo = {1'b0, tx_tick_reg[TICK_LO_W-1:0]} + {1'b0, tx_add_lo_reg};
+  wire [TICK_HI_W-1:0] tx_sum_hi = tx_tick_reg[TICK_W-1:TICK_LO_W] + tx_sum_add_hi_reg +
+      {{(TICK_HI_W - 1) {1'b0}}, tx_sum_carry_reg};
+
+  always @(posedge clk) begin
+    tx_add_lo_reg <= tx_add_lo[TICK_LO_W-1:0];
+    tx_add_hi_reg <= tx_add_hi;
+    tx_add_incl_reg <= txc_valid_reg;
+    tx_add_tag_reg <= txc_tag_reg;
+    tx_sum_lo_reg <= tx_sum_lo[TICK_LO_W-1:0];
+    tx_sum_carry_reg <= tx_sum_lo[TICK_LO_W];
+    tx_sum_add_hi_reg <= tx_add_hi_reg;
+    tx_sum_incl_reg <= tx_add_incl_reg;
+    tx_sum_tag_reg <= tx_add_tag_reg;
+    tx_next_reg <= {tx_sum_hi, tx_sum_lo_reg};
+    tx_next_incl_reg <= tx_sum_incl_reg;
+    tx_next_tag_reg <= tx_sum_tag_reg;
+  end
+
+  // high halves for the second clock
+  always @(posedge clk) begin
+    if (advance) begin
+      carr_inc_hi_reg <= carr_inc_hi;
+      carr_lo_carry_reg <= carr_lo_sum[LO_W+1:LO_W];
+      carr_inc_carry_reg <= carr_inc_lo[LO_W];
+      code_inc_hi_reg <= code_inc_hi;
+      code_lo_carry_reg <= code_lo_sum[LO_W+1:LO_W];
+      code_inc_carry_reg <= code_inc_lo[LO_W];
+    end
+  end
+
+  // start tick comparison
+  always @(posedge clk) begin
+    since_lo_reg <= since_lo[CMP_W-1:1];
+    since_borrow_reg <= since_lo[CMP_W];
   end
 
   // nco state
@@ -371,20 +451,24 @@ module mw_track_channel #(
     end else begin
       carr_cyc_reg <= carr_cyc_reg + {{(CYC_W - 1) {1'b0}}, carr_cyc_carry_reg};
       if (advance) begin
-        carr_phase_reg <= carr_sum[NCO_W-1:0];
-        carr_cyc_carry_reg <= carr_step;
-        code_frac_reg <= code_sum[NCO_W-1:0];
+        carr_phase_reg[LO_W-1:0] <= carr_lo_sum[LO_W-1:0];
+        code_frac_reg[LO_W-1:0] <= code_lo_sum[LO_W-1:0];
         lfsr_reg <= {lfsr_reg[29:0], lfsr_reg[30] ^ lfsr_reg[27]};
-        if (chip_step) begin
-          chip_reg <= chip_inc_reg;
-          chip_inc_reg <= (chip_inc_reg == LAST_CHIP) ? {CHIP_W{1'b0}} : chip_inc_reg + CHIP_ONE;
-        end
-        if (code_epoch) begin
-          tx_tick_reg <= tx_tick_next;
-          if (pend_valid_reg) begin
-            carr_word_reg <= pend_carr_reg;
-            code_word_reg <= pend_code_reg;
-          end
+      end
+      if (stage2_reg) begin
+        carr_phase_reg[NCO_W-1:LO_W] <= carr_hi_sum[HI_W-1:0];
+        carr_cyc_carry_reg <= carr_step;
+        code_frac_reg[NCO_W-1:LO_W] <= code_hi_sum[HI_W-1:0];
+      end
+      if (chip_move) begin
+        chip_reg <= chip_inc_reg;
+        chip_inc_reg <= (chip_inc_reg == LAST_CHIP) ? {CHIP_W{1'b0}} : chip_inc_reg + CHIP_ONE;
+      end
+      if (code_epoch) begin
+        tx_tick_reg <= tx_next_reg;
+        if (pend_valid_reg) begin
+          carr_word_reg <= pend_carr_reg;
+          code_word_reg <= pend_code_reg;
         end
       end
     end
@@ -434,7 +518,7 @@ module mw_track_channel #(
   end
 
   // code fetch: three words after a start, then one word ahead
-  wire enter_word = advance && chip_step && word_last;
+  wire enter_word = chip_move && word_last;
   wire [WORD_AW-1:0] start_word = start_chip[CHIP_W-1:5];
   wire [WORD_AW-1:0] entered_word = chip_inc_reg[CHIP_W-1:5];
 
@@ -447,41 +531,44 @@ module mw_track_channel #(
     end else begin
       rd_busy_reg <= m_code_gnt;
       rd_drop_reg <= m_code_gnt && (start_load || !enable);
-      if (m_code_gnt) begin
-        rd_dest_reg <= req_dest_reg;
-      end
 
       if (!enable) begin
         req_reg <= 1'b0;
         init_ready_reg <= 1'b0;
       end else if (start_load) begin
         req_reg <= 1'b1;
-        req_dest_reg <= DEST_PREV;
-        req_addr_reg <= start_word - WORD_ONE;
-        base_word_reg <= start_word;
         init_ready_reg <= 1'b0;
       end else begin
-        if (m_code_gnt) begin
-          case (req_dest_reg)
-            DEST_PREV: begin
-              req_dest_reg <= DEST_CUR;
-              req_addr_reg <= base_word_reg;
-            end
-            DEST_CUR: begin
-              req_dest_reg <= DEST_NEXT;
-              req_addr_reg <= base_word_reg + WORD_ONE;
-            end
-            default: req_reg <= 1'b0;
-          endcase
+        if (m_code_gnt && (req_dest_reg == DEST_NEXT)) begin
+          req_reg <= 1'b0;
         end
         if (enter_word) begin
           req_reg <= 1'b1;
-          req_dest_reg <= DEST_NEXT;
-          req_addr_reg <= entered_word + WORD_ONE;
-        end else if (rd_busy_reg && !rd_drop_reg && (rd_dest_reg == DEST_NEXT)) begin
+        end
+        if (rd_busy_reg && !rd_drop_reg && (rd_dest_reg == DEST_NEXT)) begin
           init_ready_reg <= 1'b1;
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_code_gnt) begin
+      rd_dest_reg <= req_dest_reg;
+    end
+    if (start_load) begin
+      req_dest_reg  <= DEST_PREV;
+      req_addr_reg  <= start_word - WORD_ONE;
+      base_word_reg <= start_word;
+    end else if (enter_word) begin
+      req_dest_reg <= DEST_NEXT;
+      req_addr_reg <= entered_word + WORD_ONE;
+    end else if (m_code_gnt && (req_dest_reg == DEST_PREV)) begin
+      req_dest_reg <= DEST_CUR;
+      req_addr_reg <= base_word_reg;
+    end else if (m_code_gnt && (req_dest_reg == DEST_CUR)) begin
+      req_dest_reg <= DEST_NEXT;
+      req_addr_reg <= base_word_reg + WORD_ONE;
     end
   end
 

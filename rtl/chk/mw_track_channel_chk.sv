@@ -12,6 +12,7 @@ module mw_track_channel_chk #(
     input logic clk,
     input logic rst_n,
 
+    input logic             smp_valid,
     input logic             enable,
     input logic [NCO_W-1:0] carr_aid,
     input logic [NCO_W-1:0] code_aid,
@@ -44,6 +45,7 @@ module mw_track_channel_chk #(
     input logic [TICK_W-1:0] dump_tx_tick,
 
     input logic              advance,
+    input logic              stage2_reg,
     input logic              code_epoch,
     input logic              enter_word,
     input logic              word_last,
@@ -63,11 +65,12 @@ module mw_track_channel_chk #(
   localparam CHIPS = (1 << CHIP_W) - 1;
   localparam [1:0] DEST_NEXT = 2'd2;
 
-  // shadow integrators in wide arithmetic
+  // shadow integrators in wide arithmetic, one step per processed sample
   logic                    shadow_valid;
   logic [ CYC_W+NCO_W-1:0] carr_integral;
   logic [CHIP_W+NCO_W-1:0] code_integral;
   logic [      TICK_W-1:0] tx_integral;
+  logic [      TICK_W-1:0] tx_before;
   logic [       NCO_W-1:0] carr_word;
   logic [       NCO_W-1:0] code_word;
   logic                    pend_valid;
@@ -75,6 +78,13 @@ module mw_track_channel_chk #(
   logic [       NCO_W-1:0] pend_code;
   logic                    txc_valid;
   logic [       TXC_W-1:0] txc_value;
+  logic                    txc_tag;
+  logic [             1:0] txc_valid_hist;
+  logic [       TXC_W-1:0] txc_value_hist  [2];
+  logic [             1:0] txc_tag_hist;
+  logic                    wrap_reg;
+  logic                    consume_reg;
+  logic                    consume_tag_reg;
 
   logic [  CHIP_W+NCO_W:0] code_period;
   logic [       NCO_W-1:0] carr_step;
@@ -88,12 +98,13 @@ module mw_track_channel_chk #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign code_period = CHIPS << NCO_W;
-  assign carr_step   = carr_word + carr_aid;
-  assign code_step   = code_word + code_aid + {{(NCO_W - 1) {1'b0}}, code_carry};
-  assign code_total  = {1'b0, code_integral} + {{(CHIP_W + 1) {1'b0}}, code_step};
-  assign code_next   = code_wrap ? code_total - code_period : code_total;
-  assign code_wrap   = advance && (code_total >= code_period);
-  assign txc_signed  = txc_valid ? {{(TICK_W - TXC_W) {txc_value[TXC_W-1]}}, txc_value} : '0;
+  assign carr_step = carr_word + carr_aid;
+  assign code_step = code_word + code_aid + {{(NCO_W - 1) {1'b0}}, code_carry};
+  assign code_total = {1'b0, code_integral} + {{(CHIP_W + 1) {1'b0}}, code_step};
+  assign code_wrap = advance && (code_total >= code_period);
+  assign code_next = code_wrap ? code_total - code_period : code_total;
+  assign txc_signed = txc_valid_hist[1] ?
+      {{(TICK_W - TXC_W) {txc_value_hist[1][TXC_W-1]}}, txc_value_hist[1]} : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -101,6 +112,13 @@ module mw_track_channel_chk #(
     end else if (start_load) begin
       shadow_valid <= 1'b1;
     end
+    wrap_reg <= code_wrap && !start_load;
+    consume_reg <= code_wrap && !start_load && txc_valid_hist[1];
+    consume_tag_reg <= txc_tag_hist[1];
+    txc_valid_hist <= {txc_valid_hist[0], txc_valid};
+    txc_value_hist[1] <= txc_value_hist[0];
+    txc_value_hist[0] <= txc_value;
+    txc_tag_hist <= {txc_tag_hist[0], txc_tag};
   end
 
   always_ff @(posedge clk) begin
@@ -110,33 +128,47 @@ module mw_track_channel_chk #(
       tx_integral <= start_tx_tick;
       carr_word <= start_carr;
       code_word <= start_code;
-    end else if (advance) begin
-      carr_integral <= carr_integral + {{CYC_W{1'b0}}, carr_step};
-      code_integral <= code_next[CHIP_W+NCO_W-1:0];
-      if (code_wrap) begin
-        tx_integral <= tx_integral + CODE_TICKS + txc_signed;
-        if (pend_valid) begin
-          carr_word <= pend_carr;
-          code_word <= pend_code;
+    end else begin
+      if (advance) begin
+        carr_integral <= carr_integral + {{CYC_W{1'b0}}, carr_step};
+        code_integral <= code_next[CHIP_W+NCO_W-1:0];
+        tx_before <= tx_integral;
+        if (code_wrap) begin
+          tx_integral <= tx_integral + CODE_TICKS + txc_signed;
         end
+      end
+      if (wrap_reg && pend_valid) begin
+        carr_word <= pend_carr;
+        code_word <= pend_code;
       end
     end
   end
 
+  // pending words count up to the epoch sample's own clock, a correction when
+  // it was pending two clocks before that sample
   always_ff @(posedge clk) begin
-    if (!rst_n || !enable || start_load) begin
+    if (!rst_n) begin
       pend_valid <= 1'b0;
-      txc_valid  <= 1'b0;
+      txc_valid <= 1'b0;
+      txc_tag <= 1'b0;
     end else begin
-      if (upd_we) begin
-        pend_valid <= 1'b1;
-      end else if (code_wrap) begin
-        pend_valid <= 1'b0;
-      end
       if (txc_we) begin
-        txc_valid <= 1'b1;
-      end else if (code_wrap) begin
-        txc_valid <= 1'b0;
+        txc_tag <= !txc_tag;
+      end
+      if (!enable || start_load) begin
+        pend_valid <= 1'b0;
+        txc_valid  <= 1'b0;
+      end else begin
+        if (upd_we) begin
+          pend_valid <= 1'b1;
+        end else if (wrap_reg) begin
+          pend_valid <= 1'b0;
+        end
+        if (txc_we) begin
+          txc_valid <= 1'b1;
+        end else if (consume_reg && consume_tag_reg == txc_tag) begin
+          txc_valid <= 1'b0;
+        end
       end
     end
     if (upd_we) begin
@@ -161,18 +193,23 @@ module mw_track_channel_chk #(
   logic [CYC_W-1:0] cycles_now;
   assign cycles_now = carr_cyc_reg + {{(CYC_W - 1) {1'b0}}, carr_cyc_carry_reg};
 
-  // phase integrals
+  // phase integrals, compared between samples
   a_carrier_integral :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shadow_valid |-> {cycles_now, carr_phase_reg} == carr_integral);
+      shadow_valid && !stage2_reg |-> {cycles_now, carr_phase_reg} == carr_integral);
   a_code_integral :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shadow_valid |-> {chip_reg, code_frac_reg} == code_integral);
+      shadow_valid && !stage2_reg |-> {chip_reg, code_frac_reg} == code_integral);
   a_tx_integral :
-  assert property (@(posedge clk) disable iff (!rst_n) shadow_valid |-> tx_tick_reg == tx_integral);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_valid && !stage2_reg |-> tx_tick_reg == tx_integral);
   a_words_in_force :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shadow_valid |-> carr_word_reg == carr_word && code_word_reg == code_word);
+      shadow_valid && !stage2_reg |-> carr_word_reg == carr_word && code_word_reg == code_word);
+
+  // samples reach the channel at least two clocks apart
+  a_sample_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) smp_valid |=> !smp_valid);
 
   // one word load per code epoch
   a_words_only_at_epoch :
@@ -182,7 +219,7 @@ module mw_track_channel_chk #(
       code_word_reg
   ));
   a_epoch_is_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) shadow_valid |-> code_epoch == code_wrap);
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_valid |-> code_epoch == wrap_reg);
 
   // dump handshake
   a_pending_held :
@@ -209,9 +246,7 @@ module mw_track_channel_chk #(
   ));
   a_dump_tx :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shadow_valid && code_epoch |=> dump_tx_tick == $past(
-      tx_integral
-  ));
+      shadow_valid && code_epoch && !start_load |=> dump_tx_tick == tx_before);
 
   // code prefetch never late
   a_next_word_ready :
@@ -233,6 +268,7 @@ bind mw_track_channel mw_track_channel_chk #(
 ) u_mw_track_channel_chk (
     .clk               (clk),
     .rst_n             (rst_n),
+    .smp_valid         (smp_valid),
     .enable            (enable),
     .carr_aid          (carr_aid),
     .code_aid          (code_aid),
@@ -260,6 +296,7 @@ bind mw_track_channel mw_track_channel_chk #(
     .dump_ql           (dump_ql),
     .dump_tx_tick      (dump_tx_tick),
     .advance           (advance),
+    .stage2_reg        (stage2_reg),
     .code_epoch        (code_epoch),
     .enter_word        (enter_word),
     .word_last         (word_last),

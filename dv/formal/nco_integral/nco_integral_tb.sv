@@ -4,7 +4,8 @@ module nco_integral_tb (
 
     input wire        smp_valid,
     input wire [ 1:0] smp_data,
-    input wire [15:0] tick,
+    input wire [ 3:0] tick_lo_d1,
+    input wire [15:4] tick_hi_d2,
     input wire        epoch_stb,
     input wire        enable,
 
@@ -68,7 +69,8 @@ module nco_integral_tb (
       .rst_n          (rst_n),
       .smp_valid      (smp_valid),
       .smp_data       (smp_data),
-      .tick           (tick),
+      .tick_lo_d1     (tick_lo_d1),
+      .tick_hi_d2     (tick_hi_d2),
       .epoch_stb      (epoch_stb),
       .enable         (enable),
       .carr_aid       (carr_aid),
@@ -119,17 +121,24 @@ module nco_integral_tb (
   );
 
   // environment of the bank
+  reg smp_prev = 1'b0;
+  always @(posedge clk) begin
+    smp_prev <= smp_valid;
+  end
+
   always @(*) begin
     assume (!start_load || enable);
     assume (start_chip < CHIPS);
     assume (!code_gnt || code_req);
+    assume (!(smp_valid && smp_prev));
   end
 
-  // shadow integrators in wide arithmetic
+  // shadow integrators in wide arithmetic, one step per processed sample
   reg shadow_valid = 1'b0;
   reg [CYC_W+NCO_W-1:0] carr_integral;
   reg [31:0] code_integral;
   reg [TICK_W-1:0] tx_integral;
+  reg [TICK_W-1:0] tx_before;
   reg [NCO_W-1:0] carr_word;
   reg [NCO_W-1:0] code_word;
   reg pend_valid;
@@ -137,13 +146,23 @@ module nco_integral_tb (
   reg [NCO_W-1:0] pend_code;
   reg txc_valid;
   reg [TXC_W-1:0] txc_value;
+  reg txc_tag;
+  reg [1:0] txc_valid_hist;
+  reg [2*TXC_W-1:0] txc_value_hist;
+  reg [1:0] txc_tag_hist;
+  reg wrap_reg = 1'b0;
+  reg consume_reg = 1'b0;
+  reg consume_tag_reg;
 
   wire advance = dut.advance;
+  wire settled = !dut.stage2_reg;
   wire [31:0] carr_step = (carr_word + carr_aid) % (1 << NCO_W);
   wire [31:0] code_step = (code_word + code_aid + code_carry) % (1 << NCO_W);
   wire [31:0] code_total = code_integral + code_step;
   wire code_wrap = advance && (code_total >= PERIOD);
-  wire [31:0] txc_signed = txc_valid ? {{(32 - TXC_W) {txc_value[TXC_W-1]}}, txc_value} : 32'd0;
+  wire old_valid = txc_valid_hist[1];
+  wire [TXC_W-1:0] old_value = txc_value_hist[2*TXC_W-1:TXC_W];
+  wire [31:0] txc_signed = old_valid ? {{(32 - TXC_W) {old_value[TXC_W-1]}}, old_value} : 32'd0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -151,6 +170,12 @@ module nco_integral_tb (
     end else if (start_load) begin
       shadow_valid <= 1'b1;
     end
+    wrap_reg <= code_wrap && !start_load;
+    consume_reg <= code_wrap && !start_load && old_valid;
+    consume_tag_reg <= txc_tag_hist[1];
+    txc_valid_hist <= {txc_valid_hist[0], txc_valid};
+    txc_value_hist <= {txc_value_hist[TXC_W-1:0], txc_value};
+    txc_tag_hist <= {txc_tag_hist[0], txc_tag};
   end
 
   always @(posedge clk) begin
@@ -160,36 +185,47 @@ module nco_integral_tb (
       tx_integral <= start_tx_tick;
       carr_word <= start_carr;
       code_word <= start_code;
-    end else if (advance) begin
-      carr_integral <= carr_integral + carr_step;
-      code_integral <= code_wrap ? code_total - PERIOD : code_total;
-      if (code_wrap) begin
-        tx_integral <= tx_integral + CODE_TICKS + txc_signed;
-        if (pend_valid) begin
-          carr_word <= pend_carr;
-          code_word <= pend_code;
+    end else begin
+      if (advance) begin
+        carr_integral <= carr_integral + carr_step;
+        code_integral <= code_wrap ? code_total - PERIOD : code_total;
+        tx_before <= tx_integral;
+        if (code_wrap) begin
+          tx_integral <= tx_integral + CODE_TICKS + txc_signed;
         end
+      end
+      if (wrap_reg && pend_valid) begin
+        carr_word <= pend_carr;
+        code_word <= pend_code;
       end
     end
   end
 
+  // pending words count up to the epoch sample's own clock, and a correction
+  // counts when it was pending two clocks before that sample
   always @(posedge clk) begin
     if (!rst_n) begin
       pend_valid <= 1'b0;
       txc_valid  <= 1'b0;
-    end else if (!enable || start_load) begin
-      pend_valid <= 1'b0;
-      txc_valid  <= 1'b0;
+      txc_tag    <= 1'b0;
     end else begin
-      if (upd_we) begin
-        pend_valid <= 1'b1;
-      end else if (code_wrap) begin
-        pend_valid <= 1'b0;
-      end
       if (txc_we) begin
-        txc_valid <= 1'b1;
-      end else if (code_wrap) begin
-        txc_valid <= 1'b0;
+        txc_tag <= !txc_tag;
+      end
+      if (!enable || start_load) begin
+        pend_valid <= 1'b0;
+        txc_valid  <= 1'b0;
+      end else begin
+        if (upd_we) begin
+          pend_valid <= 1'b1;
+        end else if (wrap_reg) begin
+          pend_valid <= 1'b0;
+        end
+        if (txc_we) begin
+          txc_valid <= 1'b1;
+        end else if (consume_reg && consume_tag_reg == txc_tag) begin
+          txc_valid <= 1'b0;
+        end
       end
     end
     if (upd_we) begin
@@ -207,21 +243,19 @@ module nco_integral_tb (
   reg [31:0] latch_code;
   reg [TICK_W-1:0] latch_tx;
   reg dump_check = 1'b0;
-  reg [TICK_W-1:0] dump_tx;
 
   always @(posedge clk) begin
     latch_check <= rst_n && epoch_stb && advance && shadow_valid && !start_load;
     latch_carr <= carr_integral;
     latch_code <= code_integral;
     latch_tx <= tx_integral;
-    dump_check <= rst_n && code_wrap && shadow_valid;
-    dump_tx <= tx_integral;
+    dump_check <= rst_n && dut.code_epoch && shadow_valid && !start_load;
   end
 
   wire [CYC_W-1:0] cycles_now = dut.carr_cyc_reg + dut.carr_cyc_carry_reg;
 
   always @(posedge clk) begin
-    if (rst_n && shadow_valid) begin
+    if (rst_n && shadow_valid && settled) begin
       // the phases are the integrals
       assert ({cycles_now, dut.carr_phase_reg} == carr_integral);
       assert (dut.chip_reg * (1 << NCO_W) + dut.code_frac_reg == code_integral);
@@ -230,11 +264,14 @@ module nco_integral_tb (
       // words in force and pending
       assert (dut.carr_word_reg == carr_word);
       assert (dut.code_word_reg == code_word);
+      assert (dut.chip_inc_reg == ((dut.chip_reg == CHIPS - 1) ? 0 : dut.chip_reg + 1));
+    end
+    if (rst_n && shadow_valid) begin
       assert (dut.pend_valid_reg == pend_valid);
       assert (!pend_valid || (dut.pend_carr_reg == pend_carr && dut.pend_code_reg == pend_code));
       assert (dut.txc_valid_reg == txc_valid);
       assert (!txc_valid || dut.txc_reg == txc_value);
-      assert (dut.chip_inc_reg == ((dut.chip_reg == CHIPS - 1) ? 0 : dut.chip_reg + 1));
+      assert (dut.code_epoch == wrap_reg);
     end
 
     // the same seen at the ports
@@ -246,7 +283,7 @@ module nco_integral_tb (
     end
     if (rst_n && dump_check) begin
       assert (dump_pending);
-      assert (dump_tx_tick == dump_tx);
+      assert (dump_tx_tick == tx_before);
     end
   end
 
