@@ -384,29 +384,28 @@ def steps_1s(rng):
     sc = Scenario(rng)
     second = 1000 * MS
     bias = dict(value=ticks_to_bias(37))
-    sc.disc_value = lambda epoch: (bias["value"], random_rate(rng, 1), 0)
+    sc.disc_value = lambda epoch: (bias["value"], random_rate(rng, 1) if epoch < 2 else 0, 0)
     sc.disc_delay = lambda epoch: rng.randint(20, 5_000)
-    plan = [None, "long"]
+    plan = [None, "long", "over"]
 
     def before_edge(sc, edge):
         if not plan:
             return
         item = plan.pop(0)
         if item == "long":
-            # a 1 s period from this edge, and a step that leaves the next boundary 0.3 s ahead
+            # a 1 s period from this edge with a negative step, and pulses early by 0.24 s
             sc.shadow(edge - rng.randint(1, MS), "period", 1000)
-            sc.arm_step(edge, int(0.7 * second))
-            plan.extend(["over", "back", None])
+            sc.arm_step(edge, -int(0.01 * second))
+            bias["value"] = ticks_to_bias(-int(0.24 * second))
         elif item == "over":
-            # larger than the period: one boundary skipped
-            sc.arm_step(edge, int(1.7 * second))
-            bias["value"] = ticks_to_bias(-int(0.2 * second))
-        elif item == "back":
-            sc.arm_step(edge, -int(0.05 * second))
-            bias["value"] = ticks_to_bias(12)
+            # a step larger than the period: two boundaries skipped, the third 0.27 s ahead.
+            # the bias kept at the edge is set so that it is -0.24 s once the step is added.
+            step = int(1.97 * second)
+            sc.disc(edge - 3, ticks_to_bias(-int(0.24 * second) - step), 0, 0)
+            sc.arm_step(edge, step)
     sc.before_edge = before_edge
     sc.start()
-    return sc.go(5).finish()
+    return sc.go(4).finish()
 
 
 def periods(rng):
@@ -416,8 +415,8 @@ def periods(rng):
 
     def disc_value(epoch):
         # large offsets, so a change to a shorter period skips boundaries
-        if rng.random() < 0.5:
-            return random_bias(rng, 400_000), random_rate(rng), 0
+        if rng.random() < 0.85:
+            return ticks_to_bias(rng.randint(1_400_000, 1_600_000)), random_rate(rng), 0
         return random_bias(rng), random_rate(rng), 0
     sc.disc_value = disc_value
 

@@ -40,13 +40,17 @@ module tb_fifo;
   int errors = 0;
   int clock = 0;
 
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors <= 40) $display("ERROR: clock %0d: %s", clock, what);
-    end
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 40) $display("ERROR: clock %0d: %s", clock, what);
   endtask
+
+  // the message is formatted only when the check fails
+`define CHECK(ok, what) \
+  begin \
+    checks++; \
+    if (!(ok)) fail(what); \
+  end
 
   initial begin
     string out_dir;
@@ -73,16 +77,16 @@ module tb_fifo;
       thresh = field[5][`MW_FIFO_LEVEL_W-1:0];
       @(posedge clk);
       if (rst_n) begin
-        check(empty === field[6][0], $sformatf("empty %b, expected %0d", empty, field[6]));
-        check(level === field[8][`MW_FIFO_LEVEL_W-1:0], $sformatf(
+        `CHECK(empty === field[6][0], $sformatf("empty %b, expected %0d", empty, field[6]));
+        `CHECK(level === field[8][`MW_FIFO_LEVEL_W-1:0], $sformatf(
               "level %0d, expected %0d", level, field[8]));
-        check(pop_data === field[7], $sformatf("pop data 0x%08h, expected 0x%08h", pop_data,
+        `CHECK(pop_data === field[7], $sformatf("pop data 0x%08h, expected 0x%08h", pop_data,
                                                field[7]));
-        check(drop_count === field[9], $sformatf("drop_count %0d, expected %0d", drop_count,
+        `CHECK(drop_count === field[9], $sformatf("drop_count %0d, expected %0d", drop_count,
                                                  field[9]));
-        check(drop_evt === field[10][0], $sformatf("drop_evt %b, expected %0d", drop_evt,
+        `CHECK(drop_evt === field[10][0], $sformatf("drop_evt %b, expected %0d", drop_evt,
                                                    field[10]));
-        check(avail_evt === field[11][0], $sformatf("avail_evt %b, expected %0d", avail_evt,
+        `CHECK(avail_evt === field[11][0], $sformatf("avail_evt %b, expected %0d", avail_evt,
                                                     field[11]));
         if (field[10][0]) drops++;
         if (field[8] == 256) full_clocks++;
@@ -104,3 +108,5 @@ module tb_fifo;
   end
 
 endmodule
+
+`undef CHECK

@@ -165,13 +165,17 @@ module tb_timing;
   int errors = 0;
   longint clock = 0;
 
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors <= 40) $display("ERROR: clock %0d: %s", clock, what);
-    end
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 40) $display("ERROR: clock %0d: %s", clock, what);
   endtask
+
+  // the message is formatted only when the check fails
+`define CHECK(ok, what) \
+  begin \
+    checks++; \
+    if (!(ok)) fail(what); \
+  end
 
   string test_name;
   string out_dir;
@@ -221,18 +225,44 @@ module tb_timing;
     if (stimulus.size() == 0) $fatal(1, "empty stimulus");
   endtask
 
+  // clock index: clock n lies between rising edges n + 1 and n + 2
+  longint rising = 0;
+  always @(posedge clk) rising <= rising + 1;
+
   // sample source: segments of samples five clocks apart
   longint segment_start = -1;
   longint segment_end = -1;
+  int sample_phase = 0;
+  bit timing_mode = 0;
+  always @(negedge clk) if (timing_mode) begin
+    clock = rising - 1;
+    sample_valid = 0;
+    if (clock == segment_start) sample_phase = 0;
+    if (clock >= segment_start && clock <= segment_end) begin
+      if (sample_phase == 0) begin
+        sample_valid = 1;
+        sample_data = $urandom;
+      end
+      sample_phase = sample_phase == SAMPLE_SPACING - 1 ? 0 : sample_phase + 1;
+    end
+    rst_n = clock > reset_until;
+  end
 
   // expected state followed clock by clock
-  logic [`MW_TICK_W-1:0] expected_tick;
-  logic expected_pps;
-  logic expected_running;
-  logic [`MW_PERIOD_MS_W-1:0] expected_period;
-  logic [`MW_WIDTH_W-1:0] expected_width;
+  logic [`MW_TICK_W-1:0] expected_tick = 0;
+  logic expected_pps = 0;
+  logic expected_running = 0;
+  logic [`MW_PERIOD_MS_W-1:0] expected_period = 1000;
+  logic [`MW_WIDTH_W-1:0] expected_width = 8184;
   longint reset_until = -1;
   bit on_boundary;
+  bit checking = 0;
+  longint count_check_epoch = -1;
+  longint count_check_pps = -1;
+  longint next_level = -1;
+  longint next_strobe = -1;
+  longint next_step = -1;
+  longint clock_checks = 0;
 
   // the posting that the next edge belongs to
   longint post_clock = -1;
@@ -246,25 +276,46 @@ module tb_timing;
       "active"
   };
 
+  function automatic longint head(input int kind);
+    return expected[kind].size() != 0 ? expected[kind][0].clock : -1;
+  endfunction
+
+  function automatic bit level_kind(input int kind);
+    return kind == EV_PPS || kind == EV_ACTIVE || kind == EV_RUNNING;
+  endfunction
+
+  // earliest expected strobe and level change
+  task automatic update_heads();
+    next_level = -1;
+    next_strobe = -1;
+    for (int kind = 1; kind < KINDS; kind++) begin
+      longint clock_of;
+      clock_of = head(kind);
+      if (clock_of < 0) continue;
+      if (level_kind(kind)) begin
+        if (next_level < 0 || clock_of < next_level) next_level = clock_of;
+      end else if (next_strobe < 0 || clock_of < next_strobe) begin
+        next_strobe = clock_of;
+      end
+    end
+    next_step = head(EV_STEP);
+  endtask
+
   // an observed strobe against the next expected event of its kind
   task automatic observe(input int kind, input logic [63:0] value[6], input int count);
     event_t item;
     if (expected[kind].size() == 0) begin
-      check(0, $sformatf("unexpected %s", kind_names[kind]));
+      `CHECK(0, $sformatf("unexpected %s", kind_names[kind]));
       return;
     end
     item = expected[kind].pop_front();
-    check(item.clock == clock, $sformatf("%s in clock %0d, expected in clock %0d", kind_names[kind],
+    `CHECK(item.clock == clock, $sformatf("%s in clock %0d, expected in clock %0d", kind_names[kind],
                                          clock, item.clock));
     for (int i = 0; i < count; i++) begin
-      check(value[i] === item.value[i], $sformatf(
+      `CHECK(value[i] === item.value[i], $sformatf(
             "%s value %0d: 0x%0h, expected 0x%0h", kind_names[kind], i, value[i], item.value[i]));
     end
   endtask
-
-  function automatic bit due(input int kind);
-    return expected[kind].size() != 0 && expected[kind][0].clock == clock;
-  endfunction
 
   // exact residual: target minus edge in real ps, from the exact target
   task automatic check_exact(input event_t item);
@@ -288,48 +339,20 @@ module tb_timing;
     corr_milli = $signed(corr_ps);
     corr_milli = corr_milli * 1000;
     difference = corr_milli - milli_ps;
-    check(difference <= 1000 && difference >= -1000, $sformatf(
+    `CHECK(difference <= 1000 && difference >= -1000, $sformatf(
           "correction %0d ps, exact residual %0d milli-ps", $signed(corr_ps), milli_ps));
     // the edge is the tick nearest the exact target
-    check(residual <= (192'(1) <<< 63) + (192'(1) <<< 20) &&
+    `CHECK(residual <= (192'(1) <<< 63) + (192'(1) <<< 20) &&
           residual >= -((192'(1) <<< 63) + (192'(1) <<< 20)),
           $sformatf("edge %0d is not the tick nearest the exact target", edge_tick));
     if (on_boundary) begin
-      check(edge_tick === item.value[5][`MW_TICK_W-1:0], $sformatf(
+      `CHECK(edge_tick === item.value[5][`MW_TICK_W-1:0], $sformatf(
             "edge %0d, true boundary %0d", edge_tick, item.value[5]));
     end
   endtask
 
-  longint count_check_epoch = -1;
-  longint count_check_pps = -1;
-
-  task automatic check_clock();
+  task automatic check_strobes();
     logic [63:0] value[6];
-    bit in_reset;
-    in_reset = clock <= reset_until;
-
-    if (in_reset) post_clock = -1;
-    if (!in_reset) begin
-      check(tick === expected_tick, $sformatf("tick %0d, expected %0d", tick, expected_tick));
-      check(running === expected_running, $sformatf("running %b", running));
-      check(act_period_ms === expected_period && act_width === expected_width, $sformatf(
-            "active period %0d width %0d, expected %0d and %0d", act_period_ms, act_width,
-            expected_period, expected_width));
-    end
-    check(pps === expected_pps, $sformatf("pps %b, expected %b", pps, expected_pps));
-    check(step_evt === tstep_stb, "step_evt differs from tstep_stb");
-
-    // counters are compared in the clock after their strobe
-    if (count_check_epoch >= 0) begin
-      check(epoch_count === 32'(count_check_epoch), $sformatf(
-            "epoch_count %0d after the strobe, expected %0d", epoch_count, count_check_epoch));
-      count_check_epoch = -1;
-    end
-    if (count_check_pps >= 0) begin
-      check(pps_count === 32'(count_check_pps), $sformatf(
-            "pps_count %0d after the edge, expected %0d", pps_count, count_check_pps));
-      count_check_pps = -1;
-    end
     if (epoch_stb === 1'b1) begin
       if (expected[EV_EPOCH].size() != 0) count_check_epoch = expected[EV_EPOCH][0].value[1];
       value[0] = tick;
@@ -343,7 +366,7 @@ module tb_timing;
       value[2] = clamp_evt;
       observe(EV_TARGET, value, 3);
     end else begin
-      check(clamp_evt !== 1'b1, "clamp_evt without a target");
+      `CHECK(clamp_evt !== 1'b1, "clamp_evt without a target");
     end
     if (corr_evt === 1'b1) begin
       event_t item;
@@ -353,77 +376,132 @@ module tb_timing;
       value[2] = late_evt;
       observe(EV_POST, value, 3);
       if (item.clock == clock) check_exact(item);
-      check(post_clock < 0, "posting while an edge is outstanding");
+      `CHECK(post_clock < 0, "posting while an edge is outstanding");
       post_clock = clock;
       post_edge = edge_tick;
       post_late = late_evt;
       postings++;
     end else begin
-      check(late_evt !== 1'b1, "late_evt without a posting");
+      `CHECK(late_evt !== 1'b1, "late_evt without a posting");
     end
     if (edge_stb === 1'b1) begin
       if (expected[EV_EDGE].size() != 0) count_check_pps = expected[EV_EDGE][0].value[1];
       value[0] = tick;
       observe(EV_EDGE, value, 1);
       // one edge per posting, on its tick, at least 1 ms after it unless late
-      check(post_clock >= 0, "edge without a posting");
-      check(tick === post_edge, $sformatf("edge at tick %0d, posted %0d", tick, post_edge));
+      `CHECK(post_clock >= 0, "edge without a posting");
+      `CHECK(tick === post_edge, $sformatf("edge at tick %0d, posted %0d", tick, post_edge));
       if (!post_late) begin
-        check(clock - post_clock >= TICKS_PER_MS, $sformatf(
+        `CHECK(clock - post_clock >= TICKS_PER_MS, $sformatf(
               "posted only %0d clocks before the edge", clock - post_clock));
       end
       post_clock = -1;
       edges++;
     end
+    `CHECK(step_evt === tstep_stb, "step_evt differs from tstep_stb");
     if (tstep_stb === 1'b1) begin
       value[0] = tstep_ticks;
       observe(EV_STEP, value, 1);
     end
+  endtask
 
-    // expected strobes that did not come
+  // expected strobes that did not come
+  task automatic check_missing();
     for (int kind = 1; kind < KINDS; kind++) begin
-      while (expected[kind].size() != 0 && expected[kind][0].clock < clock &&
-             kind != EV_PPS && kind != EV_ACTIVE && kind != EV_RUNNING) begin
-        check(0, $sformatf("missing %s of clock %0d", kind_names[kind], expected[kind][0].clock));
+      while (!level_kind(kind) && head(kind) >= 0 && head(kind) <= clock) begin
+        `CHECK(0, $sformatf("missing %s of clock %0d", kind_names[kind], head(kind)));
         void'(expected[kind].pop_front());
       end
     end
   endtask
 
-  // expected tick of the next clock
-  task automatic advance_expected(input bit step, input logic [31:0] step_ticks);
-    if (clock <= reset_until) expected_tick = 0;
-    else if (step) expected_tick = expected_tick + 1 + {{16{step_ticks[31]}}, step_ticks};
-    else expected_tick = expected_tick + 1;
-  endtask
-
   task automatic apply_levels();
-    while (expected[EV_PPS].size() != 0 && expected[EV_PPS][0].clock == clock) begin
+    while (head(EV_PPS) == clock) begin
       expected_pps = expected[EV_PPS][0].value[0][0];
       void'(expected[EV_PPS].pop_front());
     end
-    while (expected[EV_ACTIVE].size() != 0 && expected[EV_ACTIVE][0].clock == clock) begin
+    while (head(EV_ACTIVE) == clock) begin
       expected_period = expected[EV_ACTIVE][0].value[0];
       expected_width = expected[EV_ACTIVE][0].value[1];
       void'(expected[EV_ACTIVE].pop_front());
     end
-    while (expected[EV_RUNNING].size() != 0 && expected[EV_RUNNING][0].clock == clock) begin
+    while (head(EV_RUNNING) == clock) begin
       expected_running = 1;
       void'(expected[EV_RUNNING].pop_front());
     end
   endtask
 
+  // every clock: levels, counters after their strobe, and the strobes when any is high
+  always @(posedge clk) begin
+    if (checking) begin
+      bit any_strobe;
+      bit step;
+      logic [31:0] step_ticks;
+      step = clock == next_step;
+      if (step) step_ticks = expected[EV_STEP][0].value[0][31:0];
+      if (clock <= reset_until) begin
+        expected_running = 0;
+        post_clock = -1;
+      end
+      if (clock == next_level) apply_levels();
+      clock_checks++;
+      checks += 2;
+      if (clock > reset_until && (tick !== expected_tick || running !== expected_running ||
+                                  act_period_ms !== expected_period ||
+                                  act_width !== expected_width)) begin
+        `CHECK(tick === expected_tick, $sformatf("tick %0d, expected %0d", tick, expected_tick));
+        `CHECK(running === expected_running, $sformatf("running %b", running));
+        `CHECK(act_period_ms === expected_period && act_width === expected_width, $sformatf(
+              "active period %0d width %0d, expected %0d and %0d", act_period_ms, act_width,
+              expected_period, expected_width));
+      end
+      if (pps !== expected_pps) `CHECK(0, $sformatf("pps %b, expected %b", pps, expected_pps));
+
+      // counters are compared in the clock after their strobe
+      if (count_check_epoch >= 0) begin
+        `CHECK(epoch_count === 32'(count_check_epoch), $sformatf(
+              "epoch_count %0d after the strobe, expected %0d", epoch_count, count_check_epoch));
+        count_check_epoch = -1;
+      end
+      if (count_check_pps >= 0) begin
+        `CHECK(pps_count === 32'(count_check_pps), $sformatf(
+              "pps_count %0d after the edge, expected %0d", pps_count, count_check_pps));
+        count_check_pps = -1;
+      end
+
+      any_strobe = epoch_stb !== 1'b0 || cadence_evt !== 1'b0 || run_err_evt !== 1'b0 ||
+          target_valid !== 1'b0 || clamp_evt !== 1'b0 || corr_evt !== 1'b0 ||
+          late_evt !== 1'b0 || edge_stb !== 1'b0 || tstep_stb !== 1'b0 || step_evt !== 1'b0;
+      if (any_strobe && clock > reset_until) check_strobes();
+      else if (any_strobe) `CHECK(0, "strobe in reset");
+      if (any_strobe || clock == next_strobe || clock == next_level) begin
+        check_missing();
+        update_heads();
+      end
+
+      // tick of the next clock
+      if (clock <= reset_until) expected_tick = 0;
+      else if (step) expected_tick = expected_tick + 1 + {{16{step_ticks[31]}}, step_ticks};
+      else expected_tick = expected_tick + 1;
+    end
+  end
+
   task automatic apply_stimulus();
-    run_req = 0;
-    disc_done = 0;
     while (stimulus.size() != 0 && stimulus[0].clock == clock) begin
       stimulus_t item;
       item = stimulus.pop_front();
       case (item.kind)
-        ST_RESET: reset_until = clock + item.value[0] - 1;
+        ST_RESET: begin
+          reset_until = clock + item.value[0] - 1;
+          rst_n = 0;
+        end
         ST_SAMPLES: begin
           segment_start = item.value[0];
           segment_end = item.value[1];
+          if (clock == segment_start) begin
+            sample_valid = 1;
+            sample_phase = 1;
+          end
         end
         ST_RUN: begin
           run_req = 1;
@@ -449,37 +527,40 @@ module tb_timing;
         default: $fatal(1, "bad stimulus kind %0d", item.kind);
       endcase
     end
-    rst_n = !(clock <= reset_until);
-    sample_valid = clock >= segment_start && clock <= segment_end &&
-        (clock - segment_start) % SAMPLE_SPACING == 0;
-    if (sample_valid) sample_data = $urandom;
   endtask
 
+  // stimulus, driven on the falling edge of its clock
   task automatic run_timing();
     longint end_clock;
-    bit step;
-    logic [31:0] step_ticks;
     read_files();
     end_clock = stimulus[$].clock;
     if (stimulus[$].kind != ST_END) $fatal(1, "stimulus has no end");
-    expected_tick = 0;
-    expected_pps = 0;
-    expected_running = 0;
-    expected_period = 1000;
-    expected_width = 8184;
-    for (clock = 0; clock <= end_clock; clock++) begin
-      @(negedge clk);
+    update_heads();
+    timing_mode = 1;
+    @(negedge clk);
+    #1;
+    checking = 1;
+    while (stimulus.size() != 0) begin
+      longint next_clock;
+      next_clock = stimulus[0].clock;
+      if (run_req || disc_done) begin
+        @(negedge clk);
+        #1;
+        run_req = 0;
+        disc_done = 0;
+      end
+      while (clock < next_clock) begin
+        @(negedge clk);
+        #1;
+      end
       apply_stimulus();
-      apply_levels();
-      if (clock <= reset_until) expected_running = 0;
-      step = due(EV_STEP);
-      if (step) step_ticks = expected[EV_STEP][0].value[0][31:0];
-      @(posedge clk);
-      check_clock();
-      advance_expected(step, step_ticks);
     end
+    @(posedge clk);
+    #1;
+    checking = 0;
+    `CHECK(clock_checks == end_clock + 1, $sformatf("%0d clocks checked", clock_checks));
     for (int kind = 1; kind < KINDS; kind++) begin
-      check(expected[kind].size() == 0, $sformatf(
+      `CHECK(expected[kind].size() == 0, $sformatf(
             "%0d %s events left over", expected[kind].size(), kind_names[kind]));
     end
     $display("%s: %0d clocks, %0d postings, %0d edges", test_name, end_clock, postings, edges);
@@ -505,16 +586,16 @@ module tb_timing;
       @(posedge clk);
       // registered outputs show the reset values from the clock after the first reset clock
       if (rst_n || !previous_rst_n) begin
-        check(spi_sclk === field[5][0] && spi_mosi === field[6][0] && spi_cs_n === field[7][0],
+        `CHECK(spi_sclk === field[5][0] && spi_mosi === field[6][0] && spi_cs_n === field[7][0],
               $sformatf("sclk %b mosi %b cs_n %b, expected %0d %0d %0d", spi_sclk, spi_mosi,
                         spi_cs_n, field[5], field[6], field[7]));
-        check(frame_start === field[8][0], $sformatf("frame_start %b", frame_start));
+        `CHECK(frame_start === field[8][0], $sformatf("frame_start %b", frame_start));
         if (field[10][0] && rst_n) begin
-          check(frame_word === field[9][19:0], $sformatf("frame_word 0x%05h, expected 0x%05h",
+          `CHECK(frame_word === field[9][19:0], $sformatf("frame_word 0x%05h, expected 0x%05h",
                                                           frame_word, field[9]));
         end
-        check(frame_done === field[11][0], $sformatf("frame_done %b", frame_done));
-        check(spi_busy === field[12][0], $sformatf("busy %b, expected %0d", spi_busy, field[12]));
+        `CHECK(frame_done === field[11][0], $sformatf("frame_done %b", frame_done));
+        `CHECK(spi_busy === field[12][0], $sformatf("busy %b, expected %0d", spi_busy, field[12]));
       end
       previous_rst_n = rst_n;
       if (frame_done === 1'b1) frames++;
@@ -545,3 +626,5 @@ module tb_timing;
   end
 
 endmodule
+
+`undef CHECK

@@ -74,13 +74,17 @@ module tb_top_regs;
   int line_number = 0;
   longint unsigned cycle = 0;
 
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors <= 30) $display("ERROR: op %0d, cycle %0d: %s", line_number, cycle, what);
-    end
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 30) $display("ERROR: op %0d, cycle %0d: %s", line_number, cycle, what);
   endtask
+
+  // the message is formatted only when the check fails
+`define CHECK(ok, what) \
+  begin \
+    checks++; \
+    if (!(ok)) fail(what); \
+  end
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -109,15 +113,15 @@ module tb_top_regs;
   // outputs held while in reset
   always @(posedge clk) begin
     if (!rst_n) begin
-      check(pready === 1'b0, "pready not low in reset");
+      `CHECK(pready === 1'b0, "pready not low in reset");
     end
   end
 
   task automatic reset_checks();
-    check(pps === 1'b0, "pps not low in reset");
-    check(irq === 1'b0, "irq not low in reset");
-    check(spi_sclk === 1'b0, "sclk not low in reset");
-    check(spi_cs_n === 1'b1, "cs_n not high in reset");
+    `CHECK(pps === 1'b0, "pps not low in reset");
+    `CHECK(irq === 1'b0, "irq not low in reset");
+    `CHECK(spi_sclk === 1'b0, "sclk not low in reset");
+    `CHECK(spi_cs_n === 1'b1, "cs_n not high in reset");
   endtask
 
   // T is zero in the first clock with rst_n high
@@ -150,11 +154,11 @@ module tb_top_regs;
       waits++;
       if (waits > 4) break;
     end
-    check(waits == 1, $sformatf("setup in reset: pready after %0d wait clocks, expected 1", waits));
-    check(pslverr === expect_error, $sformatf("setup in reset 0x%04h: pslverr %b", address,
+    `CHECK(waits == 1, $sformatf("setup in reset: pready after %0d wait clocks, expected 1", waits));
+    `CHECK(pslverr === expect_error, $sformatf("setup in reset 0x%04h: pslverr %b", address,
                                               pslverr));
     if (!write) begin
-      check((prdata & mask) === (data & mask), $sformatf(
+      `CHECK((prdata & mask) === (data & mask), $sformatf(
             "setup in reset: read 0x%04h = 0x%08h, expected 0x%08h", address, prdata, data));
     end
     @(negedge clk);
@@ -205,29 +209,29 @@ module tb_top_regs;
       case (op)
         OP_WRITE: begin
           u_apb.transfer(1, address[15:0], data, max_wait, read_data, error, waits, timed_out);
-          check(!timed_out, $sformatf("write 0x%04h: no pready", address));
-          check(error === expect_error[0], $sformatf(
+          `CHECK(!timed_out, $sformatf("write 0x%04h: no pready", address));
+          `CHECK(error === expect_error[0], $sformatf(
                 "write 0x%04h = 0x%08h: pslverr %b, expected %0d", address, data, error,
                 expect_error));
-          check(waits < max_wait, $sformatf("write 0x%04h: %0d wait states", address, waits));
+          `CHECK(waits < max_wait, $sformatf("write 0x%04h: %0d wait states", address, waits));
         end
         OP_READ: begin
           u_apb.transfer(0, address[15:0], 0, max_wait, read_data, error, waits, timed_out);
-          check(!timed_out, $sformatf("read 0x%04h: no pready", address));
-          check(error === expect_error[0], $sformatf(
+          `CHECK(!timed_out, $sformatf("read 0x%04h: no pready", address));
+          `CHECK(error === expect_error[0], $sformatf(
                 "read 0x%04h: pslverr %b, expected %0d", address, error, expect_error));
-          check(!$isunknown(read_data & mask), $sformatf("read 0x%04h: unknown data", address));
-          check((read_data & mask) === (data & mask), $sformatf(
+          `CHECK(!$isunknown(read_data & mask), $sformatf("read 0x%04h: unknown data", address));
+          `CHECK((read_data & mask) === (data & mask), $sformatf(
                 "read 0x%04h: 0x%08h, expected 0x%08h (mask 0x%08h)", address, read_data, data,
                 mask));
-          check(waits < max_wait, $sformatf("read 0x%04h: %0d wait states", address, waits));
+          `CHECK(waits < max_wait, $sformatf("read 0x%04h: %0d wait states", address, waits));
         end
         OP_READ_TICK: begin
           logic [31:0] tick;
           tick = 32'(cycle - release_cycle);
           u_apb.transfer(0, address[15:0], 0, max_wait, read_data, error, waits, timed_out);
-          check(!timed_out && error === 1'b0, "TICK_LO read failed");
-          check(read_data === tick, $sformatf("TICK_LO 0x%08h, expected 0x%08h", read_data,
+          `CHECK(!timed_out && error === 1'b0, "TICK_LO read failed");
+          `CHECK(read_data === tick, $sformatf("TICK_LO 0x%08h, expected 0x%08h", read_data,
                                               tick));
         end
         OP_SETUP_IN_RESET:
@@ -242,7 +246,7 @@ module tb_top_regs;
           glitch_request = data;
           repeat (data + 2 * CLOCKS_PER_SAMPLE + 1) @(negedge clk);
         end
-        OP_IRQ: check(irq === data[0], $sformatf("irq %b, expected %0d", irq, data));
+        OP_IRQ: `CHECK(irq === data[0], $sformatf("irq %b, expected %0d", irq, data));
         OP_RESET: run_reset(data);
         OP_RESET_IN_TRANSFER: reset_in_transfer(address[15:0], data, mask[0], max_wait);
         default: $fatal(1, "unknown op %0d at line %0d", op, line_number);
@@ -262,3 +266,5 @@ module tb_top_regs;
   end
 
 endmodule
+
+`undef CHECK
