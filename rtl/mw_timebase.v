@@ -277,9 +277,9 @@ module mw_timebase (
   wire form_start = running_reg && edge_seen_reg && settled_reg && solved_reg && !forming_reg;
 
   wire [DIST_W-1:0] step_ext = {{(DIST_W - `MW_STEP_W) {shd_step[`MW_STEP_W-1]}}, shd_step};
-  wire [ DIST_W-1:0] dist_addend = step_now ? ~step_ext :
-                                   advance_do ? {{(DIST_W - PTICK_W) {1'b0}}, period_ticks_m1_reg} :
-                                   {DIST_W{1'b1}};
+  // both sums are formed ahead of the compare so that it only selects
+  wire [DIST_W-1:0] dist_count = dist_reg + (step_now ? ~step_ext : {DIST_W{1'b1}});
+  wire [DIST_W-1:0] dist_advance = dist_reg + {{(DIST_W - PTICK_W) {1'b0}}, period_ticks_m1_reg};
   wire [32:0] bnd_lo_sum = {1'b0, bnd_lo_reg} + {{(33 - PTICK_W) {1'b0}}, period_ticks_reg};
 
   always @(posedge clk) begin
@@ -309,7 +309,7 @@ module mw_timebase (
           dist_reg      <= {DIST_W{1'b1}};
         end
       end else begin
-        dist_reg <= dist_reg + dist_addend;
+        dist_reg <= advance_do ? dist_advance : dist_count;
       end
     end
   end
