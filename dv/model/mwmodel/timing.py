@@ -538,9 +538,8 @@ class TimingModel:
         # time step check in the clock after the edge
         if self.phase == "sched" and self.step_clock is not None and n == self.step_clock + 1:
             if self.case_two and not self.settled:
+                # the skip only marks epoch k; the ordinary check then advances from T(k)
                 if diff48(self.boundary, t_now) < self.thr():
-                    self.boundary = wrap48(self.boundary + TICKS_PER_MS * self.act_period)
-                    self.boundary_seen = False
                     self.epoch_clock = n
                     self.armed_from = None
                     self.solved_since = n
@@ -605,7 +604,8 @@ class TimingModel:
         # kept disciplining values, the step applied to a bias formed before it
         if disc is not None:
             self.bias, self.rate, self.holdover = disc
-            if self.solved_since is None:
+            # only a result while the schedule runs solves an epoch
+            if self.solved_since is None and self.running:
                 self.solved_since = n
         if step is not None:
             high = (self.bias >> 32) & 0xFFFF_FFFF
