@@ -1,6 +1,3 @@
-[tasks]
-prove
-
 [options]
 mode prove
 depth 3
