@@ -72,7 +72,8 @@ module mw_dac_spi (
   // bit on the line for the next phase, msb first
   wire [`MW_SPI_FRAME_BITS-1:0] bits_next = start ? {cfg_cmd, pend_word_reg} : bits_reg;
   wire [                   4:0] bit_step = phase_next[5:1];
-  wire [                   4:0] bit_index = (bit_step >= 5'd23) ? 5'd0 : 5'd23 - bit_step;
+  wire [                   4:0] bit_shift = (bit_step >= 5'd23) ? 5'd23 : bit_step;
+  wire [`MW_SPI_FRAME_BITS-1:0] bit_mask = {1'b1, {(`MW_SPI_FRAME_BITS - 1) {1'b0}}} >> bit_shift;
   wire                          in_frame = active_next && (phase_next != PHASE_GAP);
 
   always @(posedge clk) begin
@@ -108,7 +109,7 @@ module mw_dac_spi (
 
       cs_n_reg <= !in_frame;
       sclk_reg <= in_frame && phase_next[0] && (phase_next <= PHASE_HIGH_LAST);
-      mosi_reg <= in_frame && bits_next[bit_index];
+      mosi_reg <= in_frame && |(bits_next & bit_mask);
       done_reg <= active_reg && !start && half_end && (phase_next == PHASE_GAP) && (phase_reg != PHASE_GAP);
     end
   end
