@@ -246,7 +246,9 @@ module tb_top_regs;
           glitch_request = data;
           repeat (data + 2 * CLOCKS_PER_SAMPLE + 1) @(negedge clk);
         end
-        OP_IRQ: `CHECK(irq === data[0], $sformatf("irq %b, expected %0d", irq, data));
+        OP_IRQ: begin
+          `CHECK(irq === data[0], $sformatf("irq %b, expected %0d", irq, data));
+        end
         OP_RESET: run_reset(data);
         OP_RESET_IN_TRANSFER: reset_in_transfer(address[15:0], data, mask[0], max_wait);
         default: $fatal(1, "unknown op %0d at line %0d", op, line_number);
