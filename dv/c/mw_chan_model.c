@@ -437,6 +437,7 @@ typedef struct {
   double chip0, chip_rate, chip_accel;
   double carrier0, carrier_freq, carrier_accel;
   double amplitude;
+  uint64_t data_seed;
 } signal_t;
 
 static signal_t signals[MAX_SIGNALS];
@@ -477,6 +478,20 @@ int mw_ca_word(int prn, int word) {
   return (int)value;
 }
 
+/* navigation data of 20 code periods a bit, from a hash of the seed and the bit number; 0 turns it off */
+void mw_sig_data(int index, long long seed) { signals[index].data_seed = (uint64_t)seed; }
+
+static int data_sign(const signal_t *s, double chips) {
+  uint64_t bit, hash;
+  if (s->data_seed == 0) return 1;
+  bit = (uint64_t)(int64_t)floor(floor(chips / CHIPS) / 20.0);
+  hash = (bit + s->data_seed) * 0x9e3779b97f4a7c15ull;
+  hash ^= hash >> 31;
+  hash *= 0xbf58476d1ce4e5b9ull;
+  hash ^= hash >> 29;
+  return (hash & 1) ? -1 : 1;
+}
+
 void mw_sig_noise(long long seed, double sigma, double threshold) {
   noise_state = (uint64_t)seed * 0x9e3779b97f4a7c15ull + 1;
   noise_sigma = sigma;
@@ -497,6 +512,7 @@ void mw_sig_config(int index, int prn, double chip0, double chip_rate, double ch
   s->carrier_freq = carrier_freq;
   s->carrier_accel = carrier_accel;
   s->amplitude = sqrt(4.0 * noise_sigma * noise_sigma * pow(10.0, cn0_dbhz / 10.0) / 16.368e6);
+  s->data_seed = 0;
 }
 
 static double uniform(void) {
@@ -526,13 +542,24 @@ int mw_sig_sample(long long n) {
     if (index < 0) index += CHIPS;
     cycles = s->carrier0 + s->carrier_freq * t + 0.5 * s->carrier_accel * t * t;
     cycles -= floor(cycles);
-    whole = (1.0 - 2.0 * s->code[index]) * cos(2.0 * M_PI * cycles);
+    whole = (1.0 - 2.0 * s->code[index]) * data_sign(s, chips) * cos(2.0 * M_PI * cycles);
     value += s->amplitude * whole;
   }
   return ((value < 0) ? 2 : 0) | ((fabs(value) >= quant_threshold) ? 1 : 0);
 }
 
 void mw_sig_clear(void) { memset(signals, 0, sizeof(signals)); }
+
+/* samples from the synthesizer, one clock each, until an event; returns the samples used */
+int mw_bank_run(long long first_sample, int max_samples, long long first_tick) {
+  for (int i = 0; i < max_samples; i++) {
+    int data = mw_sig_sample(first_sample + i);
+    if (mw_bank_clock(1, data, first_tick + 5ll * i, 0) > 0) return i + 1;
+  }
+  return max_samples;
+}
+
+int mw_bank_event_count(void) { return event_count; }
 
 #ifdef __cplusplus
 }

@@ -5,7 +5,9 @@ The scenario is the test name (the last part of --out, without the loop_
 prefix) unless --scenario is given.
 """
 import argparse
+import ctypes
 import os
+import subprocess
 import sys
 
 import numpy as np
@@ -291,7 +293,123 @@ def scenario_recommended(run):
         run.batch()
 
 
-SCENARIOS = dict(random=scenario_random, track=scenario_track, restart=scenario_restart,
+def load_channel_model(directory):
+    """The C channel-and-signal model, built as a shared library for the closed loop."""
+    root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+    library = os.path.join(directory, "mw_chan_model.so")
+    subprocess.run(["gcc", "-O2", "-shared", "-fPIC", "-o", library,
+                    os.path.join(root, "dv/c/mw_chan_model.c"), "-lm"], check=True)
+    model = ctypes.CDLL(library)
+    c_long = ctypes.c_longlong
+    model.mw_bank_start.argtypes = [ctypes.c_int] * 5 + [c_long, c_long, ctypes.c_int]
+    model.mw_bank_clock.argtypes = [ctypes.c_int, ctypes.c_int, c_long, ctypes.c_int]
+    model.mw_bank_run.argtypes = [c_long, ctypes.c_int, c_long]
+    model.mw_sig_noise.argtypes = [c_long, ctypes.c_double, ctypes.c_double]
+    model.mw_sig_config.argtypes = [ctypes.c_int, ctypes.c_int] + [ctypes.c_double] * 7
+    model.mw_sig_data.argtypes = [ctypes.c_int, c_long]
+    model.mw_bank_dump.argtypes = [ctypes.c_int] + [ctypes.POINTER(c_long)] * 11
+    model.mw_bank_event.argtypes = [ctypes.c_int, ctypes.POINTER(ctypes.c_int), ctypes.POINTER(ctypes.c_int)] + \
+        [ctypes.POINTER(c_long)] * 8
+    return model
+
+
+def closed_loop(run, directory, channels, dumps_per_channel, tick0):
+    """The loop model closed around the C channel model; the testbench closes the engine RTL around it."""
+    model = load_channel_model(directory)
+    c = run.config
+    with open(os.path.join(directory, "closed.txt"), "w") as handle:
+        handle.write(f"{tick0:x} {len(channels)} {dumps_per_channel}\n")
+        handle.write(" ".join(f"{v:x}" for v in (c.pll_k1, c.pll_k2, c.pll_k3, c.fll_k1, c.fll_k2, c.dll_k,
+                                                  c.lock, c.cn0, c.nav_raw)) + "\n")
+        handle.write(f"{run.noise_seed} 1.0 {run.threshold:.17g}\n")
+        for spec in channels:
+            handle.write(" ".join(str(v) for v in (spec["ch"], spec["prn"])) + " " +
+                         " ".join(f"{v:.17g}" for v in spec["signal"]) + " " +
+                         " ".join(f"{v:x}" for v in (spec["carr"], spec["code"], spec["chip"], spec["frac"],
+                                                     spec["tx"], spec["data"])) + "\n")
+    model.mw_bank_reset()
+    model.mw_sig_clear()
+    model.mw_sig_noise(run.noise_seed, 1.0, run.threshold)
+    tick = tick0
+    for spec in channels:
+        model.mw_sig_config(spec["ch"], spec["prn"], *spec["signal"])
+        model.mw_sig_data(spec["ch"], spec["data"])
+        for word in range(32):
+            model.mw_bank_code_write(32 * spec["ch"] + word, model.mw_ca_word(spec["prn"], word))
+            model.mw_bank_clock(0, 0, tick, 0)
+            tick += 1
+    model.mw_bank_enable(sum(1 << spec["ch"] for spec in channels))
+    model.mw_bank_clock(0, 0, tick, 0)
+    tick += 1
+    for spec in channels:
+        model.mw_bank_start(spec["ch"], spec["carr"], spec["code"], spec["chip"], spec["frac"], spec["tx"],
+                            tick0 + 1000, 0)
+        model.mw_bank_clock(0, 0, tick, 0)
+        tick += 1
+
+    # samples from tick0 + 1000 on, one every five ticks
+    sample = 0
+    served = {spec["ch"]: 0 for spec in channels}
+    values = [ctypes.c_longlong() for _ in range(11)]
+    kind = ctypes.c_int()
+    channel = ctypes.c_int()
+    event_values = [ctypes.c_longlong() for _ in range(8)]
+    errors = []
+    while min(served.values()) < dumps_per_channel:
+        used = model.mw_bank_run(sample, 100000, tick0 + 1000 + 5 * sample)
+        sample += used
+        for index in range(model.mw_bank_event_count()):
+            model.mw_bank_event(index, ctypes.byref(kind), ctypes.byref(channel),
+                                *[ctypes.byref(v) for v in event_values])
+            if kind.value != 0:
+                continue
+            ch = channel.value
+            model.mw_bank_dump(ch, *[ctypes.byref(v) for v in values])
+            gen, first, ie, qe, ip, qp, il, ql, tx, init_carr, init_code = [v.value for v in values]
+            dump = dict(gen=gen, first=first, tx=tx & ((1 << 48) - 1), init_carr=init_carr & loop.M32,
+                        init_code=init_code & loop.M32)
+            for name, value in zip(("ie", "qe", "ip", "qp", "il", "ql"), (ie, qe, ip, qp, il, ql)):
+                dump[name] = loop.signed(value, 18)
+            model.mw_bank_ack(ch)
+            if served[ch] >= dumps_per_channel:
+                continue
+            served[ch] += 1
+            carr, code, lost, record = loop.step(run.states[ch], dump, ch, run.config)
+            lock, fll, bitsync, cn0 = loop.status(run.states[ch])
+            run.expected.append((0, ch, [gen, carr, code, lock, fll, bitsync, cn0, lost]))
+            if record is not None:
+                run.expected.append((1, ch, [len(record)] + record))
+            run.trace.append((ch, sample, ip, qp, carr, code))
+            model.mw_bank_update(ch, gen, carr, code)
+            model.mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0)
+    return errors
+
+
+def scenario_closed(run, directory=None, dumps=600):
+    """The engine closed around the C channel model at low Doppler: lock, bit sync and C/N0."""
+    run.set_config(cn0=(8 << 8) | 1, nav_raw=1 << 5)
+    run.noise_seed = int(run.rng.integers(1, 1 << 31))
+    run.threshold = 1.0
+    run.trace = []
+    channels = []
+    for index, (ch, prn, doppler, cn0) in enumerate(((0, 4, 120.0, 45.0), (5, 21, -60.0, 42.0),
+                                                      (11, 30, 0.0, 48.0))):
+        code_doppler = doppler / 1540.0
+        chip0 = float(run.rng.uniform(0, 1023))
+        carr = int(round((4.092e6 + doppler + float(run.rng.uniform(-15, 15))) / 16.368e6 * 2 ** 32))
+        code = int(round((1.023e6 + code_doppler) / 16.368e6 * 2 ** 32))
+        chip_start = chip0 + float(run.rng.uniform(-0.1, 0.1))
+        chip = int(np.floor(chip_start)) % 1023
+        frac = int((chip_start - np.floor(chip_start)) * 2 ** 32)
+        channels.append(dict(ch=ch, prn=prn, carr=carr, code=code, chip=chip, frac=frac,
+                             tx=int(run.rng.integers(0, 1 << 40)), data=int(run.rng.integers(1, 1 << 40)),
+                             signal=(chip0, 1.023e6 + code_doppler, 0.0, float(run.rng.random()),
+                                     4.092e6 + doppler, 0.0, cn0)))
+        run.restart(ch, carr=carr, code=code)
+    run.closed = (channels, dumps)
+
+
+SCENARIOS = dict(closed=scenario_closed, random=scenario_random, track=scenario_track, restart=scenario_restart,
                  recommended=scenario_recommended)
 
 
@@ -309,6 +427,10 @@ def main():
         sys.exit(f"unknown scenario {name}")
     run = Run(np.random.default_rng(args.seed))
     SCENARIOS[name](run)
+    if name == "closed":
+        os.makedirs(args.out, exist_ok=True)
+        channels, dumps = run.closed
+        closed_loop(run, args.out, channels, dumps, int(run.rng.integers(1 << 20, 1 << 40)))
     run.write(args.out)
 
 
