@@ -292,6 +292,50 @@ module tb_loop;
     rst_1 <= rst_n;
   end
 
+  // m_dump_sel is 0 after reset and moves only in a selection clock, one service at a time
+  logic [`MW_CH_W-1:0] sel_1 = 0;
+  logic sel_moved = 0;
+  logic rst_sel_1 = 0;
+  bit busy = 0;
+  bit busy_may_vanish = 0;
+  int busy_ch = 0;
+  logic [`MW_GEN_W-1:0] busy_gen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (!rst_sel_1 && m_dump_sel != 0) begin
+        errors++;
+        $display("ERROR: cycle %0d m_dump_sel %0d in the first clock after reset", cycle, m_dump_sel);
+      end
+      if (sel_moved) begin
+        checks++;
+        if (!m_dump_ack || m_dump_sel != sel_1) begin
+          errors++;
+          $display("ERROR: cycle %0d m_dump_sel moved without a capture in the next clock", cycle);
+        end
+      end
+      if (m_dump_ack) begin
+        if (busy && !busy_may_vanish) begin
+          errors++;
+          $display("ERROR: cycle %0d capture while the previous service runs", cycle);
+        end
+        busy = m_dump_gen == ch_gen[m_dump_sel*`MW_GEN_W+:`MW_GEN_W];
+        busy_may_vanish = 0;
+        busy_ch = m_dump_sel;
+        busy_gen = m_dump_gen;
+      end else if (busy && ch_gen[busy_ch*`MW_GEN_W+:`MW_GEN_W] != busy_gen) begin
+        // a result made stale is dropped without a trace
+        busy_may_vanish = 1;
+      end
+      if (m_upd_valid) busy = 0;
+    end else begin
+      busy = 0;
+    end
+    sel_moved <= rst_n && rst_sel_1 && m_dump_sel != sel_1;
+    sel_1 <= m_dump_sel;
+    rst_sel_1 <= rst_n;
+  end
+
   // update, status and record monitor
   int last_ack_ch = 0;
   int last_ack_cycle = 0;
