@@ -76,8 +76,9 @@ In every ``edge_stb`` clock the unit copies ``shd_steer``, ``shd_kp``,
 of the next epoch processing, so the arithmetic of an epoch never sees two sets
 of values. A second edge before that processing replaces the waiting values,
 except that an armed preset stays armed. The mode field is steering (0),
-holdover (1) or measure-only (2 and 3). ``cfg_*`` inputs are used as they
-stand in each clock.
+holdover (1) or measure-only (2 and 3). ``DAC_CENTER``, ``DAC_MIN`` and
+``DAC_MAX`` are registered, and the integrator bound follows them two clocks
+after a change. The other ``cfg_*`` inputs are used as they stand.
 
 Epoch processing
 ----------------
@@ -171,6 +172,14 @@ and to b of a processing that has started. A step during a processing is summed
 and added when the processing ends, so the arithmetic of an epoch works on one
 time scale. r, the drift, I and b_ss are rates or DAC values and are not
 corrected.
+
+The step is registered before it is added, so ``disc_bias`` and ``stat_bavg``
+show it from the second clock after ``tstep_stb``. To keep ``disc_done`` exact,
+the last step of a processing waits while a step is in its own clock or in the
+clock before, so ``disc_done`` never comes in the two clocks after a step and
+``disc_bias`` then includes every step before the ``disc_done`` clock. A step
+in the ``disc_done`` clock itself is left to the time base, like a step
+after it.
 
 Outputs
 -------

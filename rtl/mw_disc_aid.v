@@ -31,6 +31,7 @@ module mw_disc_aid (
   localparam ST_START = 4'd6;
   localparam ST_DIV = 4'd7;
   localparam ST_FIX = 4'd8;
+  localparam ST_NEG = 4'd9;
 
   reg  [              3:0] state_reg;
   reg  [   `MW_GAIN_W-1:0] gain_reg;
@@ -46,6 +47,8 @@ module mw_disc_aid (
   reg  [    `MW_NCO_W-1:0] carr_reg;
   reg  [    `MW_NCO_W-1:0] code_reg;
   reg  [`MW_AID_REM_W-1:0] rem_reg;
+  reg  [    `MW_NCO_W-1:0] neg_quot_reg;
+  reg  [`MW_AID_REM_W-1:0] neg_rem_reg;
 
   wire                     div_start = (state_reg == ST_START);
   // the divider is only started from ST_START, so its busy flag is not needed
@@ -100,6 +103,8 @@ module mw_disc_aid (
       carr_reg      <= {`MW_NCO_W{1'b0}};
       code_reg      <= {`MW_NCO_W{1'b0}};
       rem_reg       <= {`MW_AID_REM_W{1'b0}};
+      neg_quot_reg  <= {`MW_NCO_W{1'b0}};
+      neg_rem_reg   <= {`MW_AID_REM_W{1'b0}};
     end else begin
       if (spi_frame_start) begin
         word_reg  <= spi_frame_word;
@@ -139,8 +144,14 @@ module mw_disc_aid (
 
           ST_DIV: begin
             if (div_done) begin
-              state_reg <= ST_FIX;
+              state_reg <= ST_NEG;
             end
+          end
+
+          ST_NEG: begin
+            neg_quot_reg <= ~div_quot + 32'd1;
+            neg_rem_reg  <= AID_DIV - div_rem;
+            state_reg    <= ST_FIX;
           end
 
           ST_FIX: begin
@@ -149,11 +160,11 @@ module mw_disc_aid (
               code_next_reg <= div_quot;
               rem_next_reg  <= div_rem;
             end else if (div_rem == {`MW_AID_REM_W{1'b0}}) begin
-              code_next_reg <= ~div_quot + 32'd1;
+              code_next_reg <= neg_quot_reg;
               rem_next_reg  <= {`MW_AID_REM_W{1'b0}};
             end else begin
               code_next_reg <= ~div_quot;
-              rem_next_reg  <= AID_DIV - div_rem;
+              rem_next_reg  <= neg_rem_reg;
             end
             state_reg <= ST_IDLE;
           end

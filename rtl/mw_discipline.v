@@ -188,6 +188,11 @@ module mw_discipline (
   reg                        avg_init_reg;
   reg                        word_run_reg;
   reg  [     `MW_STEP_W-1:0] step_acc_reg;
+  reg                        step_d1_reg;
+  reg  [     `MW_STEP_W-1:0] step_d1_ticks_reg;
+  reg  [      `MW_DAC_W-1:0] center_reg;
+  reg  [      `MW_DAC_W-1:0] min_reg;
+  reg  [      `MW_DAC_W-1:0] max_reg;
   reg                        done_reg;
   reg                        dac_valid_reg;
   reg                        sat_hi_reg;
@@ -332,8 +337,8 @@ module mw_discipline (
   wire rate_round_up = (rem_twice >= {{(33 - `MW_PERIOD_MS_W) {1'b0}}, period_reg});
 
   // dac word against the limits
-  wire [WORD_W-1:0] dac_max_ext = {{(WORD_W - `MW_DAC_W) {1'b0}}, cfg_dac_max};
-  wire [WORD_W-1:0] dac_min_ext = {{(WORD_W - `MW_DAC_W) {1'b0}}, cfg_dac_min};
+  wire [WORD_W-1:0] dac_max_ext = {{(WORD_W - `MW_DAC_W) {1'b0}}, max_reg};
+  wire [WORD_W-1:0] dac_min_ext = {{(WORD_W - `MW_DAC_W) {1'b0}}, min_reg};
   wire word_above = $signed(word_reg) > $signed(dac_max_ext);
   wire word_below = $signed(word_reg) < $signed(dac_min_ext);
   wire inc_pos = !inc_reg[63] && (inc_reg != 64'd0);
@@ -360,7 +365,6 @@ module mw_discipline (
   end
 
   // step of the current clock
-  wire [`MW_STEP_W-1:0] step_now = tstep_stb ? tstep_ticks : {`MW_STEP_W{1'b0}};
 
   // arithmetic requests of each step
   always @* begin
@@ -557,6 +561,11 @@ module mw_discipline (
       avg_init_reg         <= 1'b0;
       word_run_reg         <= 1'b0;
       step_acc_reg         <= {`MW_STEP_W{1'b0}};
+      step_d1_reg          <= 1'b0;
+      step_d1_ticks_reg    <= {`MW_STEP_W{1'b0}};
+      center_reg           <= `MW_RST_DAC_CENTER;
+      min_reg              <= `MW_RST_DAC_MIN;
+      max_reg              <= `MW_RST_DAC_MAX;
       done_reg             <= 1'b0;
       dac_valid_reg        <= 1'b0;
       sat_hi_reg           <= 1'b0;
@@ -573,8 +582,11 @@ module mw_discipline (
       sat_evt_reg   <= 1'b0;
       hold_evt_reg  <= 1'b0;
 
-      lim_hi_reg    <= {1'b0, cfg_dac_max} - {1'b0, cfg_dac_center};
-      lim_lo_reg    <= {1'b0, cfg_dac_min} - {1'b0, cfg_dac_center};
+      center_reg    <= cfg_dac_center;
+      min_reg       <= cfg_dac_min;
+      max_reg       <= cfg_dac_max;
+      lim_hi_reg    <= {1'b0, max_reg} - {1'b0, center_reg};
+      lim_lo_reg    <= {1'b0, min_reg} - {1'b0, center_reg};
 
       // shadow copies at the edge
       if (edge_stb) begin
@@ -591,15 +603,17 @@ module mw_discipline (
         wait_preset_reg     <= shd_preset;
       end
 
-      // time steps: direct while idle, summed while an epoch is processed
-      if (pc_reg == PC_IDLE) begin
+      // time steps are registered first; applied directly up to the decision step, then summed
+      step_d1_reg       <= tstep_stb;
+      step_d1_ticks_reg <= tstep_ticks;
+      if ((pc_reg == PC_IDLE) || (pc_reg == PC_DECIDE)) begin
         step_acc_reg <= {`MW_STEP_W{1'b0}};
-        if (tstep_stb) begin
-          blast_reg[63:32] <= blast_reg[63:32] + tstep_ticks;
-          bavg_reg[63:32]  <= bavg_reg[63:32] + tstep_ticks;
+        if (step_d1_reg) begin
+          blast_reg[63:32] <= blast_reg[63:32] + step_d1_ticks_reg;
+          bavg_reg[63:32]  <= bavg_reg[63:32] + step_d1_ticks_reg;
         end
-      end else if (pc_reg != PC_BOOK) begin
-        step_acc_reg <= step_acc_reg + step_now;
+      end else if (step_d1_reg) begin
+        step_acc_reg <= step_acc_reg + step_d1_ticks_reg;
       end
 
       if (step_done) begin
@@ -613,7 +627,7 @@ module mw_discipline (
           if (sol_done) begin
             valid_reg      <= sol_valid;
             bin_reg[31:0]  <= sol_bias[31:0];
-            bin_reg[63:32] <= sol_bias[63:32] + step_now;
+            bin_reg[63:32] <= sol_bias[63:32];
             period_reg     <= act_period_ms;
             if (wait_valid_reg && !edge_stb) begin
               wait_valid_reg <= 1'b0;
@@ -638,6 +652,10 @@ module mw_discipline (
         end
 
         PC_DECIDE: begin
+          // a step in the sol_done clock moves the new bias as well
+          if (step_d1_reg) begin
+            bin_reg[63:32] <= bin_reg[63:32] + step_d1_ticks_reg;
+          end
           if (!steering || valid_reg) begin
             miss_reg <= {`MW_HOLD_N_W{1'b0}};
           end else begin
@@ -867,7 +885,7 @@ module mw_discipline (
         end
 
         PC_LP_WORD: begin
-          word_reg <= {{(WORD_W - `MW_DAC_W) {1'b0}}, cfg_dac_center} + tmp_reg[WORD_W-1:0];
+          word_reg <= {{(WORD_W - `MW_DAC_W) {1'b0}}, center_reg} + tmp_reg[WORD_W-1:0];
           pc_reg   <= PC_LP_CHECK;
         end
 
@@ -910,9 +928,9 @@ module mw_discipline (
 
         PC_CLAMP: begin
           if (word_above) begin
-            dac_word_reg <= cfg_dac_max;
+            dac_word_reg <= max_reg;
           end else if (word_below) begin
-            dac_word_reg <= cfg_dac_min;
+            dac_word_reg <= min_reg;
           end else begin
             dac_word_reg <= word_reg[`MW_DAC_W-1:0];
           end
@@ -922,23 +940,26 @@ module mw_discipline (
           pc_reg     <= PC_BOOK;
         end
 
+        // book only in a clock without a step in it or pending, so the sum is complete
         PC_BOOK: begin
-          if (valid_reg) begin
-            blast_reg[31:0]  <= bin_reg[31:0];
-            blast_reg[63:32] <= bin_reg[63:32] + step_acc_reg + step_now;
-          end else begin
-            blast_reg[63:32] <= blast_reg[63:32] + step_acc_reg + step_now;
+          if (!tstep_stb && !step_d1_reg) begin
+            if (valid_reg) begin
+              blast_reg[31:0]  <= bin_reg[31:0];
+              blast_reg[63:32] <= bin_reg[63:32] + step_acc_reg;
+            end else begin
+              blast_reg[63:32] <= blast_reg[63:32] + step_acc_reg;
+            end
+            bavg_reg[63:32] <= bavg_reg[63:32] + step_acc_reg;
+            valid_prev_reg  <= valid_reg;
+            period_prev_reg <= period_reg;
+            hold_reg        <= hold_new_reg;
+            kpeff_reg       <= kpeff_new_reg;
+            done_reg        <= 1'b1;
+            dac_valid_reg   <= word_run_reg;
+            hold_evt_reg    <= auto_evt_reg;
+            sat_evt_reg     <= word_run_reg && clamp_reg;
+            pc_reg          <= PC_IDLE;
           end
-          bavg_reg[63:32] <= bavg_reg[63:32] + step_acc_reg + step_now;
-          valid_prev_reg  <= valid_reg;
-          period_prev_reg <= period_reg;
-          hold_reg        <= hold_new_reg;
-          kpeff_reg       <= kpeff_new_reg;
-          done_reg        <= 1'b1;
-          dac_valid_reg   <= word_run_reg;
-          hold_evt_reg    <= auto_evt_reg;
-          sat_evt_reg     <= word_run_reg && clamp_reg;
-          pc_reg          <= PC_IDLE;
         end
 
         // gain product: gmul(gm_gain, gm_x) into gm_x

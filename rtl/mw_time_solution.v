@@ -114,6 +114,7 @@ module mw_time_solution (
   localparam PC_WM_DIV = 6'd48;
   localparam PC_WM_RND = 6'd49;
   localparam PC_WM_NEG = 6'd50;
+  localparam PC_WM_CORR = 6'd51;
 
   integer                     i;
 
@@ -137,7 +138,7 @@ module mw_time_solution (
   // step bookkeeping
   reg     [   `MW_STEP_W-1:0] snap_reg;
   reg     [   `MW_STEP_W-1:0] win_reg;
-  reg     [   `MW_STEP_W-1:0] res_corr_reg;
+  reg     [ `MW_WEIGHT_W-1:0] weight_now;
   reg                         step_d1_reg;
   reg     [   `MW_STEP_W-1:0] step_d1_ticks_reg;
 
@@ -355,9 +356,8 @@ module mw_time_solution (
   end
 
   wire [`MW_BIAS_W-1:0] prev_this = prev_res_reg[ch_reg];
-  wire [`MW_STEP_W-1:0] step_now = tstep_stb ? tstep_ticks : {`MW_STEP_W{1'b0}};
   wire [`MW_STEP_W-1:0] step_d1 = step_d1_reg ? step_d1_ticks_reg : {`MW_STEP_W{1'b0}};
-  wire [`MW_STEP_W-1:0] win_final = win_reg + step_now;
+  wire final_now = (pc_reg == PC_FINAL) && !tstep_stb && !step_d1_reg;
   wire round_up = ({div_rem, 1'b0} >= {1'b0, wsum_reg});
 
   // arithmetic requests of each step
@@ -483,13 +483,13 @@ module mw_time_solution (
       PC_WM_LO: begin
         alu_start = !issued_reg;
         alu_op    = OP_MUL;
-        alu_a     = {{(W - `MW_WEIGHT_W) {1'b0}}, weight_reg[ch_reg]};
+        alu_a     = {{(W - `MW_WEIGHT_W) {1'b0}}, weight_now};
         alu_b     = {{(W - 32) {1'b0}}, val_reg[31:0]};
       end
       PC_WM_HI: begin
         alu_start = !issued_reg;
         alu_op    = OP_MUL;
-        alu_a     = {{(W - `MW_WEIGHT_W) {1'b0}}, weight_reg[ch_reg]};
+        alu_a     = {{(W - `MW_WEIGHT_W) {1'b0}}, weight_now};
         alu_b     = {{(W - 32) {val_reg[63]}}, val_reg[63:32]};
       end
       PC_WM_PROD: begin
@@ -542,7 +542,7 @@ module mw_time_solution (
       prev_corr_reg       <= {`MW_STEP_W{1'b0}};
       snap_reg            <= {`MW_STEP_W{1'b0}};
       win_reg             <= {`MW_STEP_W{1'b0}};
-      res_corr_reg        <= {`MW_STEP_W{1'b0}};
+      weight_now          <= {`MW_WEIGHT_W{1'b0}};
       step_d1_reg         <= 1'b0;
       step_d1_ticks_reg   <= {`MW_STEP_W{1'b0}};
       hold_d1_reg         <= 1'b0;
@@ -605,14 +605,12 @@ module mw_time_solution (
         single_ch_reg <= shd_single_ch;
       end
 
-      // kept values follow every step; the end of a valid epoch restarts the sum
-      if (!((pc_reg == PC_FINAL) && (used_reg != {NCH{1'b0}}))) begin
-        prev_corr_reg <= prev_corr_reg + step_now;
-      end
-
-      // steps while an epoch is solved
-      if (pc_reg != PC_IDLE) begin
-        win_reg <= win_reg + step_now;
+      // steps are registered first; kept values follow every step, the epoch solved sums its own
+      if (step_d1_reg) begin
+        prev_corr_reg <= prev_corr_reg + step_d1_ticks_reg;
+        if (pc_reg != PC_IDLE) begin
+          win_reg <= win_reg + step_d1_ticks_reg;
+        end
       end
 
       if (holdover && !hold_d1_reg) begin
@@ -629,8 +627,8 @@ module mw_time_solution (
         PC_IDLE: begin
           if (latch_done) begin
             ts_reg              <= meas_tick;
-            snap_reg            <= prev_corr_reg - step_d1;
-            win_reg             <= step_d1 + step_now;
+            snap_reg            <= prev_corr_reg;
+            win_reg             <= step_d1;
             mark_used_reg       <= mark_reg;
             solve_single_reg    <= single_reg;
             solve_single_ch_reg <= single_ch_reg;
@@ -912,35 +910,41 @@ module mw_time_solution (
           end
         end
 
-        // results and kept values
+        // results and kept values, in a clock without a step in it or pending
         PC_FINAL: begin
-          done_reg     <= 1'b1;
-          tick_out_reg <= ts_reg;
-          res_corr_reg <= win_final;
-          if (used_reg != {NCH{1'b0}}) begin
-            valid_out_reg <= 1'b1;
-            raw_out_reg   <= {raw_reg[63:32] + win_final, raw_reg[31:0]};
-            bias_out_reg  <= {bias_new_reg[63:32] + win_final, bias_new_reg[31:0]};
-            toffs_reg     <= toffs_new_reg;
-            used_out_reg  <= used_reg;
-            count_out_reg <= used_count;
+          if (final_now) begin
+            done_reg     <= 1'b1;
+            tick_out_reg <= ts_reg;
             for (i = 0; i < NCH; i = i + 1) begin
-              prev_res_reg[i] <= res_reg[i];
-              prev_gen_reg[i] <= gen_reg[i];
+              if (meas_reg[i]) begin
+                res_reg[i][63:32] <= res_reg[i][63:32] + win_reg;
+              end
             end
-            prev_used_reg <= used_reg;
-            prev_raw_reg  <= raw_reg;
-            prev_corr_reg <= win_final;
-            any_valid_reg <= 1'b1;
-            if (mark_used_reg && !(holdover && !hold_d1_reg)) begin
-              mark_reg <= 1'b0;
+            if (used_reg != {NCH{1'b0}}) begin
+              valid_out_reg <= 1'b1;
+              raw_out_reg   <= {raw_reg[63:32] + win_reg, raw_reg[31:0]};
+              bias_out_reg  <= {bias_new_reg[63:32] + win_reg, bias_new_reg[31:0]};
+              toffs_reg     <= toffs_new_reg;
+              used_out_reg  <= used_reg;
+              count_out_reg <= used_count;
+              for (i = 0; i < NCH; i = i + 1) begin
+                prev_res_reg[i] <= res_reg[i];
+                prev_gen_reg[i] <= gen_reg[i];
+              end
+              prev_used_reg <= used_reg;
+              prev_raw_reg  <= raw_reg;
+              prev_corr_reg <= win_reg;
+              any_valid_reg <= 1'b1;
+              if (mark_used_reg && !(holdover && !hold_d1_reg)) begin
+                mark_reg <= 1'b0;
+              end
+            end else begin
+              valid_out_reg <= 1'b0;
+              used_out_reg  <= {NCH{1'b0}};
+              count_out_reg <= {`MW_CH_W{1'b0}};
             end
-          end else begin
-            valid_out_reg <= 1'b0;
-            used_out_reg  <= {NCH{1'b0}};
-            count_out_reg <= {`MW_CH_W{1'b0}};
+            pc_reg <= PC_IDLE;
           end
-          pc_reg <= PC_IDLE;
         end
 
         // weighted mean over wm_mask into tmp
@@ -962,12 +966,16 @@ module mw_time_solution (
         end
 
         PC_WM_VAL: begin
+          val_reg    <= wm_prev_reg ? prev_this : res_this;
+          weight_now <= weight_reg[ch_reg];
+          pc_reg     <= PC_WM_CORR;
+        end
+
+        PC_WM_CORR: begin
           if (wm_prev_reg) begin
-            val_reg <= {prev_this[63:32] + snap_reg, prev_this[31:0]};
-          end else begin
-            val_reg <= res_this;
+            val_reg[63:32] <= val_reg[63:32] + snap_reg;
           end
-          wsum_reg <= wsum_reg + {{(32 - `MW_WEIGHT_W) {1'b0}}, weight_reg[ch_reg]};
+          wsum_reg <= wsum_reg + {{(32 - `MW_WEIGHT_W) {1'b0}}, weight_now};
           pc_reg   <= PC_WM_LO;
         end
 
@@ -1060,9 +1068,7 @@ module mw_time_solution (
 
   wire [`MW_BIAS_W-1:0] res_read = (res_rd_ch < NCH) ? res_reg[res_rd_ch] : {`MW_BIAS_W{1'b0}};
   wire res_in_range = (res_rd_ch < NCH);
-  wire [`MW_STEP_W-1:0] res_read_corr = (res_in_range && meas_reg[res_rd_ch]) ? res_corr_reg :
-      {`MW_STEP_W{1'b0}};
-  assign res_rd_data = {res_read[63:32] + res_read_corr, res_read[31:0]};
+  assign res_rd_data = res_read;
   assign res_rd_status = res_in_range ? {rej_reg[res_rd_ch], meas_reg[res_rd_ch],
       used_reg[res_rd_ch]} : 3'd0;
 

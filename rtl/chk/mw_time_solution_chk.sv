@@ -79,7 +79,7 @@ bind mw_time_solution mw_time_solution_chk u_mw_time_solution_chk (
     .sol_used     (sol_used),
     .sol_count    (sol_count),
     .idle         (pc_reg == PC_IDLE),
-    .final_valid  ((pc_reg == PC_FINAL) && (used_reg != '0)),
+    .final_valid  (final_now && (used_reg != '0)),
     .any_valid_reg(any_valid_reg),
     .single_reg   (solve_single_reg),
     .meas_reg     (meas_reg),
