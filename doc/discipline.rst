@@ -74,8 +74,11 @@ In every ``edge_stb`` clock the unit copies ``shd_steer``, ``shd_kp``,
 ``shd_preset_arm`` is high, ``shd_preset`` with a waiting arm flag and a
 ``preset_evt`` pulse in that clock. The waiting set becomes active at the start
 of the next epoch processing, so the arithmetic of an epoch never sees two sets
-of values. A second edge before that processing replaces the waiting values,
-except that an armed preset stays armed. The mode field is steering (0),
+of values. A copy made in the ``sol_done`` clock itself waits for the following
+processing. A second edge before that processing replaces the waiting values,
+except for the preset: its value and arm are replaced only by an edge with
+``shd_preset_arm`` high, and an edge without it leaves an armed preset armed
+with its value. The mode field is steering (0),
 holdover (1) or measure-only (2 and 3). ``DAC_CENTER``, ``DAC_MIN`` and
 ``DAC_MAX`` are registered, and the integrator bound follows them two clocks
 after a change. The other ``cfg_*`` inputs are used as they stand.
@@ -94,8 +97,8 @@ processing. The steps, in order:
 #. **Automatic holdover.** In steering mode: when v is high the miss count is
    cleared and the automatic flag is cleared. When v is low the miss count
    increases, and the automatic flag is set (with ``holdover_evt``) when
-   ``HOLD_N`` is not zero, the count reaches ``HOLD_N`` and the flag was not
-   set. In the other modes the count and the flag are cleared.
+   ``HOLD_N`` is not zero, the increased count is ``HOLD_N`` or more and the flag
+   was not set. In the other modes the count and the flag are cleared.
    The new holdover state is h' = (mode is holdover) or the automatic flag.
    Measure-only is q = mode is 2 or 3.
 #. **Gain transition.** Kp_eff' is 0 when h' or q, and the active Kp

@@ -191,7 +191,7 @@ raw bias formed on the old time scale and used later is corrected by adding
 ``D * 2^32``, wrapped. In the solution these are:
 
 * the kept residuals p and ``praw``, for every step after the epoch they come
-  from was latched,
+  from was latched, including a step in its ``sol_done`` clock,
 * the results of an epoch whose ``epoch_stb`` clock is at or before the step
   and whose ``sol_done`` comes after it (the epoch being solved).
 
