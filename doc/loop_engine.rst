@@ -101,10 +101,15 @@ Dump service
 ------------
 
 The engine serves dumps in round-robin order, one dump at a time. After reset
-the search starts at channel 0. When the engine is idle it takes the first
-channel with its ``dump_pending`` bit set, looking from the search start
-upwards and wrapping after NCH - 1. The search start then moves to the channel
-after the one taken, whether its dump is processed or dropped.
+the search starts at channel 0. In each idle clock the engine looks at the
+``dump_pending`` bits of that same clock and takes the first channel with its
+bit set, looking from the search start upwards and wrapping after NCH - 1. The
+next clock is the selection clock. The search start then moves to the channel
+after the one taken, whether its dump is processed or dropped. The engine is
+idle from the first clock after reset, in the clock after a capture clock that
+drops its dump, in the clock after a commit clock that sends no record, in the
+second clock after the last word of a record, and in every clock after an idle
+clock in which no bit was set.
 
 A service runs as follows:
 
@@ -123,19 +128,21 @@ A service runs as follows:
 5. Record clocks: a record of this dump, if any, follows from the clock after
    the commit clock, one word a clock with no gap.
 
-From the capture clock to the last record word takes at most 400 clocks, so
-twelve dumps that arrive together are all served within 4,800 clocks. The
-next selection clock is at the earliest the clock after the last record word
-(or after the commit clock, or after a dropping capture clock).
+The commit clock is the 193rd clock after the capture clock for every dump,
+because every step of the processing runs for a fixed number of clocks. The
+last record word follows at most 8 clocks later, so a service stays well
+inside the budget of 400 clocks from the capture clock to its last record
+word, and twelve dumps that arrive together are all served within 4,800
+clocks.
 
 ``m_dump_sel`` resets to 0 and holds its value between services. Only channel
 c's state is read and written during c's service.
 
-The outputs ``ch_lock``, ``ch_fll``, ``ch_bitsync`` and ``ch_cn0`` are
-registered copies of each channel's state. They change in the clock after a
-commit, and they read 0 for a channel whose ``ch_gen`` differs from the
-generation of its stored state (from one clock after ``ch_gen`` changes) or
-whose state has not been seeded since reset.
+The outputs ``ch_lock``, ``ch_fll``, ``ch_bitsync`` and ``ch_cn0`` show each
+channel's stored state. They change in the clock after a commit, and they
+read 0 in every clock in which the channel's ``ch_gen`` differs from the
+generation of its stored state, and while its state has not been seeded since
+reset.
 
 Channel state
 -------------
@@ -195,8 +202,8 @@ Channel state
      - 16-bit unsigned
      - last estimate, 0.1 dB-Hz
 
-Every flop of the state is cleared by reset, so ``valid`` is 0 for every
-channel after reset.
+Reset clears ``valid`` for every channel. The rest of the state is not reset,
+because a channel is always seeded before its state is used.
 
 Seeding
 ~~~~~~~

@@ -496,7 +496,7 @@ module mw_loop_seq #(
         mul_b = dump_qp;
       end
       S_WAIT_P: begin
-        cordic_start = !cordic_busy && prev_valid_reg;
+        cordic_start = !cordic_busy;
         cordic_x = dot_norm_reg;
         cordic_y = cross_norm_reg;
         mul_a = {cordic_angle[ANGLE_W-1], cordic_angle};
@@ -518,7 +518,7 @@ module mw_loop_seq #(
         mul_b = {{(MUL_B_W - CN0_IN_W) {cn0_q_reg[CN0_IN_W-1]}}, cn0_q_reg};
       end
       S_WAIT_F: begin
-        mul_a = prev_valid_reg ? {cordic_angle[ANGLE_W-1], cordic_angle} : {MUL_A_W{1'b0}};
+        mul_a = {cordic_angle[ANGLE_W-1], cordic_angle};
         mul_b = {2'b00, mant_f1};
       end
       S_GAIN_F2: begin
@@ -552,7 +552,7 @@ module mw_loop_seq #(
         mul_b = {{(MUL_B_W - BLK_W) {sq_reg[BLK_W-1]}}, sq_reg};
       end
       S_WAIT_AID: begin
-        div_start = !div_busy && estimate_reg && est_num_pos && est_den_pos;
+        div_start = !div_busy;
         div_numer = {est_num_reg[31:0], 16'd0};
         div_denom = est_den_reg[31:0];
       end
@@ -569,13 +569,9 @@ module mw_loop_seq #(
       done_reg <= 1'b0;
       case (step_reg)
         S_IDLE: if (start) step_reg <= S_CORDIC_E;
-        S_WAIT_E, S_WAIT_L, S_WAIT_P: if (!cordic_busy) step_reg <= step_reg + 1'b1;
-        S_WAIT_F: if (!cordic_busy || !prev_valid_reg) step_reg <= step_reg + 1'b1;
+        S_WAIT_E, S_WAIT_L, S_WAIT_P, S_WAIT_F: if (!cordic_busy) step_reg <= step_reg + 1'b1;
         S_WAIT_DLL, S_WAIT_AID: if (!div_busy) step_reg <= step_reg + 1'b1;
-        S_WAIT_CN0: begin
-          if (!estimate_reg || !est_num_pos || !est_den_pos) step_reg <= S_FINISH;
-          else if (!div_busy) step_reg <= S_CN0_TABLE;
-        end
+        S_WAIT_CN0: if (!div_busy) step_reg <= S_CN0_TABLE;
         S_GAIN_D_WAIT: step_reg <= S_TAKE_DLL;
         S_FINISH: begin
           step_reg <= S_IDLE;
@@ -714,10 +710,7 @@ module mw_loop_seq #(
       S_CN0_QQ: w_reg <= w_reg + mul_product[WIDE_W-1:0];
 
       // frequency error and the FLL products
-      S_WAIT_F: begin
-        if (!prev_valid_reg) ef_reg <= {ANGLE_W{1'b0}};
-        else if (!cordic_busy) ef_reg <= cordic_angle;
-      end
+      S_WAIT_F:  if (!cordic_busy) ef_reg <= cordic_angle;
       S_TAKE_F1: p_f1_reg <= locked_start_reg ? {FILT_W{1'b0}} : gain_scaled;
       S_TAKE_F2: begin
         p_f2_reg <= locked_start_reg ? {FILT_W{1'b0}} : gain_scaled;
@@ -841,8 +834,10 @@ module mw_loop_seq #(
         cn0_zero_reg <= (div_quot == {DIV_NUM_W{1'b0}});
       end
       S_CN0_TABLE: begin
-        if (cn0_zero_reg || cn0_sum[12]) cn0_reg <= {CN0_W{1'b0}};
-        else cn0_reg <= {{(CN0_W - 12) {1'b0}}, cn0_sum[11:0]};
+        if (estimate_reg && est_num_pos && est_den_pos) begin
+          if (cn0_zero_reg || cn0_sum[12]) cn0_reg <= {CN0_W{1'b0}};
+          else cn0_reg <= {{(CN0_W - 12) {1'b0}}, cn0_sum[11:0]};
+        end
       end
 
       // end of the dump

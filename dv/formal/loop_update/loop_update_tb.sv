@@ -1,0 +1,215 @@
+`include "mw_defs.vh"
+
+module loop_update_tb (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [2:0] new_dump,
+    input wire [2:0] restart,
+    input wire       dump_first,
+
+    input wire [ `MW_ACC_W-1:0] dump_ie,
+    input wire [ `MW_ACC_W-1:0] dump_qe,
+    input wire [ `MW_ACC_W-1:0] dump_ip,
+    input wire [ `MW_ACC_W-1:0] dump_qp,
+    input wire [ `MW_ACC_W-1:0] dump_il,
+    input wire [ `MW_ACC_W-1:0] dump_ql,
+    input wire [`MW_TICK_W-1:0] dump_tx_tick,
+    input wire [ `MW_NCO_W-1:0] dump_init_code,
+
+    input wire [`MW_GAIN_W-1:0] cfg_pll_k1,
+    input wire [`MW_GAIN_W-1:0] cfg_pll_k2,
+    input wire [`MW_GAIN_W-1:0] cfg_pll_k3,
+    input wire [`MW_GAIN_W-1:0] cfg_fll_k1,
+    input wire [`MW_GAIN_W-1:0] cfg_fll_k2,
+    input wire [`MW_GAIN_W-1:0] cfg_dll_k,
+    input wire [          31:0] cfg_lock,
+    input wire [          31:0] cfg_cn0,
+    input wire [           2:0] cfg_nav_raw
+);
+
+  localparam NCH = 3;
+  localparam GEN_W = `MW_GEN_W;
+  localparam CH_W = `MW_CH_W;
+  localparam BUDGET = 400;
+  localparam INIT_MSB = 660;
+  localparam INIT_LSB = 629;
+
+  // service states of the engine
+  localparam [2:0] SV_IDLE = 3'd0;
+  localparam [2:0] SV_SELECT = 3'd1;
+  localparam [2:0] SV_CAPTURE = 3'd2;
+  localparam [2:0] SV_RUN = 3'd3;
+  localparam [2:0] SV_COMMIT = 3'd4;
+  localparam [2:0] SV_RECORD = 3'd5;
+
+  reg init_reg = 1'b1;
+  always @(posedge clk) init_reg <= 1'b0;
+  always @(*) if (init_reg) assume (!rst_n);
+
+  // bank: generations, dump registers and their registered read mux
+  reg [NCH-1:0] pending_reg;
+  reg [GEN_W-1:0] gen_reg[0:NCH-1];
+  reg [GEN_W-1:0] dump_gen_reg[0:NCH-1];
+  reg [CH_W-1:0] sel_prev_reg;
+  wire [CH_W-1:0] dump_sel;
+  wire dump_ack;
+  wire [NCH*GEN_W-1:0] ch_gen = {gen_reg[2], gen_reg[1], gen_reg[0]};
+  wire sel_ok = sel_prev_reg < NCH;
+  wire [GEN_W-1:0] mux_gen = sel_ok ? dump_gen_reg[sel_prev_reg[1:0]] : {GEN_W{1'b0}};
+
+  // every channel's init carrier word carries its own tag, channel + 1
+  wire [`MW_NCO_W-1:0] mux_init_carr = {{(`MW_NCO_W - CH_W) {1'b0}}, sel_prev_reg} + 1'b1;
+
+  integer channel;
+  always @(posedge clk) begin
+    sel_prev_reg <= dump_sel;
+    if (!rst_n) begin
+      pending_reg <= {NCH{1'b0}};
+      for (channel = 0; channel < NCH; channel = channel + 1) begin
+        gen_reg[channel] <= {GEN_W{1'b0}};
+        dump_gen_reg[channel] <= {GEN_W{1'b0}};
+      end
+    end else begin
+      for (channel = 0; channel < NCH; channel = channel + 1) begin
+        if (new_dump[channel]) begin
+          pending_reg[channel]  <= 1'b1;
+          dump_gen_reg[channel] <= gen_reg[channel];
+        end else if (dump_ack && dump_sel == channel) begin
+          pending_reg[channel] <= 1'b0;
+        end
+        if (restart[channel]) gen_reg[channel] <= gen_reg[channel] + 1'b1;
+      end
+    end
+  end
+
+  wire                     upd_valid;
+  wire [         CH_W-1:0] upd_ch;
+  wire [        GEN_W-1:0] upd_gen;
+  wire [    `MW_NCO_W-1:0] upd_carr;
+  wire [    `MW_NCO_W-1:0] upd_code;
+  wire                     rec_valid;
+  wire                     rec_first;
+  wire [             31:0] rec_data;
+  wire [          NCH-1:0] ch_lock;
+  wire [          NCH-1:0] ch_fll;
+  wire [          NCH-1:0] ch_bitsync;
+  wire [NCH*`MW_CN0_W-1:0] ch_cn0;
+  wire [          NCH-1:0] lock_lost_evt;
+
+  mw_loop_engine #(
+      .NCH(NCH)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dump_pending    (pending_reg),
+      .m_dump_sel      (dump_sel),
+      .m_dump_ack      (dump_ack),
+      .m_dump_ie       (dump_ie),
+      .m_dump_qe       (dump_qe),
+      .m_dump_ip       (dump_ip),
+      .m_dump_qp       (dump_qp),
+      .m_dump_il       (dump_il),
+      .m_dump_ql       (dump_ql),
+      .m_dump_tx_tick  (dump_tx_tick),
+      .m_dump_gen      (mux_gen),
+      .m_dump_first    (dump_first),
+      .m_dump_init_carr(mux_init_carr),
+      .m_dump_init_code(dump_init_code),
+      .m_upd_valid     (upd_valid),
+      .m_upd_ch        (upd_ch),
+      .m_upd_gen       (upd_gen),
+      .m_upd_carr      (upd_carr),
+      .m_upd_code      (upd_code),
+      .ch_gen          (ch_gen),
+      .cfg_pll_k1      (cfg_pll_k1),
+      .cfg_pll_k2      (cfg_pll_k2),
+      .cfg_pll_k3      (cfg_pll_k3),
+      .cfg_fll_k1      (cfg_fll_k1),
+      .cfg_fll_k2      (cfg_fll_k2),
+      .cfg_dll_k       (cfg_dll_k),
+      .cfg_lock        (cfg_lock),
+      .cfg_cn0         (cfg_cn0),
+      .cfg_nav_raw     (cfg_nav_raw),
+      .m_rec_valid     (rec_valid),
+      .m_rec_first     (rec_first),
+      .m_rec_data      (rec_data),
+      .ch_lock         (ch_lock),
+      .ch_fll          (ch_fll),
+      .ch_bitsync      (ch_bitsync),
+      .ch_cn0          (ch_cn0),
+      .lock_lost_evt   (lock_lost_evt)
+  );
+
+  // open service, as seen at the ports
+  reg              open_reg;
+  reg              stale_reg;
+  reg  [ CH_W-1:0] open_ch_reg;
+  reg  [GEN_W-1:0] open_gen_reg;
+  reg  [      9:0] age_reg;
+
+  wire [GEN_W-1:0] sel_gen = (dump_sel < NCH) ? gen_reg[dump_sel[1:0]] : {GEN_W{1'b0}};
+  wire [GEN_W-1:0] open_ch_gen = (open_ch_reg < NCH) ? gen_reg[open_ch_reg[1:0]] : {GEN_W{1'b0}};
+  wire [GEN_W-1:0] upd_ch_gen = (upd_ch < NCH) ? gen_reg[upd_ch[1:0]] : {GEN_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg     <= 1'b0;
+      stale_reg    <= 1'b0;
+      open_ch_reg  <= {CH_W{1'b0}};
+      open_gen_reg <= {GEN_W{1'b0}};
+      age_reg      <= 10'd0;
+    end else if (dump_ack) begin
+      open_reg     <= (mux_gen == sel_gen);
+      stale_reg    <= 1'b0;
+      open_ch_reg  <= dump_sel;
+      open_gen_reg <= mux_gen;
+      age_reg      <= 10'd1;
+    end else begin
+      if (upd_valid) open_reg <= 1'b0;
+      if (open_reg && (open_ch_gen != open_gen_reg)) stale_reg <= 1'b1;
+      if (age_reg != 10'd1023) age_reg <= age_reg + 10'd1;
+    end
+  end
+
+  wire in_service = (dut.service_reg == SV_RUN) || (dut.service_reg == SV_COMMIT);
+  wire holds_dump = in_service || (dut.service_reg == SV_RECORD);
+  wire [`MW_NCO_W-1:0] served_tag = {{(`MW_NCO_W - CH_W) {1'b0}}, dut.channel_reg} + 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && !init_reg) begin
+      // dump service
+      assert (!dump_ack || (dump_sel < NCH && pending_reg[dump_sel[1:0]]));
+      assert (!dump_ack || !open_reg || stale_reg);
+
+      // one update per served dump, for the served channel and its generation
+      assert (!upd_valid || (open_reg && upd_ch == open_ch_reg && upd_gen == open_gen_reg));
+      assert (!upd_valid || upd_gen == upd_ch_gen);
+
+`ifdef LOOP_UPDATE_TIMING
+      assert (!(open_reg && !stale_reg) || age_reg < BUDGET);
+`endif
+
+      // state written for the served channel only, and each channel's state stays its own
+      for (channel = 0; channel < NCH; channel = channel + 1) begin
+        assert (!(dut.commit && dut.channel_onehot[channel]) || (upd_valid && upd_ch == channel));
+        assert (!dut.valid_reg[channel]
+            || dut.state_mem[channel][INIT_MSB:INIT_LSB] == channel + 1);
+      end
+
+      // service invariants
+      assert (dut.service_reg <= SV_RECORD);
+      assert ((dut.service_reg == SV_IDLE) || dut.channel_reg < NCH);
+      assert ((dut.service_reg != SV_CAPTURE) || sel_prev_reg == dut.channel_reg);
+      assert (!in_service || (open_reg && open_ch_reg == dut.channel_reg
+          && open_gen_reg == dut.gen_reg));
+      assert (!holds_dump || dut.init_carr_reg == served_tag);
+      assert ((dut.u_seq.step_reg == 7'd0 && !dut.u_seq.done_reg) || dut.service_reg == SV_RUN);
+      assert (!dut.start_reg || (dut.service_reg == SV_RUN && dut.u_seq.step_reg == 7'd0));
+      assert (!(dut.service_reg == SV_RUN && !dut.start_reg && dut.u_seq.step_reg == 7'd0)
+          || dut.u_seq.done_reg);
+      assert (!(dut.service_reg == SV_RUN && !dut.start_reg) || dut.u_seq.init_carr_reg == served_tag);
+    end
+  end
+
+endmodule

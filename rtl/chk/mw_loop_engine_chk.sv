@@ -1,0 +1,146 @@
+`include "mw_defs.vh"
+
+module mw_loop_engine_chk #(
+    parameter int NCH = `MW_NCH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [          NCH-1:0] dump_pending,
+    input logic [     `MW_CH_W-1:0] m_dump_sel,
+    input logic                     m_dump_ack,
+    input logic [    `MW_GEN_W-1:0] m_dump_gen,
+    input logic [NCH*`MW_GEN_W-1:0] ch_gen,
+
+    input logic                 m_upd_valid,
+    input logic [ `MW_CH_W-1:0] m_upd_ch,
+    input logic [`MW_GEN_W-1:0] m_upd_gen,
+
+    input logic        m_rec_valid,
+    input logic        m_rec_first,
+    input logic [31:0] m_rec_data,
+
+    input logic [NCH-1:0] lock_lost_evt,
+    input logic           commit,
+    input logic [NCH-1:0] channel_onehot
+);
+
+  localparam int GenW = `MW_GEN_W;
+  localparam int Budget = 400;
+
+  logic                 open_reg;
+  logic                 stale_reg;
+  logic [ `MW_CH_W-1:0] open_ch_reg;
+  logic [`MW_GEN_W-1:0] open_gen_reg;
+  logic [          9:0] age_reg;
+  logic [          3:0] rec_count_reg;
+  logic [          3:0] rec_length_reg;
+  logic [`MW_GEN_W-1:0] sel_gen;
+  logic [`MW_GEN_W-1:0] open_ch_gen;
+  logic [`MW_GEN_W-1:0] upd_ch_gen;
+
+  assign sel_gen     = ch_gen[m_dump_sel*GenW+:GenW];
+  assign open_ch_gen = ch_gen[open_ch_reg*GenW+:GenW];
+  assign upd_ch_gen  = ch_gen[m_upd_ch*GenW+:GenW];
+
+  // service opened by a fresh acknowledge, closed by its update
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg       <= 1'b0;
+      stale_reg      <= 1'b0;
+      open_ch_reg    <= '0;
+      open_gen_reg   <= '0;
+      age_reg        <= '0;
+      rec_count_reg  <= '0;
+      rec_length_reg <= '0;
+    end else begin
+      if (m_dump_ack) begin
+        open_reg     <= (m_dump_gen == sel_gen);
+        stale_reg    <= 1'b0;
+        open_ch_reg  <= m_dump_sel;
+        open_gen_reg <= m_dump_gen;
+        age_reg      <= 10'd1;
+      end else begin
+        if (m_upd_valid) open_reg <= 1'b0;
+        if (open_reg && (open_ch_gen != open_gen_reg)) stale_reg <= 1'b1;
+        if (age_reg != 10'd1023) age_reg <= age_reg + 10'd1;
+      end
+      if (m_rec_valid && m_rec_first) begin
+        rec_count_reg  <= 4'd1;
+        rec_length_reg <= m_rec_data[19:16];
+      end else if (m_rec_valid) begin
+        rec_count_reg <= rec_count_reg + 4'd1;
+      end
+    end
+  end
+
+  // dump service
+  a_ack_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) m_dump_ack |-> dump_pending[m_dump_sel]);
+  a_ack_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) m_dump_ack |-> !open_reg || stale_reg);
+  a_ack_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n) m_dump_ack |-> !m_rec_valid);
+
+  // one update per served dump, for the served channel and generation
+  a_update_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_upd_valid |-> open_reg && m_upd_ch == open_ch_reg && m_upd_gen == open_gen_reg);
+  a_update_current :
+  assert property (@(posedge clk) disable iff (!rst_n) m_upd_valid |-> m_upd_gen == upd_ch_gen);
+  a_update_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) open_reg && !stale_reg |-> age_reg < Budget);
+  a_lock_lost_with_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |lock_lost_evt |-> m_upd_valid && lock_lost_evt == (NCH'(1) << m_upd_ch));
+
+  // state written only for the served channel
+  for (genvar channel = 0; channel < NCH; channel++) begin : g_write
+    a_state_write_served :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit && channel_onehot[channel] |-> m_upd_valid && m_upd_ch == channel);
+  end
+
+  // records
+  a_record_after_update :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rec_first |-> m_rec_valid && $past(
+      m_upd_valid
+  ));
+  a_record_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rec_first |-> m_rec_data[31:28] != 4'd0 && (m_rec_data[19:16] == 4'd4 || m_rec_data[19:16] == 4'd8));
+  a_record_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rec_valid && !m_rec_first |-> $past(
+      m_rec_valid
+  ) && rec_count_reg < rec_length_reg);
+  a_record_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      m_rec_valid
+  ) && !m_rec_valid && $past(
+      rst_n
+  ) |-> rec_count_reg == rec_length_reg);
+  a_record_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rec_valid |-> age_reg < Budget);
+
+endmodule
+
+bind mw_loop_engine mw_loop_engine_chk #(
+    .NCH(NCH)
+) u_mw_loop_engine_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dump_pending  (dump_pending),
+    .m_dump_sel    (m_dump_sel),
+    .m_dump_ack    (m_dump_ack),
+    .m_dump_gen    (m_dump_gen),
+    .ch_gen        (ch_gen),
+    .m_upd_valid   (m_upd_valid),
+    .m_upd_ch      (m_upd_ch),
+    .m_upd_gen     (m_upd_gen),
+    .m_rec_valid   (m_rec_valid),
+    .m_rec_first   (m_rec_first),
+    .m_rec_data    (m_rec_data),
+    .lock_lost_evt (lock_lost_evt),
+    .commit        (commit),
+    .channel_onehot(channel_onehot)
+);
