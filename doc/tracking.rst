@@ -254,6 +254,9 @@ Loop words and the deadline
 ``s_upd_ch``'s pending words, and sets their valid flag, only when
 ``s_upd_gen`` equals the channel's generation in the same clock (as shown on
 ``ch_gen``). A later update replaces an earlier one that has not been loaded.
+An accepted start and an enable clear empty the pending words at the end of
+their clock, including an update accepted in that same clock, so an update
+never survives a start.
 
 At a code epoch the pending words are loaded into WC and WK if their valid
 flag is set, and the flag clears. The pending words are those of the last
@@ -305,12 +308,13 @@ channel enters the waiting mode with:
 
 The channel then runs from the first used sample whose clock s satisfies
 
-    (tick of clock s - 2 + 2 - start tick) mod 2^48 < 2^47
+    (tick of clock s - 3 + 3 - start tick) mod 2^48 < 2^47
 
 and that sample is processed as described above with the record's state.
 While the tick counts one per clock this is the first sample whose tick is at
-or after the start tick. Across a time step the tick of two clocks earlier
-decides. ``ch_running`` rises in the clock after the start sample. The
+or after the start tick. Across a time step the tick of three clocks earlier
+decides. ``ch_running`` rises in the clock after the start sample, and an
+accepted record on a running channel lowers it from clock c + 3. The
 channel's first three code words are fetched within 48 clocks of the record,
 so the start sample always finds them, unless a time step moves the tick past
 the start tick before then, in which case the start waits for the words.
@@ -329,10 +333,11 @@ Enable and generation
 
 A channel whose ``ch_enable`` bit is low processes no sample. In the first
 clock with the bit low after it was high (an enable clear), G advances by one
-(seen from the next clock), the channel becomes idle, a waiting start is
-dropped, and the pending words and pending correction become invalid. A
-pending dump stays pending with its old generation. Once the bit is high
-again the channel stays idle until a start is accepted.
+(seen from the next clock), the channel becomes idle (``ch_running`` low from
+the next clock), a waiting start is dropped, and the pending words and
+pending correction become invalid. A pending dump stays pending with its old
+generation. Once the bit is high again the channel stays idle until a start
+is accepted.
 
 G is 0 after reset and is advanced only by an accepted start and by an enable
 clear. A start and an enable clear never fall in one clock, because a start in
@@ -350,8 +355,9 @@ clock s - 2 (commands accepted up to clock s - 3), sign-extended, or zero if
 none was. That correction then leaves the pending state, unless a command
 accepted in clock s - 2 or later has replaced it, in which case the newer
 correction stays pending for the next code epoch. A start or an enable clear
-discards a pending correction. The dump at that epoch still carries the old
-X.
+discards a pending correction, including one accepted in the clock where the
+start takes effect or the enable is cleared. The dump at that epoch still
+carries the old X.
 
 Epoch latch
 -----------
@@ -378,13 +384,14 @@ of channel c at address 32 c + w. ``s_code_wr`` writes ``s_code_wdata`` to
 
 The read port is shared by fourteen requesters in round-robin order: channels
 0 to 11, the host port and the acquisition port. In each clock the arbiter
-grants the first requester at or after its pointer, the RAM reads the word in
-that clock, the data are returned in the next clock, and the pointer moves to
-the requester after the one granted. A request therefore waits for at most 13
-other grants.
+grants the first requester at or after its pointer and the pointer moves to
+the requester after the one granted. The RAM reads the word in the clock after
+the grant, and the data are returned two clocks after the grant. A request
+therefore waits for at most 13 other grants.
 
 The host port takes ``s_code_rd`` with ``s_code_addr`` in a clock in which no
-host read is outstanding, and ``s_code_rvalid`` is high for one clock with
+host read is outstanding, and can be granted in that same clock.
+``s_code_rvalid`` is high for one clock with
 ``s_code_rdata`` at most 15 clocks after that clock. The request is
 outstanding up to and including the ``s_code_rvalid`` clock, so ``s_code_rd``
 may be held high for a whole APB access. The acquisition port
@@ -393,11 +400,18 @@ same way.
 
 A channel holds the word of chip K, the following word and the last chip of
 the preceding word. When the chip index enters a new word, the channel asks
-for the word after it from the next clock on. The word arrives within 15
-clocks, while the channel needs it only after at least 30 more chip advances,
-which take at least 30 samples, or 60 clocks, because a sample advances the
-code by less than one chip. No channel ever waits for a chip. Word 31 holds chips 992 to 1022, so
-the word after word 31 is word 0.
+for the word after it from the next clock on, and the word arrives within 16
+clocks of the change. The channel needs it only after at least 30 more chip
+advances, which take at least 30 samples, or 60 clocks, because a sample
+advances the code by less than one chip. No channel ever waits for a chip.
+Word 31 holds chips 992 to 1022, so the word after word 31 is word 0.
+
+The bank keeps one written flag per code word, cleared by ``rst_n`` and set by
+``s_code_wr``. A read of a word whose flag is clear, by a channel, the host
+port or the acquisition port, makes no RAM access and returns zero, so such a
+word gives the chip value +1 for all its chips. A start on a channel whose
+code has not been written since reset is therefore taken, and tracks that
+all-zero code.
 
 A host write to a word that a running channel still has to fetch reaches the
 channel; a word already fetched keeps its old chips. The order is free, so

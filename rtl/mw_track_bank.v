@@ -101,7 +101,6 @@ module mw_track_bank (
   localparam GEN_W = `MW_GEN_W;
   localparam CHIP_W = `MW_CHIP_W;
   localparam WORD_AW = CHIP_W - 5;
-  localparam TICK_LO_W = 32;
   localparam CMP_W = 16;
   localparam START_W = 3 * NCO_W + CHIP_W + 2 * TICK_W;
   localparam [`MW_AID_REM_W:0] AID_DIV = `MW_AID_DIV;
@@ -156,25 +155,19 @@ module mw_track_bank (
     tick_hi_d2_reg <= tick_d1_reg[TICK_W-1:CMP_W];
   end
 
-  // start records: registered, then the low half of the lead, then the decision
+  // start records: registered, then the parts of the lead, then the decision
   reg host_v1_reg;
   reg [`MW_CH_W-1:0] host_ch1_reg;
   reg [START_W-1:0] host_rec1_reg;
   reg host_v2_reg;
   reg [`MW_CH_W-1:0] host_ch2_reg;
   reg [START_W-1:0] host_rec2_reg;
-  reg [CMP_W-1:6] host_lead_lo_reg;
-  reg host_lead_borrow_reg;
-  reg [TICK_W-1:CMP_W] host_tick_hi_reg;
   reg ho_v1_reg;
   reg [`MW_CH_W-1:0] ho_ch1_reg;
   reg [START_W-1:0] ho_rec1_reg;
   reg ho_v2_reg;
   reg [`MW_CH_W-1:0] ho_ch2_reg;
   reg [START_W-1:0] ho_rec2_reg;
-  reg [CMP_W-1:6] ho_lead_lo_reg;
-  reg ho_lead_borrow_reg;
-  reg [TICK_W-1:CMP_W] ho_tick_hi_reg;
   reg host_collide1_reg;
   reg host_collide2_reg;
 
@@ -182,11 +175,6 @@ module mw_track_bank (
     s_start_carr, s_start_code, s_start_chip, s_start_frac, s_start_tx_tick, s_start_tick
   };
   wire [START_W-1:0] ho_rec = {s_ho_carr, s_ho_code, s_ho_chip, s_ho_frac, s_ho_tx_tick, s_ho_tick};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CMP_W:0] host_lead_lo = {1'b0, host_rec1_reg[CMP_W-1:0]} - {1'b0, tick_d1_reg[CMP_W-1:0]};
-  wire [CMP_W:0] ho_lead_lo = {1'b0, ho_rec1_reg[CMP_W-1:0]} - {1'b0, tick_d1_reg[CMP_W-1:0]};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always @(posedge clk) begin
     if (!rst_n) begin
       host_v1_reg <= 1'b0;
@@ -206,45 +194,29 @@ module mw_track_bank (
     host_rec1_reg <= host_rec;
     host_ch2_reg <= host_ch1_reg;
     host_rec2_reg <= host_rec1_reg;
-    host_lead_lo_reg <= host_lead_lo[CMP_W-1:6];
-    host_lead_borrow_reg <= host_lead_lo[CMP_W];
-    host_tick_hi_reg <= tick_d1_reg[TICK_W-1:CMP_W];
     ho_ch1_reg <= s_ho_ch;
     ho_rec1_reg <= ho_rec;
     ho_ch2_reg <= ho_ch1_reg;
     ho_rec2_reg <= ho_rec1_reg;
-    ho_lead_lo_reg <= ho_lead_lo[CMP_W-1:6];
-    ho_lead_borrow_reg <= ho_lead_lo[CMP_W];
-    ho_tick_hi_reg <= tick_d1_reg[TICK_W-1:CMP_W];
     host_collide1_reg <= s_start_valid && s_ho_valid && (s_start_ch == s_ho_ch);
     host_collide2_reg <= host_collide1_reg;
   end
 
-  // lead check: middle half with the low borrow, high part by carry select
-  function lead_ok;
-    input [TICK_W-1:CMP_W] start_tick;
-    input [TICK_W-1:CMP_W] now_hi;
-    input [CMP_W-1:6] lead_lo;
-    input lead_borrow;
-    reg [TICK_LO_W-CMP_W:0] mid;
-    reg [TICK_W-TICK_LO_W-1:0] hi0;
-    reg [TICK_W-TICK_LO_W-1:0] hi1;
-    reg [TICK_W-TICK_LO_W-1:0] hi;
-    begin
-      mid = {1'b0, start_tick[TICK_LO_W-1:CMP_W]} - {1'b0, now_hi[TICK_LO_W-1:CMP_W]} -
-          {{(TICK_LO_W - CMP_W) {1'b0}}, lead_borrow};
-      hi0 = start_tick[TICK_W-1:TICK_LO_W] - now_hi[TICK_W-1:TICK_LO_W];
-      hi1 = start_tick[TICK_W-1:TICK_LO_W] + ~now_hi[TICK_W-1:TICK_LO_W];
-      hi = mid[TICK_LO_W-CMP_W] ? hi1 : hi0;
-      lead_ok = !hi[TICK_W-TICK_LO_W-1] && ((|hi) || (|mid[TICK_LO_W-CMP_W-1:0]) || (|lead_lo));
-    end
-  endfunction
+  wire host_ok;
+  wire ho_ok;
 
-  wire host_ok = lead_ok(
-      host_rec2_reg[TICK_W-1:CMP_W], host_tick_hi_reg, host_lead_lo_reg, host_lead_borrow_reg
+  mw_track_lead u_host_lead (
+      .clk       (clk),
+      .start_tick(host_rec1_reg[TICK_W-1:0]),
+      .now       (tick_d1_reg),
+      .ok        (host_ok)
   );
-  wire ho_ok = lead_ok(
-      ho_rec2_reg[TICK_W-1:CMP_W], ho_tick_hi_reg, ho_lead_lo_reg, ho_lead_borrow_reg
+
+  mw_track_lead u_ho_lead (
+      .clk       (clk),
+      .start_tick(ho_rec1_reg[TICK_W-1:0]),
+      .now       (tick_d1_reg),
+      .ok        (ho_ok)
   );
 
   wire [NCH-1:0] waiting_host;
@@ -284,41 +256,34 @@ module mw_track_bank (
   wire [NREQ-1:0] rd_gnt;
   wire [NCH*WORD_AW-1:0] ch_code_addr;
   wire [31:0] ram_rd_data;
+  wire [31:0] code_rd_data;
 
   reg host_req_reg;
-  reg host_busy_reg;
   reg [`MW_CODE_AW-1:0] host_addr_reg;
   reg acq_req_reg;
-  reg acq_busy_reg;
   reg [`MW_CODE_AW-1:0] acq_addr_reg;
+  reg [NREQ-1:0] gnt1_reg;
+
+  wire host_out = host_req_reg || gnt1_reg[REQ_HOST];
+  wire acq_out = acq_req_reg || gnt1_reg[REQ_ACQ];
+  wire host_take = s_code_rd && !host_out;
+  wire acq_take = s_acq_rd && !acq_out;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      host_req_reg  <= 1'b0;
-      host_busy_reg <= 1'b0;
-      acq_req_reg   <= 1'b0;
-      acq_busy_reg  <= 1'b0;
+      host_req_reg <= 1'b0;
+      acq_req_reg  <= 1'b0;
     end else begin
-      host_busy_reg <= rd_gnt[REQ_HOST];
-      acq_busy_reg  <= rd_gnt[REQ_ACQ];
-      if (rd_gnt[REQ_HOST]) begin
-        host_req_reg <= 1'b0;
-      end else if (s_code_rd && !host_req_reg && !host_busy_reg) begin
-        host_req_reg <= 1'b1;
-      end
-      if (rd_gnt[REQ_ACQ]) begin
-        acq_req_reg <= 1'b0;
-      end else if (s_acq_rd && !acq_req_reg && !acq_busy_reg) begin
-        acq_req_reg <= 1'b1;
-      end
+      host_req_reg <= (host_req_reg && !rd_gnt[REQ_HOST]) || host_take;
+      acq_req_reg  <= (acq_req_reg && !rd_gnt[REQ_ACQ]) || acq_take;
     end
   end
 
   always @(posedge clk) begin
-    if (s_code_rd && !host_req_reg && !host_busy_reg) begin
+    if (host_take) begin
       host_addr_reg <= s_code_addr;
     end
-    if (s_acq_rd && !acq_req_reg && !acq_busy_reg) begin
+    if (acq_take) begin
       acq_addr_reg <= s_acq_addr;
     end
   end
@@ -353,6 +318,44 @@ module mw_track_bank (
     end
   end
 
+  // a word not written since reset reads as zero without a ram access, so no
+  // ram word is read before it is written
+  reg [`MW_CODE_WORDS-1:0] code_written_reg;
+  reg written1_reg;
+  reg host_written_reg;
+  reg acq_written_reg;
+  wire [NREQ-1:0] req_written;
+  wire host_written_now = (s_code_addr < `MW_CODE_WORDS) && code_written_reg[s_code_addr];
+  wire acq_written_now = (s_acq_addr < `MW_CODE_WORDS) && code_written_reg[s_acq_addr];
+  assign req_written[REQ_HOST] = host_written_reg;
+  assign req_written[REQ_ACQ]  = acq_written_reg;
+  wire rd_written = |(rd_gnt & req_written);
+
+  always @(posedge clk) begin
+    if (host_take) begin
+      host_written_reg <= host_written_now;
+    end
+    if (acq_take) begin
+      acq_written_reg <= acq_written_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      code_written_reg <= {`MW_CODE_WORDS{1'b0}};
+      written1_reg <= 1'b0;
+      gnt1_reg <= {NREQ{1'b0}};
+    end else begin
+      written1_reg <= rd_written;
+      gnt1_reg <= rd_gnt;
+      if (s_code_wr && (s_code_addr < `MW_CODE_WORDS)) begin
+        code_written_reg[s_code_addr] <= 1'b1;
+      end
+    end
+  end
+
+  assign code_rd_data = written1_reg ? ram_rd_data : 32'd0;
+
   mw_ram_2p #(
       .DEPTH     (`MW_CODE_DEPTH),
       .WIDTH     (32),
@@ -362,15 +365,15 @@ module mw_track_bank (
       .wr_en  (s_code_wr),
       .wr_addr(s_code_addr),
       .wr_data(s_code_wdata),
-      .rd_en  (|rd_gnt),
+      .rd_en  (rd_written),
       .rd_addr(rd_addr),
       .rd_data(ram_rd_data)
   );
 
-  assign s_code_rvalid = host_busy_reg;
-  assign s_code_rdata  = ram_rd_data;
-  assign s_acq_rvalid  = acq_busy_reg;
-  assign s_acq_rdata   = ram_rd_data;
+  assign s_code_rvalid = gnt1_reg[REQ_HOST];
+  assign s_code_rdata  = code_rd_data;
+  assign s_acq_rvalid  = gnt1_reg[REQ_ACQ];
+  assign s_acq_rdata   = code_rd_data;
 
   // channels
   wire [NCH-1:0] dump_ack;
@@ -400,6 +403,8 @@ module mw_track_bank (
       wire upd_we = s_upd_valid && (s_upd_ch == c) && (s_upd_gen == channel_gen);
       wire txc_we = s_txc_valid && (s_txc_ch == c) && (s_txc_gen == channel_gen);
       wire [START_W-1:0] start_rec = load_host[c] ? host_rec2_reg : ho_rec2_reg;
+      localparam integer CH_VALUE = c;
+      localparam [`MW_CH_W-1:0] CH_INDEX = CH_VALUE[`MW_CH_W-1:0];
       localparam integer SEED_VALUE = SEED_BASE + SEED_STEP * (c + 1);
       localparam [30:0] SEED = SEED_VALUE[30:0];
 
@@ -433,7 +438,7 @@ module mw_track_bank (
           .m_code_req     (rd_req[c]),
           .m_code_addr    (ch_code_addr[c*WORD_AW+:WORD_AW]),
           .m_code_gnt     (rd_gnt[c]),
-          .code_rdata     (ram_rd_data),
+          .code_rdata     (code_rd_data),
           .dump_ack       (dump_ack[c]),
           .dump_pending   (dump_pending[c]),
           .dump_ie        (ch_dump_ie[c*ACC_W+:ACC_W]),
@@ -462,6 +467,7 @@ module mw_track_bank (
       );
 
       assign dump_ack[c] = s_dump_ack && (s_dump_sel == c);
+      assign req_written[c] = code_written_reg[{CH_INDEX, ch_code_addr[c*WORD_AW+:WORD_AW]}];
     end
   endgenerate
 

@@ -151,7 +151,8 @@ module mw_track_channel #(
   reg tx_next_tag_reg;
 
   // start tick comparison pipeline
-  reg [CMP_W-1:1] since_lo_reg;
+  reg [CMP_W-1:0] since_lo_reg;
+  reg start_due_reg;
   reg since_borrow_reg;
 
   // correlators
@@ -182,7 +183,7 @@ module mw_track_channel #(
   reg [1:0] rd_dest_reg;
   reg rd_drop_reg;
 
-  // start condition: the tick two clocks back, plus two, against the start tick
+  // start condition: the tick three clocks back, plus three, against the start tick
   wire [CMP_W:0] since_lo = {1'b0, tick_lo_d1} - {1'b0, start_tick_reg[CMP_W-1:0]};
   wire [TICK_LO_W-CMP_W:0] since_mid = {1'b0, tick_hi_d2[TICK_LO_W-1:CMP_W]} -
       {1'b0, start_tick_reg[TICK_LO_W-1:CMP_W]} - {{(TICK_LO_W - CMP_W) {1'b0}}, since_borrow_reg};
@@ -190,10 +191,10 @@ module mw_track_channel #(
   wire [TICK_HI_W-1:0] since_hi1 = tick_hi_d2[TICK_W-1:TICK_LO_W] + ~start_tick_reg[TICK_W-1:TICK_LO_W];
   wire [TICK_HI_W-1:0] since_hi = since_mid[TICK_LO_W-CMP_W] ? since_hi1 : since_hi0;
   wire since_ones = &{since_hi, since_mid[TICK_LO_W-CMP_W-1:0], since_lo_reg[CMP_W-1:2]};
-  wire start_due = !since_hi[TICK_HI_W-1] || (since_ones && since_lo_reg[1]);
+  wire start_due = !since_hi[TICK_HI_W-1] || (since_ones && (since_lo_reg[1:0] != 2'b00));
 
   wire enable_clear = enable_reg && !enable;
-  wire start_now = (mode_reg == MODE_WAIT) && start_due && init_ready_reg;
+  wire start_now = (mode_reg == MODE_WAIT) && start_due_reg && init_ready_reg;
   wire advance = smp_valid && enable && !start_load && ((mode_reg == MODE_RUN) || start_now);
 
   // Both NCOs add in two halves, the low half in the sample's clock and the high half in the
@@ -428,7 +429,8 @@ module mw_track_channel #(
 
   // start tick comparison
   always @(posedge clk) begin
-    since_lo_reg <= since_lo[CMP_W-1:1];
+    since_lo_reg <= since_lo[CMP_W-1:0];
+    start_due_reg <= start_due;
     since_borrow_reg <= since_lo[CMP_W];
   end
 
@@ -515,9 +517,7 @@ module mw_track_channel #(
       meas_cyc_reg <= carr_cyc_reg + {{(CYC_W - 1) {1'b0}}, carr_cyc_carry_reg};
       meas_phase_reg <= carr_phase_reg;
     end
-  end
-
-  // code fetch: three words after a start, then one word ahead
+  end  // code fetch: three words after a start, then one word ahead
   wire enter_word = chip_move && word_last;
   wire [WORD_AW-1:0] start_word = start_chip[CHIP_W-1:5];
   wire [WORD_AW-1:0] entered_word = chip_inc_reg[CHIP_W-1:5];
@@ -531,7 +531,6 @@ module mw_track_channel #(
     end else begin
       rd_busy_reg <= m_code_gnt;
       rd_drop_reg <= m_code_gnt && (start_load || !enable);
-
       if (!enable) begin
         req_reg <= 1'b0;
         init_ready_reg <= 1'b0;
@@ -553,9 +552,7 @@ module mw_track_channel #(
   end
 
   always @(posedge clk) begin
-    if (m_code_gnt) begin
-      rd_dest_reg <= req_dest_reg;
-    end
+    rd_dest_reg <= req_dest_reg;
     if (start_load) begin
       req_dest_reg  <= DEST_PREV;
       req_addr_reg  <= start_word - WORD_ONE;

@@ -12,9 +12,8 @@ module mw_track_bank_chk #(
     input logic s_code_rvalid,
     input logic s_acq_rvalid,
     input logic host_req_reg,
-    input logic host_busy_reg,
+    input logic [NREQ-1:0] gnt1_reg,
     input logic acq_req_reg,
-    input logic acq_busy_reg,
 
     input logic epoch_stb,
     input logic latch_done,
@@ -27,9 +26,14 @@ module mw_track_bank_chk #(
   localparam WAIT_MAX = NREQ;
   localparam HOST_MAX = NREQ + 1;
 
-  logic [4:0] wait_count [NREQ];
+  logic [4:0] wait_count[NREQ];
   logic [4:0] host_count;
   logic [4:0] acq_count;
+  logic host_out;
+  logic acq_out;
+
+  assign host_out = host_req_reg || gnt1_reg[NREQ-2];
+  assign acq_out  = acq_req_reg || gnt1_reg[NREQ-1];
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < NREQ; i++) begin
@@ -42,12 +46,12 @@ module mw_track_bank_chk #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || s_code_rvalid || !(host_req_reg || host_busy_reg)) begin
+    if (!rst_n || s_code_rvalid || !host_out) begin
       host_count <= '0;
     end else if (host_count != '1) begin
       host_count <= host_count + 5'd1;
     end
-    if (!rst_n || s_acq_rvalid || !(acq_req_reg || acq_busy_reg)) begin
+    if (!rst_n || s_acq_rvalid || !acq_out) begin
       acq_count <= '0;
     end else if (acq_count != '1) begin
       acq_count <= acq_count + 5'd1;
@@ -71,13 +75,13 @@ module mw_track_bank_chk #(
 
   // host and acquisition reads answered in bound
   a_host_answer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      host_req_reg || host_busy_reg |-> host_count < HOST_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) host_out |-> host_count < HOST_MAX);
   a_acq_answer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acq_req_reg || acq_busy_reg |-> acq_count < HOST_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) acq_out |-> acq_count < HOST_MAX);
   a_host_one_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) !(host_req_reg && host_busy_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) !(host_req_reg && gnt1_reg[NREQ-2]));
+  a_acq_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) !(acq_req_reg && gnt1_reg[NREQ-1]));
 
   // strobes and remainder
   a_latch_done :
@@ -96,9 +100,8 @@ bind mw_track_bank mw_track_bank_chk u_mw_track_bank_chk (
     .s_code_rvalid(s_code_rvalid),
     .s_acq_rvalid (s_acq_rvalid),
     .host_req_reg (host_req_reg),
-    .host_busy_reg(host_busy_reg),
+    .gnt1_reg     (gnt1_reg),
     .acq_req_reg  (acq_req_reg),
-    .acq_busy_reg (acq_busy_reg),
     .epoch_stb    (epoch_stb),
     .latch_done   (latch_done),
     .aid_rem_reg  (aid_rem_reg),
