@@ -28,8 +28,10 @@ module tb_timing;
   localparam int SAMPLE_SPACING = 5;
   localparam longint TICKS_PER_MS = 81840;
 
+  localparam int CLOCK_PERIOD = 10;
+
   logic clk = 0;
-  always #5 clk = ~clk;
+  always #(CLOCK_PERIOD / 2) clk = ~clk;
 
   logic rst_n = 0;
 
@@ -549,10 +551,10 @@ module tb_timing;
         run_req = 0;
         disc_done = 0;
       end
-      while (clock < next_clock) begin
-        @(negedge clk);
-        #1;
-      end
+      // one timed wait to the falling edge of the next stimulus clock
+      if (next_clock > clock) #(CLOCK_PERIOD * (next_clock - clock));
+      if (clock != next_clock) $fatal(1, "stimulus of clock %0d applied in clock %0d", next_clock,
+                                      clock);
       apply_stimulus();
     end
     @(posedge clk);
