@@ -68,9 +68,9 @@ Channel state
      - 2
      - idle, waiting for the start tick, or running
 
-A channel processes a sample when ``ch_enable`` is high for it in clock s and
-it is running, or it is waiting and the sample's tick is at or after its start
-tick (the start sample). Idle and waiting channels change no NCO, LFSR or sum.
+A channel processes a used sample when ``ch_enable`` is high for it in clock s
+and it is running, or it is waiting and the start condition of Starts holds
+(the start sample). Idle and waiting channels change no NCO, LFSR or sum.
 
 Order of operations in a sample
 -------------------------------
@@ -123,8 +123,8 @@ index advances: K becomes K + 1, or 0 when K is 1022. The advance from 1022 to
 0 is the code epoch. A code period is therefore 1023 chips of 2^32 fraction
 units, and at most one chip advance happens in a sample.
 
-At each code epoch X advances by 81,840, plus the pending correction if one
-is valid (see Transmit-epoch correction), modulo 2^48.
+At each code epoch X advances by 81,840, plus a pending correction as
+Transmit-epoch correction states, modulo 2^48.
 
 Replica and dither
 ------------------
