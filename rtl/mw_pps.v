@@ -23,15 +23,18 @@ module mw_pps (
 
   localparam CNT_W = 7;
   localparam PROD_W = 82;
+  localparam HALF_PROD_W = 66;
   localparam HALF_W = 26;
   localparam [CNT_W-1:0] C_START = 7'd1;
   localparam [CNT_W-1:0] C_EDGE_HI = 7'd2;
-  localparam [CNT_W-1:0] C_ROUND = 7'd50;
+  localparam [CNT_W-1:0] C_JOIN = 7'd50;
+  localparam [CNT_W-1:0] C_ROUND = 7'd54;
+  localparam [CNT_W-1:0] C_TICK_SNAP = 7'd60;
   localparam [CNT_W-1:0] C_LATE_LO = 7'd61;
   localparam [CNT_W-1:0] C_LATE_HI = 7'd62;
   localparam [CNT_W-1:0] C_POST = 7'd63;
   localparam [31:0] TICK_PS = 32'hbeeb_daf7;
-  localparam [31:0] LATE_LIMIT = 32'd81843;
+  localparam [31:0] LATE_LIMIT = 32'd81844;
   localparam [HALF_W-1:0] TICKS_PER_HALF_MS = 26'd40920;
 
   // target intake and computation sequence
@@ -100,58 +103,109 @@ module mw_pps (
     end
   end
 
-  // correction in ps: frac read as signed times the tick length
-  wire [PROD_W-1:0] product;
+  // correction in ps: frac read as signed times the tick length, with the
+  // constant split in 16-bit halves to keep each serial add short
+  wire [HALF_PROD_W-1:0] product_lo;
+  wire [HALF_PROD_W-1:0] product_hi;
+  wire                   mul_start = busy_reg && (count_reg == C_START);
 
   mw_timebase_mul #(
-      .A_W     (33),
+      .A_W     (17),
       .B_W     (`MW_TFRAC_W),
       .B_SIGNED(1)
-  ) u_mul_ps (
+  ) u_mul_ps_lo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .start  (busy_reg && (count_reg == C_START)),
-      .a      ({1'b0, TICK_PS}),
+      .start  (mul_start),
+      .a      ({1'b0, TICK_PS[15:0]}),
       .b      (target_frac_reg),
-      .product(product)
+      .product(product_lo)
   );
 
+  mw_timebase_mul #(
+      .A_W     (17),
+      .B_W     (`MW_TFRAC_W),
+      .B_SIGNED(1)
+  ) u_mul_ps_hi (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (mul_start),
+      .a      ({1'b0, TICK_PS[31:16]}),
+      .b      (target_frac_reg),
+      .product(product_hi)
+  );
+
+  // halves joined one 32-bit limb a clock, shifted down so the adder reads
+  // its operands straight from registers
+  reg [95:0] join_x_reg;
+  reg [95:0] join_y_reg;
+  reg [PROD_W-1:0] product_reg;
+  reg join_carry_reg;
+  wire join_load = busy_reg && (count_reg == C_JOIN);
+  wire join_active = busy_reg && (count_reg > C_JOIN) && (count_reg < C_ROUND);
+  wire [1:0] join_index = count_reg[1:0] - C_JOIN[1:0] - 2'd1;
+  wire [          32:0] join_sum = {1'b0, join_x_reg[31:0]} + {1'b0, join_y_reg[31:0]} + {32'd0, join_carry_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      join_x_reg     <= 96'd0;
+      join_y_reg     <= 96'd0;
+      product_reg    <= {PROD_W{1'b0}};
+      join_carry_reg <= 1'b0;
+    end else if (join_load) begin
+      join_x_reg     <= {{(96 - HALF_PROD_W) {product_lo[HALF_PROD_W-1]}}, product_lo};
+      join_y_reg     <= {{(80 - HALF_PROD_W) {product_hi[HALF_PROD_W-1]}}, product_hi, 16'd0};
+      join_carry_reg <= 1'b0;
+    end else if (join_active) begin
+      join_x_reg     <= {32'd0, join_x_reg[95:32]};
+      join_y_reg     <= {32'd0, join_y_reg[95:32]};
+      join_carry_reg <= join_sum[32];
+      case (join_index)
+        2'd0: product_reg[31:0] <= join_sum[31:0];
+        2'd1: product_reg[63:32] <= join_sum[31:0];
+        default: product_reg[PROD_W-1:64] <= join_sum[PROD_W-65:0];
+      endcase
+    end
+  end
+
   reg  [`MW_CORR_PS_W-1:0] ps_reg;
-  wire                     ps_negative = product[PROD_W-1];
-  wire                     ps_half = product[65];
-  wire                     ps_rest = |product[64:0];
+  wire                     ps_negative = product_reg[PROD_W-1];
+  wire                     ps_half = product_reg[65];
+  wire                     ps_rest = |product_reg[64:0];
   wire                     ps_up = ps_negative ? (ps_half && ps_rest) : ps_half;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ps_reg <= {`MW_CORR_PS_W{1'b0}};
     end else if (busy_reg && (count_reg == C_ROUND)) begin
-      ps_reg <= product[81:66] + {15'd0, ps_up};
+      ps_reg <= product_reg[81:66] + {15'd0, ps_up};
     end
   end
 
   // lateness against T, two limbs
   reg  [31:0] ahead_lo_reg;
   reg         ahead_borrow_reg;
-  reg  [15:0] tick_hi_snap_reg;
+  reg  [47:0] tick_snap_reg;
   reg  [15:0] ahead_hi_reg;
-  wire [32:0] ahead_lo_sum = {1'b0, edge_lo_reg} - {1'b0, tick[31:0]};
+  wire [32:0] ahead_lo_sum = {1'b0, edge_lo_reg} - {1'b0, tick_snap_reg[31:0]};
   wire        late = ahead_hi_reg[15] || ((ahead_hi_reg == 16'd0) && (ahead_lo_reg < LATE_LIMIT));
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ahead_lo_reg     <= 32'd0;
       ahead_borrow_reg <= 1'b0;
-      tick_hi_snap_reg <= 16'd0;
+      tick_snap_reg    <= 48'd0;
       ahead_hi_reg     <= 16'd0;
     end else if (busy_reg) begin
+      if (count_reg == C_TICK_SNAP) begin
+        tick_snap_reg <= tick;
+      end
       if (count_reg == C_LATE_LO) begin
         ahead_lo_reg     <= ahead_lo_sum[31:0];
         ahead_borrow_reg <= ahead_lo_sum[32];
-        tick_hi_snap_reg <= tick[47:32];
       end
       if (count_reg == C_LATE_HI) begin
-        ahead_hi_reg <= edge_hi_reg - tick_hi_snap_reg - {15'd0, ahead_borrow_reg};
+        ahead_hi_reg <= edge_hi_reg - tick_snap_reg[47:32] - {15'd0, ahead_borrow_reg};
       end
     end
   end

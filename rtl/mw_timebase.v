@@ -46,11 +46,12 @@ module mw_timebase (
     output wire [`MW_STEP_W-1:0] tstep_ticks
 );
 
-  localparam DIST_W = 36;
+  localparam DIST_W = 33;
   localparam OFS_W = 96;
   localparam FORM_W = 8;
   localparam RP_W = 76;
-  localparam PS_PROD_W = 84;
+  localparam PS_LO_W = 69;
+  localparam PS_HI_W = 68;
   localparam PTICK_W = 27;
   localparam QUARTER_W = 25;
 
@@ -58,20 +59,22 @@ module mw_timebase (
   localparam [PTICK_W-1:0] TICKS_PER_MS = 27'd81840;
   localparam [QUARTER_W-1:0] TICKS_PER_QUARTER_MS = 25'd20460;
   localparam [QUARTER_W-1:0] SETTLE_MARGIN = 25'd82096;
-  localparam [DIST_W-1:0] AHEAD_MIN = 36'd130;
+  localparam [7:0] AHEAD_MIN = 8'd130;
   localparam [50:0] PS_TO_TICK = 51'h5_5d0c_1f9e_0006;
 
   // formation schedule, clocks after the start
   localparam [FORM_W-1:0] F_MUL = 8'd1;
   localparam [FORM_W-1:0] F_ADD_RP = 8'd66;
-  localparam [FORM_W-1:0] F_SUB_CABLE = 8'd69;
-  localparam [FORM_W-1:0] F_ADD_USER = 8'd72;
-  localparam [FORM_W-1:0] F_CMP_HIGH = 8'd75;
-  localparam [FORM_W-1:0] F_CMP_LOW = 8'd78;
-  localparam [FORM_W-1:0] F_CLAMP = 8'd81;
-  localparam [FORM_W-1:0] F_TARGET_LO = 8'd82;
-  localparam [FORM_W-1:0] F_TARGET_HI = 8'd83;
-  localparam [FORM_W-1:0] F_EDGE_OFS = 8'd84;
+  localparam [FORM_W-1:0] F_SUB_CABLE_HI = 8'd69;
+  localparam [FORM_W-1:0] F_SUB_CABLE_LO = 8'd72;
+  localparam [FORM_W-1:0] F_ADD_USER_HI = 8'd75;
+  localparam [FORM_W-1:0] F_ADD_USER_LO = 8'd78;
+  localparam [FORM_W-1:0] F_CMP_HIGH = 8'd81;
+  localparam [FORM_W-1:0] F_CMP_LOW = 8'd84;
+  localparam [FORM_W-1:0] F_CLAMP = 8'd87;
+  localparam [FORM_W-1:0] F_TARGET_LO = 8'd88;
+  localparam [FORM_W-1:0] F_TARGET_HI = 8'd89;
+  localparam [FORM_W-1:0] F_EDGE_OFS = 8'd90;
   localparam [FORM_W-1:0] F_AHEAD = 8'd126;
   localparam [FORM_W-1:0] F_SEND = 8'd127;
   localparam [FORM_W-1:0] F_END = 8'd128;
@@ -126,24 +129,28 @@ module mw_timebase (
 
   wire              step_now = edge_stb && shd_step_arm && running_reg;
 
-  // tick counter; the high part picks from neighbours kept one apart so that
-  // a step never chains the 32-bit low sum into a high-part adder
+  // tick counter; the high part of a stepped tick is picked from registers
+  // that already hold its neighbours, so a step never chains the 32-bit low
+  // sum into a high-part adder
   reg  [      31:0] tick_lo_reg;
   reg  [      15:0] tick_hi_reg;
   reg  [      15:0] hi_plus_reg;
   reg  [      15:0] hi_minus_reg;
+  reg  [      15:0] hi_plus2_reg;
+  reg  [      15:0] hi_minus2_reg;
 
   wire              lo_carry = &tick_lo_reg;
   wire [      32:0] step_sum = {1'b0, tick_lo_reg} + {1'b0, shd_step} + 33'd1;
-  wire [      15:0] hi_plus2 = hi_plus_reg + 16'd1;
-  wire [      15:0] hi_minus2 = hi_minus_reg - 16'd1;
+  wire [      15:0] hi_count_next = lo_carry ? hi_plus_reg : tick_hi_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tick_lo_reg  <= 32'd0;
-      tick_hi_reg  <= 16'd0;
-      hi_plus_reg  <= 16'd1;
-      hi_minus_reg <= 16'hffff;
+      tick_lo_reg   <= 32'd0;
+      tick_hi_reg   <= 16'd0;
+      hi_plus_reg   <= 16'd1;
+      hi_minus_reg  <= 16'hffff;
+      hi_plus2_reg  <= 16'd2;
+      hi_minus2_reg <= 16'hfffe;
     end else if (step_now) begin
       tick_lo_reg <= step_sum[31:0];
       case ({
@@ -151,13 +158,13 @@ module mw_timebase (
       })
         2'b01: begin
           tick_hi_reg  <= hi_plus_reg;
-          hi_plus_reg  <= hi_plus2;
+          hi_plus_reg  <= hi_plus2_reg;
           hi_minus_reg <= tick_hi_reg;
         end
         2'b10: begin
           tick_hi_reg  <= hi_minus_reg;
           hi_plus_reg  <= tick_hi_reg;
-          hi_minus_reg <= hi_minus2;
+          hi_minus_reg <= hi_minus2_reg;
         end
         default: begin
         end
@@ -166,9 +173,12 @@ module mw_timebase (
       tick_lo_reg <= tick_lo_reg + 32'd1;
       if (lo_carry) begin
         tick_hi_reg  <= hi_plus_reg;
-        hi_plus_reg  <= hi_plus2;
+        hi_plus_reg  <= hi_plus_reg + 16'd1;
         hi_minus_reg <= tick_hi_reg;
       end
+      // the plus-two and minus-two copies trail by a clock; steps are far apart
+      hi_plus2_reg  <= hi_count_next + 16'd2;
+      hi_minus2_reg <= hi_count_next - 16'd2;
     end
   end
 
@@ -265,8 +275,9 @@ module mw_timebase (
 
   // boundary and distance to it
 
-  wire [DIST_W-1:0] settle_thr_w = {{(DIST_W - QUARTER_W) {1'b0}}, settle_thr_reg};
-  wire dist_short = $signed(dist_reg) < $signed(settle_thr_w);
+  // the threshold is below 2^25, so only the low bits need a compare
+  wire dist_short = dist_reg[DIST_W-1] || ((dist_reg[DIST_W-2:QUARTER_W] == {(DIST_W - 1 - QUARTER_W) {1'b0}}) &&
+                                           (dist_reg[QUARTER_W-1:0] < settle_thr_reg));
   wire               bnd_reached = init_wait_reg ? (tick == {bnd_hi_reg, bnd_lo_reg}) :
                                    (dist_reg[DIST_W-1] || (dist_reg == {DIST_W{1'b0}}));
   wire epoch_fire = running_reg && due_reg && smp_valid_reg && bnd_reached && !recheck_reg;
@@ -278,7 +289,9 @@ module mw_timebase (
 
   wire [DIST_W-1:0] step_ext = {{(DIST_W - `MW_STEP_W) {shd_step[`MW_STEP_W-1]}}, shd_step};
   // both sums are formed ahead of the compare so that it only selects
-  wire [DIST_W-1:0] dist_count = dist_reg + (step_now ? ~step_ext : {DIST_W{1'b1}});
+  wire [DIST_W-1:0] dist_down = dist_reg - {{(DIST_W - 1) {1'b0}}, 1'b1};
+  wire [DIST_W-1:0] dist_step = dist_reg + ~step_ext;
+  wire [DIST_W-1:0] dist_count = step_now ? dist_step : dist_down;
   wire [DIST_W-1:0] dist_advance = dist_reg + {{(DIST_W - PTICK_W) {1'b0}}, period_ticks_m1_reg};
   wire [32:0] bnd_lo_sum = {1'b0, bnd_lo_reg} + {{(33 - PTICK_W) {1'b0}}, period_ticks_reg};
 
@@ -371,7 +384,8 @@ module mw_timebase (
   reg  [`MW_RATE_W-1:0] rate_reg;
   reg                   hold_reg;
 
-  wire [          31:0] step_add = step_now ? shd_step : 32'd0;
+  wire [          31:0] disc_bias_stepped = disc_bias[63:32] + shd_step;
+  wire [          31:0] bias_stepped = bias_reg[63:32] + shd_step;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -379,11 +393,11 @@ module mw_timebase (
       rate_reg <= {`MW_RATE_W{1'b0}};
       hold_reg <= 1'b0;
     end else if (disc_done) begin
-      bias_reg <= {disc_bias[63:32] + step_add, disc_bias[31:0]};
+      bias_reg <= {step_now ? disc_bias_stepped : disc_bias[63:32], disc_bias[31:0]};
       rate_reg <= disc_rate;
       hold_reg <= disc_holdover;
     end else if (step_now) begin
-      bias_reg[63:32] <= bias_reg[63:32] + shd_step;
+      bias_reg[63:32] <= bias_stepped;
     end
   end
 
@@ -431,10 +445,15 @@ module mw_timebase (
   end
 
   // serial products: r P, and cable and user delay in ticks
-  wire                 mul_start = forming_reg && (form_count_reg == F_MUL);
-  wire [     RP_W-1:0] rp_product;
-  wire [PS_PROD_W-1:0] cable_product;
-  wire [PS_PROD_W-1:0] user_product;
+  wire               mul_start = forming_reg && (form_count_reg == F_MUL);
+  wire [   RP_W-1:0] rp_product;
+  // the conversion floors away the low 16 bits of the low-half products
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PS_LO_W-1:0] cable_lo_product;
+  wire [PS_LO_W-1:0] user_lo_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PS_HI_W-1:0] cable_hi_product;
+  wire [PS_HI_W-1:0] user_hi_product;
 
   mw_timebase_mul #(
       .A_W     (`MW_PERIOD_MS_W + 1),
@@ -449,37 +468,68 @@ module mw_timebase (
       .product(rp_product)
   );
 
+  // picosecond values are split in 16-bit halves to keep each serial add short
   mw_timebase_mul #(
-      .A_W     (`MW_PS_W),
+      .A_W     (17),
       .B_W     (51),
       .B_SIGNED(0)
-  ) u_mul_cable (
+  ) u_mul_cable_lo (
       .clk    (clk),
       .rst_n  (rst_n),
       .start  (mul_start),
-      .a      (op_cable_reg),
+      .a      ({1'b0, op_cable_reg[15:0]}),
       .b      (PS_TO_TICK),
-      .product(cable_product)
+      .product(cable_lo_product)
   );
 
   mw_timebase_mul #(
-      .A_W     (`MW_PS_W),
+      .A_W     (16),
       .B_W     (51),
       .B_SIGNED(0)
-  ) u_mul_user (
+  ) u_mul_cable_hi (
       .clk    (clk),
       .rst_n  (rst_n),
       .start  (mul_start),
-      .a      (op_user_reg),
+      .a      (op_cable_reg[31:16]),
       .b      (PS_TO_TICK),
-      .product(user_product)
+      .product(cable_hi_product)
+  );
+
+  mw_timebase_mul #(
+      .A_W     (17),
+      .B_W     (51),
+      .B_SIGNED(0)
+  ) u_mul_user_lo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (mul_start),
+      .a      ({1'b0, op_user_reg[15:0]}),
+      .b      (PS_TO_TICK),
+      .product(user_lo_product)
+  );
+
+  mw_timebase_mul #(
+      .A_W     (16),
+      .B_W     (51),
+      .B_SIGNED(0)
+  ) u_mul_user_hi (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (mul_start),
+      .a      (op_user_reg[31:16]),
+      .b      (PS_TO_TICK),
+      .product(user_hi_product)
   );
 
   // offset sum, clamp compares and target, one 32-bit limb a clock
   wire [OFS_W-1:0] bias_w = {{16{op_bias_reg[63]}}, op_bias_reg, 16'd0};
   wire [OFS_W-1:0] rp_w = op_hold_reg ? {OFS_W{1'b0}} : {{(OFS_W - RP_W) {rp_product[RP_W-1]}}, rp_product};
-  wire [OFS_W-1:0] cable_w = {{28{cable_product[PS_PROD_W-1]}}, cable_product[PS_PROD_W-1:16]};
-  wire [OFS_W-1:0] user_w = {{28{user_product[PS_PROD_W-1]}}, user_product[PS_PROD_W-1:16]};
+  wire [OFS_W-1:0] cable_hi_w = {
+    {(OFS_W - PS_HI_W) {cable_hi_product[PS_HI_W-1]}}, cable_hi_product
+  };
+  wire [OFS_W-1:0] cable_lo_w = {{(OFS_W - PS_LO_W + 16) {1'b0}}, cable_lo_product[PS_LO_W-1:16]};
+  wire [OFS_W-1:0] user_hi_w = {{(OFS_W - PS_HI_W) {user_hi_product[PS_HI_W-1]}}, user_hi_product};
+  wire [OFS_W-1:0] user_lo_w = {{(OFS_W - PS_LO_W + 16) {1'b0}}, user_lo_product[PS_LO_W-1:16]};
   wire [OFS_W-1:0] quarter_w = {{(48 - QUARTER_W) {1'b0}}, op_quarter_reg, 48'd0};
   wire [OFS_W-1:0] quarter_neg_w = {{16{op_quarter_neg_reg[31]}}, op_quarter_neg_reg, 48'd0};
 
@@ -512,19 +562,28 @@ module mw_timebase (
     limb_active    = 1'b0;
     limb_to_offset = 1'b1;
     if (forming_reg) begin
-      if (form_count_reg >= F_ADD_RP && form_count_reg < F_SUB_CABLE) begin
+      if (form_count_reg >= F_ADD_RP && form_count_reg < F_SUB_CABLE_HI) begin
         limb_x      = bias_w;
         limb_y      = rp_w;
         limb_index  = form_count_reg[1:0] - F_ADD_RP[1:0];
         limb_active = 1'b1;
-      end else if (form_count_reg >= F_SUB_CABLE && form_count_reg < F_ADD_USER) begin
-        limb_y      = cable_w;
+      end else if (form_count_reg >= F_SUB_CABLE_HI && form_count_reg < F_SUB_CABLE_LO) begin
+        limb_y      = cable_hi_w;
         limb_sub    = 1'b1;
-        limb_index  = form_count_reg[1:0] - F_SUB_CABLE[1:0];
+        limb_index  = form_count_reg[1:0] - F_SUB_CABLE_HI[1:0];
         limb_active = 1'b1;
-      end else if (form_count_reg >= F_ADD_USER && form_count_reg < F_CMP_HIGH) begin
-        limb_y      = user_w;
-        limb_index  = form_count_reg[1:0] - F_ADD_USER[1:0];
+      end else if (form_count_reg >= F_SUB_CABLE_LO && form_count_reg < F_ADD_USER_HI) begin
+        limb_y      = cable_lo_w;
+        limb_sub    = 1'b1;
+        limb_index  = form_count_reg[1:0] - F_SUB_CABLE_LO[1:0];
+        limb_active = 1'b1;
+      end else if (form_count_reg >= F_ADD_USER_HI && form_count_reg < F_ADD_USER_LO) begin
+        limb_y      = user_hi_w;
+        limb_index  = form_count_reg[1:0] - F_ADD_USER_HI[1:0];
+        limb_active = 1'b1;
+      end else if (form_count_reg >= F_ADD_USER_LO && form_count_reg < F_CMP_HIGH) begin
+        limb_y      = user_lo_w;
+        limb_index  = form_count_reg[1:0] - F_ADD_USER_LO[1:0];
         limb_active = 1'b1;
       end else if (form_count_reg >= F_CMP_HIGH && form_count_reg < F_CMP_LOW) begin
         limb_x         = quarter_w;
@@ -550,7 +609,7 @@ module mw_timebase (
   wire [32:0] target_lo_sum = {1'b0, bnd_lo_reg} + {1'b0, offset_reg[79:48]};
   wire [15:0] target_hi_sum = bnd_hi_reg + offset_reg[95:80] + {15'd0, target_carry_reg};
   wire [DIST_W-1:0] ahead_sum = dist_reg + edge_ofs_reg;
-  wire ahead_ok = $signed(ahead_reg) >= $signed(AHEAD_MIN);
+  wire ahead_ok = !ahead_reg[DIST_W-1] && ((ahead_reg[DIST_W-2:8] != {(DIST_W - 9) {1'b0}}) || (ahead_reg[7:0] >= AHEAD_MIN));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -606,8 +665,7 @@ module mw_timebase (
             target_hi_reg <= target_hi_sum;
           end
           F_EDGE_OFS: begin
-            edge_ofs_reg <= {{(DIST_W - 34) {offset_reg[81]}}, offset_reg[81:48]} +
-                            {{(DIST_W - 1) {1'b0}}, offset_reg[47]};
+            edge_ofs_reg <= offset_reg[DIST_W+47:48] + {{(DIST_W - 1) {1'b0}}, offset_reg[47]};
           end
           F_AHEAD: begin
             ahead_reg <= ahead_sum;

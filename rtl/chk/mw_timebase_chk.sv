@@ -1,7 +1,7 @@
 `include "mw_defs.vh"
 
 module mw_timebase_chk #(
-    parameter int DIST_W = 36,
+    parameter int DIST_W = 33,
     parameter int QUARTER_W = 25
 ) (
     input logic clk,
