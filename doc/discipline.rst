@@ -38,6 +38,9 @@ Formats and functions
    * - miss count
      - 16-bit unsigned
      - saturates at 65,535
+   * - rest count Q
+     - 32-bit unsigned
+     - at most 2^31, set to 2^DRIFT_SHIFT and counted down
    * - ``AID_GAIN``
      - 32-bit two's complement, carrier NCO word per DAC LSB, 16 fractional bits
      -
@@ -108,6 +111,9 @@ processing. The steps, in order:
    exact before the bound.
 #. **Preset.** When a preset is armed, ``I = bound(preset)`` and the arm
    clears.
+
+   When Kp_eff' differs from Kp_eff, or a preset was armed, the rest count Q
+   (32-bit, reset 0) is set to ``2^DRIFT_SHIFT``.
 #. **Measurement.** When v is high: if p_v is high and P equals P_prev,
    ``r = filt(r, rate(b - b_last, P), RATE_SHIFT)``. ``b_avg =
    filt(b_avg, b, AVG_SHIFT)``, or ``b_avg = b`` at the first valid epoch since
@@ -120,7 +126,7 @@ processing. The steps, in order:
      ``w = DAC_CENTER + rnd(u, 32)`` as a signed integer.
    * When ``w > DAC_MAX`` and inc > 0, or ``w < DAC_MIN`` and inc < 0, the
      increment is refused: ``I1 = I`` and u and w are formed again with I.
-   * In steering, when p_v is high and P equals P_prev,
+   * In steering, when p_v is high, P equals P_prev and the rest count Q is 0,
      ``drift = clampD(filt(drift, rate(I1 - I, P), DRIFT_SHIFT))``.
    * ``I = I1``, with no further bound. A refused increment therefore leaves I
      exactly as it was, also when the host has moved the limits so that I lies
@@ -129,7 +135,8 @@ processing. The steps, in order:
    (``sat_hi``), else ``DAC_MIN`` when w < ``DAC_MIN`` (``sat_lo``), else w.
    ``sat_evt`` pulses when it was clamped.
 #. **Bookkeeping.** When v is high, b_last = b. p_v = v, P_prev = P, h = h',
-   Kp_eff = Kp_eff'.
+   Kp_eff = Kp_eff'. When step 6 ran in steering and Q is not 0, Q decreases
+   by one.
 #. ``disc_done`` pulses, with ``m_dac_valid`` and ``m_dac_word`` in the same
    clock when step 6 ran.
 
@@ -161,6 +168,17 @@ b_ss = drift P / Ki:
 * ``b_ss = 0`` when the Ki mantissa m is 0, otherwise
   ``q = floor(|Dp| 2^e / |m|)`` and ``b_ss = s * min(floor((q + 128) / 2^8),
   2^47 - 1)`` with s the product of the signs of Dp and m.
+
+The learned drift must itself be free of such transients. After holdover,
+measure-only mode, a gain change or a preset, the loop pulls in whatever phase
+error it finds, and during the pull-in the integrator moves by Ki b for reasons
+that have nothing to do with aging. A drift filter that took those increments
+would carry them into the next holdover, where a drift error of the size of
+the aging slope costs hundreds of ns over 14,400 epochs. Every such
+event therefore sets the rest count Q to ``2^DRIFT_SHIFT`` (Preset step), and
+the drift is learned only while Q is 0. Q counts down once for each epoch in
+which the loop ran in steering, so the drift rests for one time constant of its
+own filter after the event.
 
 Holdover is left bumplessly by the same transition rule with x = b_last, the
 last bias before the exit epoch. The time solution treats the first valid epoch

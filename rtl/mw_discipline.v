@@ -189,6 +189,7 @@ module mw_discipline (
   reg                        word_run_reg;
   reg  [     `MW_STEP_W-1:0] step_acc_reg;
   reg                        step_d1_reg;
+  reg  [               31:0] quiet_reg;
   reg  [     `MW_STEP_W-1:0] step_d1_ticks_reg;
   reg  [      `MW_DAC_W-1:0] center_reg;
   reg  [      `MW_DAC_W-1:0] min_reg;
@@ -327,6 +328,9 @@ module mw_discipline (
   wire measure_next = steer_reg[1];
   wire same_period = valid_prev_reg && (period_reg == period_prev_reg);
   wire [MANT_W-1:0] ki_mant = ki_reg[MANT_W-1:0];
+
+  // drift learning rests for 2^DRIFT_SHIFT steering epochs after a loop event
+  wire [31:0] quiet_start = 32'd1 << drift_shift_reg;
 
   // magnitude limits, operands known to be non-negative
   wire rate_in_over = (tmp_reg[W-1:47] != {(W - 47) {1'b0}});
@@ -562,6 +566,7 @@ module mw_discipline (
       word_run_reg         <= 1'b0;
       step_acc_reg         <= {`MW_STEP_W{1'b0}};
       step_d1_reg          <= 1'b0;
+      quiet_reg            <= 32'd0;
       step_d1_ticks_reg    <= {`MW_STEP_W{1'b0}};
       center_reg           <= `MW_RST_DAC_CENTER;
       min_reg              <= `MW_RST_DAC_MIN;
@@ -674,6 +679,9 @@ module mw_discipline (
 
         // gain transition
         PC_TRANS: begin
+          if (kpeff_new_reg != kpeff_reg) begin
+            quiet_reg <= quiet_start;
+          end
           if (kpeff_new_reg == kpeff_reg) begin
             pc_reg <= PC_PRESET;
           end else if (hold_new_reg && !hold_reg) begin
@@ -768,6 +776,7 @@ module mw_discipline (
 
         PC_PRESET: begin
           if (preset_arm_reg) begin
+            quiet_reg      <= quiet_start;
             integ_reg      <= bound_out;
             preset_arm_reg <= 1'b0;
           end
@@ -894,7 +903,7 @@ module mw_discipline (
             refused_reg   <= 1'b1;
             integ_new_reg <= integ_reg;
             pc_reg        <= PC_LP_U;
-          end else if (!hold_new_reg && same_period) begin
+          end else if (!hold_new_reg && same_period && (quiet_reg == 32'd0)) begin
             pc_reg <= PC_LP_DRIFT;
           end else begin
             pc_reg <= PC_LP_COMMIT;
@@ -954,11 +963,14 @@ module mw_discipline (
             period_prev_reg <= period_reg;
             hold_reg        <= hold_new_reg;
             kpeff_reg       <= kpeff_new_reg;
-            done_reg        <= 1'b1;
-            dac_valid_reg   <= word_run_reg;
-            hold_evt_reg    <= auto_evt_reg;
-            sat_evt_reg     <= word_run_reg && clamp_reg;
-            pc_reg          <= PC_IDLE;
+            if ((quiet_reg != 32'd0) && word_run_reg && !hold_new_reg) begin
+              quiet_reg <= quiet_reg - 32'd1;
+            end
+            done_reg      <= 1'b1;
+            dac_valid_reg <= word_run_reg;
+            hold_evt_reg  <= auto_evt_reg;
+            sat_evt_reg   <= word_run_reg && clamp_reg;
+            pc_reg        <= PC_IDLE;
           end
         end
 
