@@ -19,6 +19,9 @@ OP_RESET_IN_TRANSFER = 6
 OP_GLITCH = 7
 OP_READ_TICK = 8
 OP_SETUP_IN_RESET = 9
+OP_WRITE_START = 10
+OP_WAIT_IRQ = 11
+OP_ADD_STEP = 12
 
 NO_WAIT = 1
 CODE_READ_WAIT = 16
@@ -62,7 +65,22 @@ class Script:
         self.model.reset()
         self.add(OP_RESET, data=clocks)
 
+    def read_expect(self, address, value, mask):
+        """A read whose value the hardware sets, compared under mask."""
+        self.add(OP_READ, address, value, mask, 0, NO_WAIT)
+
+    def write_start(self, ahead):
+        # the testbench adds the tick of the write
+        self.add(OP_WRITE_START, self.model.address_of("START_LO"), ahead, 0, 0, NO_WAIT)
+
+    def wait_irq(self, bits, clocks):
+        self.add(OP_WAIT_IRQ, self.model.address_of("IRQ_STATUS"), bits, clocks, 0, NO_WAIT)
+
+    def add_step(self, ticks):
+        self.add(OP_ADD_STEP, data=ticks)
+
     def read_tick(self):
+        # TICK_LO, then TICK_HI from its snapshot, both against the testbench's tick
         self.model.read(self.model.address_of("TICK_LO"))
         self.add(OP_READ_TICK, self.model.address_of("TICK_LO"), 0, 0xFFFF_FFFF, 0, NO_WAIT)
 
@@ -299,6 +317,55 @@ def code_window(script, rng):
         script.read(address)
 
 
+def live(script, rng):
+    """The epoch schedule running: run errors, time steps and the tick snapshot."""
+    model = script.model
+    address = model.address_of
+    status_bit = lambda name: 1 << {"PPS_POSTED": 1, "STEP": 14, "RUN_ERR": 16}[name]
+    script.reset(2)
+    script.samples(True)
+    script.write(address("PERIOD"), 10)
+    script.write(address("WIDTH"), rng.randint(1, 1000))
+    script.write(address("CABLE_PS"), rng.randint(-100_000, 100_000))
+    script.write(address("USER_PS"), rng.randint(-100_000, 100_000))
+
+    # a start less than 1 ms ahead is refused
+    script.write_start(rng.randint(0, 81_000))
+    script.write(address("CTRL"), 1)
+    script.wait_irq(status_bit("RUN_ERR"), 100)
+    script.read_expect(address("CTRL"), 0, 0x1)
+    script.read_expect(address("STATUS"), 0, 0x1)
+    script.write(address("IRQ_STATUS"), status_bit("RUN_ERR"))
+    script.read_expect(address("IRQ_STATUS"), 0, status_bit("RUN_ERR"))
+
+    # start 3 ms ahead
+    script.write_start(3 * 81_840)
+    script.write(address("CTRL"), 1)
+    script.idle(4)
+    script.read_expect(address("CTRL"), 1, 0x1)
+    script.read_expect(address("STATUS"), 1 | (10 << 8), 0x3_FF01)
+    script.read_expect(address("TB_STATUS"), 10, 0x3FF)
+    script.wait_irq(status_bit("PPS_POSTED"), 2_000_000)
+
+    # two steps of 2^31 - 1 ticks move T past 2^32
+    step = (1 << 31) - 1
+    script.write(address("STEP"), step)
+    for _ in range(2):
+        script.write(address("IRQ_STATUS"), status_bit("STEP"))
+        script.write(address("STEP_CTRL"), 1)
+        script.wait_irq(status_bit("STEP"), 2_000_000)
+        script.add_step(step)
+        # the arm bit clears in the edge clock that applies the step
+        script.read_expect(address("STEP_CTRL"), 0, 0x1)
+        script.read_tick()
+    for _ in range(3):
+        script.idle(rng.randint(0, 50))
+        script.read_tick()
+    script.wait_irq(status_bit("PPS_POSTED"), 2_000_000)
+    script.read_expect(address("CTRL"), 1, 0x1)
+    script.samples(False)
+
+
 def reset_traffic(script, rng):
     script.reset(2)
     targets = traffic_targets(script.model)
@@ -329,6 +396,7 @@ SCRIPTS = {
     "irq": interrupts,
     "code": code_window,
     "reset_traffic": reset_traffic,
+    "live": live,
 }
 
 

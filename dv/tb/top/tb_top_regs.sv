@@ -2,7 +2,7 @@
 
 module tb_top_regs;
 
-  localparam int WATCHDOG = 2_000_000;
+  localparam int WATCHDOG = 20_000_000;
   localparam int CLOCKS_PER_SAMPLE = 5;
 
   localparam int OP_WRITE = 0;
@@ -15,6 +15,9 @@ module tb_top_regs;
   localparam int OP_GLITCH = 7;
   localparam int OP_READ_TICK = 8;
   localparam int OP_SETUP_IN_RESET = 9;
+  localparam int OP_WRITE_START = 10;
+  localparam int OP_WAIT_IRQ = 11;
+  localparam int OP_ADD_STEP = 12;
 
   logic clk = 0;
   always #5 clk = ~clk;
@@ -124,8 +127,9 @@ module tb_top_regs;
     `CHECK(spi_cs_n === 1'b1, "cs_n not high in reset");
   endtask
 
-  // T is zero in the first clock with rst_n high
+  // T is zero in the first clock with rst_n high, and moves by every time step
   longint unsigned release_cycle = 0;
+  logic [47:0] tick_offset = 0;
 
   task automatic run_reset(input int clocks);
     rst_n = 0;
@@ -133,6 +137,7 @@ module tb_top_regs;
     reset_checks();
     rst_n = 1;
     release_cycle = cycle;
+    tick_offset = 0;
   endtask
 
   task automatic setup_in_reset(input logic [15:0] address, input logic [31:0] data,
@@ -146,6 +151,7 @@ module tb_top_regs;
     reset_checks();
     rst_n = 1;
     release_cycle = cycle;
+    tick_offset = 0;
     u_apb.access();
     waits = 0;
     forever begin
@@ -227,13 +233,39 @@ module tb_top_regs;
           `CHECK(waits < max_wait, $sformatf("read 0x%04h: %0d wait states", address, waits));
         end
         OP_READ_TICK: begin
-          logic [31:0] tick;
-          tick = 32'(cycle - release_cycle);
+          logic [47:0] tick;
+          tick = 48'(cycle - release_cycle) + tick_offset;
           u_apb.transfer(0, address[15:0], 0, max_wait, read_data, error, waits, timed_out);
           `CHECK(!timed_out && error === 1'b0, "TICK_LO read failed");
-          `CHECK(read_data === tick, $sformatf("TICK_LO 0x%08h, expected 0x%08h", read_data,
-                                              tick));
+          `CHECK(read_data === tick[31:0], $sformatf("TICK_LO 0x%08h, expected 0x%08h",
+                                                     read_data, tick[31:0]));
+          u_apb.transfer(0, address[15:0] + 16'h4, 0, max_wait, read_data, error, waits,
+                         timed_out);
+          `CHECK(!timed_out && error === 1'b0, "TICK_HI read failed");
+          `CHECK(read_data === {16'b0, tick[47:32]}, $sformatf(
+                 "TICK_HI 0x%08h, expected 0x%04h", read_data, tick[47:32]));
         end
+        OP_WRITE_START: begin
+          logic [47:0] start;
+          start = 48'(cycle - release_cycle) + tick_offset + 48'(data);
+          u_apb.transfer(1, address[15:0], start[31:0], max_wait, read_data, error, waits,
+                         timed_out);
+          `CHECK(!timed_out && error === 1'b0, "START_LO write failed");
+          u_apb.transfer(1, address[15:0] + 16'h4, {16'b0, start[47:32]}, max_wait, read_data,
+                         error, waits, timed_out);
+          `CHECK(!timed_out && error === 1'b0, "START_HI write failed");
+        end
+        OP_WAIT_IRQ: begin
+          longint started;
+          started = cycle;
+          forever begin
+            u_apb.transfer(0, address[15:0], 0, max_wait, read_data, error, waits, timed_out);
+            if (timed_out || (read_data & data) == data || cycle - started > mask) break;
+          end
+          `CHECK(!timed_out && (read_data & data) == data, $sformatf(
+                 "IRQ_STATUS bits 0x%05h not set within %0d clocks", data, mask));
+        end
+        OP_ADD_STEP: tick_offset = tick_offset + {{16{data[31]}}, data};
         OP_SETUP_IN_RESET:
         setup_in_reset(address[15:0], data, mask[0], mask >> 1, max_wait, expect_error[0]);
         OP_IDLE: repeat (data) @(negedge clk);
