@@ -50,6 +50,8 @@ class Bench:
         c = self.config
         self.line("C", hex_word(c.dac_center, 20), hex_word(c.dac_min, 20), hex_word(c.dac_max, 20),
                   hex_word(c.aid_gain, 32), hex_word(c.aid_ref, 20), hex_word(c.hold_n, 16))
+        # the limits reach the integrator bound two clocks after a change
+        self.line("W", 3)
 
     def set_shadow(self, preset=None, preset_arm=None, **values):
         for key, value in values.items():
@@ -331,7 +333,7 @@ def scenario_limit_change(out, seed):
 
 
 def scenario_holdover_cycle(out, seed):
-    """Automatic and commanded holdover, and entry during a pull-in."""
+    """Automatic and commanded holdover entry and exit."""
     bench, scenario = directed_loop(out, "disc_holdover_cycle", seed, preset_lsb=1960,
                                     drift_shift=10)
     bench.set_config(hold_n=5)
@@ -342,25 +344,21 @@ def scenario_holdover_cycle(out, seed):
         bench.loop_epoch(valid=False)
     for _ in range(600):
         bench.loop_epoch()
-    # commanded holdover and exit
+    # commanded holdover and exit, and holdover commanded during an outage
     bench.set_shadow(steer=1)
     for _ in range(300):
         bench.loop_epoch()
     bench.set_shadow(steer=0)
     for _ in range(600):
         bench.loop_epoch()
-    # an outage ends 300 ns off; a second one starts while the loop removes it
-    disturb(bench, 300.0)
-    while abs(bench.model.b_avg) > ticks_q32(100.0):
-        bench.loop_epoch()
-    for _ in range(9):
+    for _ in range(3):
         bench.loop_epoch(valid=False)
-    entry = bench.osc_state
-    bench.line("F", 2, 0)
-    for _ in range(3000):
+    bench.set_shadow(steer=1)
+    for _ in range(10):
         bench.loop_epoch(valid=False)
-    print("holdover entered in a pull-in: moved %.1f ns over 3000 epochs" % (
-        bench.state_ns(bench.osc_state - entry)))
+    bench.set_shadow(steer=0)
+    for _ in range(20):
+        bench.loop_epoch(valid=False)
     for _ in range(400):
         bench.loop_epoch()
     # hold count disabled: no automatic holdover
@@ -369,6 +367,30 @@ def scenario_holdover_cycle(out, seed):
         bench.loop_epoch(valid=False)
     for _ in range(50):
         bench.loop_epoch()
+    bench.close()
+
+
+def scenario_holdover_pullin(out, seed):
+    """Holdover entered while the loop removes a 300 ns error (b_avg near 100 ns)."""
+    bench, scenario = directed_loop(out, "disc_holdover_pullin", seed, preset_lsb=1960,
+                                    drift_shift=12)
+    bench.set_config(hold_n=10)
+    for _ in range(20000):
+        bench.loop_epoch()
+    disturb(bench, 300.0)
+    while abs(bench.model.b_avg) < ticks_q32(150.0):
+        bench.loop_epoch()
+    while abs(bench.model.b_avg) > ticks_q32(100.0):
+        bench.loop_epoch()
+    for _ in range(9):
+        bench.loop_epoch(valid=False)
+    entry = bench.osc_state
+    bench.line("F", 2, 0)
+    for _ in range(14400):
+        bench.loop_epoch(valid=False)
+    bench.line("F", 4, hex_word(300000, 32))
+    print("holdover entered in a pull-in: moved %.1f ns over 14,400 epochs, drift %g LSB/ms" % (
+        bench.state_ns(bench.osc_state - entry), bench.model.drift / 2.0 ** 48))
     bench.close()
 
 
@@ -575,6 +597,7 @@ SCENARIOS = dict(disc_loop=scenario_loop, disc_holdover=scenario_holdover,
                  disc_tc_switch=scenario_tc_switch, disc_saturation=scenario_saturation,
                  disc_limit_change=scenario_limit_change,
                  disc_holdover_cycle=scenario_holdover_cycle,
+                 disc_holdover_pullin=scenario_holdover_pullin,
                  disc_measure_only=scenario_measure_only,
                  disc_period_change=scenario_period_change, disc_time_step=scenario_time_step,
                  disc_random=scenario_random)

@@ -158,11 +158,10 @@ class Bench:
             self.idle(mid_step[0])
             self.line("D", 1, hex_word(mid_step[1], 32))
             step_sum += mid_step[1]
-        if edge or step is not None:
-            self.model.edge(self.single, self.single_ch)
         out = self.model.epoch(self.tick, self.latches, self.enable, self.lock, self.gens,
                                self.weights, self.thresh, self.slew, step_sum)
-        if mid_step is not None:
+        # an edge in the latch_done clock or during the solve counts for the next epoch
+        if edge or step is not None or mid_step is not None:
             self.model.edge(self.single, self.single_ch)
         for ch in deferred:
             self.model.commit(ch)

@@ -170,14 +170,15 @@ class Solution:
         valid = any(used)
 
         # weighted bias and continuity
+        mark = self.holdover_mark
         if valid:
             members = [c for c in range(NCH) if used[c]]
             raw = weighted_mean([weights[c] for c in members], [residual[c] for c in members])
             common = [c for c in members if self.kept_used[c] and self.kept_gen[c] == gens[c]]
-            if self.holdover_mark:
+            if mark:
                 common = []
             old = [c for c in range(NCH) if self.kept_used[c]]
-            changed = self.holdover_mark or common != members or common != old
+            changed = mark or common != members or common != old
             if not changed:
                 step = 0
             elif common:
@@ -203,7 +204,8 @@ class Solution:
             self.kept_gen = [latches[c].gen for c in range(NCH)]
             self.kept_raw = raw
             self.any_valid = True
-            self.holdover_mark = False
+            if mark:
+                self.holdover_mark = False
             self.out = dict(valid=1, bias=bias, raw=raw, toffs=self.toffs,
                             used=sum(1 << c for c in members), count=len(members), tick=tick)
         else:

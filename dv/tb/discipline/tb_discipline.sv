@@ -484,6 +484,16 @@ module tb_discipline;
           end else if (a == 2) begin
             holdover_start = osc_state;
             loop_epochs = 0;
+          end else if (a == 4) begin
+            // holdover entered with a transient still being removed
+            checks++;
+            $display("holdover from a pull-in: moved %.3f ns over %0d epochs (limit %.3f ns)",
+                     state_ps(osc_state - holdover_start) / 1000.0, loop_epochs,
+                     $itor(b) / 1000.0);
+            if (state_ps(abs128(osc_state - holdover_start)) > $itor(b)) begin
+              errors++;
+              $display("MISMATCH holdover from a pull-in moved beyond the limit");
+            end
           end else begin
             checks++;
             $display("FIGURE holdover: time error after %0d epochs = %.3f ns, moved %.3f ns (target %.3f ns)",

@@ -154,6 +154,7 @@ module tb_solution;
 
   // solutions seen, captured in the sol_done clock
   int done_events = 0;
+  logic solve_open = 1'b0;
   logic cap_valid;
   logic [`MW_BIAS_W-1:0] cap_bias;
   logic [`MW_BIAS_W-1:0] cap_raw_bias;
@@ -195,6 +196,7 @@ module tb_solution;
 
   task automatic apply_reset(input int clocks);
     rst_n <= 1'b0;
+    solve_open = 1'b0;
     idle(clocks);
     rst_n <= 1'b1;
   endtask
@@ -282,11 +284,15 @@ module tb_solution;
           s_pred_commit <= 1'b0;
           edge_stb <= 1'b0;
           tstep_stb <= 1'b0;
+          solve_open = 1'b1;
           epoch++;
         end
         "D": begin
           // pulse edge, with an optional step
           void'($sscanf(line, "D %h %h", a, b));
+          if (solve_open && done_events != 0)
+            $fatal(1, "line %0d: the step meant to meet the solve came after sol_done",
+                   line_number);
           edge_stb <= 1'b1;
           tstep_stb <= a;
           tstep_ticks <= b;
@@ -326,6 +332,7 @@ module tb_solution;
         end
         "X": begin
           void'($sscanf(line, "X %h %h %h %h %h %h %h", a, b, c, d, e, f, g));
+          solve_open = 1'b0;
           check("sol_done count", done_events, 1);
           check("sol_valid", cap_valid, a);
           check("sol_bias", cap_bias, b);
