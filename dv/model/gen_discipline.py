@@ -4,8 +4,8 @@ import os
 import random
 
 from mwmodel.discipline import (Config, Discipline, DisciplineDouble, Shadow, gain_value,
-                                gain_word, gmul)
-from mwmodel.fixed import hex_word, mask, round_shift, signed
+                                gain_word)
+from mwmodel.fixed import hex_word, signed
 from mwmodel.oscillator import (STATE_FRAC, TICKS_PER_SECOND, Oscillator, load_scenario,
                                 measure, state_to_ticks)
 
@@ -408,8 +408,15 @@ def scenario_measure_only(out, seed):
     bench.set_shadow(steer=3)
     for _ in range(20):
         bench.loop_epoch()
+    # leaving measure-only moves the word by Kp db + Ki b only
     bench.set_shadow(steer=0)
-    steps = word_steps(bench, 300)
+    before = bench.model.b_last / 2.0 ** 32
+    bench.loop_epoch()
+    after = bench.model.b_last / 2.0 ** 32
+    limit = (abs(gain_value(bench.shadow.kp) * (after - before))
+             + abs(gain_value(bench.shadow.ki) * after) + 2)
+    bench.line("K", hex_word(int(limit), 32))
+    word_steps(bench, 300)
     # measure-only straight into holdover and back
     bench.set_shadow(steer=2)
     for _ in range(50):
@@ -424,7 +431,7 @@ def scenario_measure_only(out, seed):
 
 
 def scenario_period_change(out, seed):
-    """Period changed while the drift is learned, then holdover (R7)."""
+    """Period changed while the drift is learned, then holdover."""
     bench, scenario = directed_loop(out, "disc_period_change", seed, preset_lsb=1960,
                                     drift_shift=8)
     osc = scenario["oscillator"]
@@ -462,7 +469,7 @@ def scenario_period_change(out, seed):
 
 def scenario_time_step(out, seed):
     """Steps correct b_last and b_avg at an edge, in the sol_done clock and during
-    a processing, then holdover is entered (issue of a stale b_avg)."""
+    a processing, then holdover is entered from the corrected b_avg."""
     rng = random.Random(seed)
     bench = Bench(os.path.join(out, "disc_time_step.vec"))
     bench.reset()

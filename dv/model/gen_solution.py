@@ -5,7 +5,7 @@ import random
 import zlib
 
 from mwmodel.fixed import hex_word, mask, signed, wrap
-from mwmodel.solution import NCH, Latch, Solution, predicted_range
+from mwmodel.solution import NCH, Latch, Prediction, Solution, predicted_range
 
 TICKS_PER_MS = 81840
 CODE_Q = TICKS_PER_MS << 32
@@ -182,7 +182,7 @@ class Bench:
         self.line("Z", hex_word(self.model.committed(self.gens), 12))
         return out
 
-    # scene helpers
+    # satellites
     def satellite_latch(self, ch, residual, valid=1):
         """Latch of channel ch whose residual against its prediction is residual."""
         staged = self.preds[ch]
@@ -199,7 +199,6 @@ class Bench:
         self.latch(ch, latch)
 
     def satellite_prediction(self, ch, tref=None, spread=True):
-        from mwmodel.solution import Prediction
         pred = Prediction()
         pred.c0 = ticks_q(self.rng.uniform(67e6, 86e6))
         pred.c1 = wrap(self.rng.randint(-900_000_000, 900_000_000), 32) if spread else 0
@@ -381,7 +380,7 @@ def scenario_outliers(out, seed):
 
 
 def scenario_set_change(out, seed):
-    """A satellite leaves and joins the set, single-satellite takeover (R2)."""
+    """A satellite leaves and joins the set, single-satellite takeover."""
     bench = open_bench(out, "sol_set_change", seed)
     sky = Sky(bench)
     start(bench, 0)
@@ -428,7 +427,7 @@ def scenario_set_change(out, seed):
 
 
 def scenario_first_epoch(out, seed):
-    """First valid epoch after reset with a 3 ms bias, then an outage (case 4)."""
+    """First valid epoch after reset with a 3 ms bias, then an outage."""
     bench = open_bench(out, "sol_first_epoch", seed)
     sky = Sky(bench)
     start(bench, 0)
@@ -465,7 +464,7 @@ def scenario_first_epoch(out, seed):
 
 
 def scenario_channel_reuse(out, seed):
-    """A channel restarted on another satellite, single-satellite mode (case 5)."""
+    """A channel restarted on another satellite, single-satellite mode."""
     bench = open_bench(out, "sol_channel_reuse", seed)
     sky = Sky(bench)
     start(bench, 0)
@@ -514,7 +513,7 @@ def scenario_channel_reuse(out, seed):
 
 
 def scenario_step_in_solve(out, seed):
-    """Time steps around and inside a solve (case 2)."""
+    """Time steps around and inside a solve."""
     bench = open_bench(out, "sol_step_in_solve", seed)
     sky = Sky(bench)
     start(bench, 0)

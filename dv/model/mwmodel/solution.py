@@ -1,4 +1,4 @@
-from .fixed import clamp, mask, round_shift, signed, wrap, wrap_signed
+from .fixed import clamp, mask, round_shift, signed, wrap_signed
 
 NCH = 12
 BIAS_W = 64
