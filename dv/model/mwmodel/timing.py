@@ -325,7 +325,9 @@ class TimingModel:
         self.epoch_clock = None
         self.edge_clock = None
         self.step_clock = None
+        self.case_two = False
         self.settled = False
+        self.settle_clock = None
         self.previous_start = None
         self.solved_since = None
         self.form_start = None
@@ -338,7 +340,6 @@ class TimingModel:
         self.pps_high = False
         self.pps_count = 0
         self.epoch_count = 0
-        self.boundary_seen = False
 
     def tick(self, clock):
         return wrap48(clock + self.t_offset)
@@ -481,7 +482,6 @@ class TimingModel:
                 self.running = True
                 self.run_pending = ("done", None)
                 self.boundary = start
-                self.boundary_seen = False
                 self.armed_from = n
                 self.epoch_clock = None
                 self.edge_clock = request
@@ -503,7 +503,6 @@ class TimingModel:
                 diff48(t_now, self.boundary) >= 0:
             self.epoch_count += 1
             self.epoch_clock = n
-            self.boundary_seen = True
             self.emit(n, EV_EPOCH, t_now, self.epoch_count)
 
         # disciplining result
@@ -548,13 +547,11 @@ class TimingModel:
                 self.settled = True
                 self.armed_from = n + 1
                 self.epoch_clock = None
-                self.boundary_seen = False
                 self.phase = "form"
                 self.settle_clock = n
             else:
                 self.boundary = wrap48(self.boundary + TICKS_PER_MS * self.act_period)
                 self.armed_from = None
-                self.boundary_seen = False
 
         # formation start
         if self.phase == "form" and n > self.settle_clock and self.solved_since is not None \
