@@ -111,9 +111,11 @@ module mw_track_channel #(
   reg meas_valid_reg;
   reg stage2_reg;
   reg [HI_W:0] carr_inc_hi_reg;
+  reg [HI_W+1:0] carr_pre_reg;
   reg [1:0] carr_lo_carry_reg;
   reg carr_inc_carry_reg;
   reg [HI_W:0] code_inc_hi_reg;
+  reg [HI_W+1:0] code_pre_reg;
   reg [1:0] code_lo_carry_reg;
   reg code_inc_carry_reg;
 
@@ -197,15 +199,18 @@ module mw_track_channel #(
   wire start_now = (mode_reg == MODE_WAIT) && start_due_reg && init_ready_reg;
   wire advance = smp_valid && enable && !start_load && ((mode_reg == MODE_RUN) || start_now);
 
-  // Both NCOs add in two halves, the low half in the sample's clock and the high half in the
-  // next, because samples are at least two clocks apart. The increment wraps first, so the
-  // carry of the increment itself is taken back out of the carry of the sum.
+  // Both NCOs add in two halves because samples are at least two clocks apart.
+  // The first clock adds the low half and, in parallel, the high half without
+  // the low carry; the second clock only adds that carry. The increment wraps
+  // first, so the carry of the increment itself is taken back out of the carry
+  // of the sum.
   wire [LO_W+1:0] carr_lo_sum = {2'b00, carr_phase_reg[LO_W-1:0]} +
       {2'b00, carr_word_reg[LO_W-1:0]} + {2'b00, carr_aid[LO_W-1:0]};
   wire [LO_W:0] carr_inc_lo = {1'b0, carr_word_reg[LO_W-1:0]} + {1'b0, carr_aid[LO_W-1:0]};
   wire [HI_W:0] carr_inc_hi = {1'b0, carr_word_reg[NCO_W-1:LO_W]} + {1'b0, carr_aid[NCO_W-1:LO_W]};
-  wire [HI_W+1:0] carr_hi_sum = {2'b00, carr_phase_reg[NCO_W-1:LO_W]} + {1'b0, carr_inc_hi_reg} +
-      {{HI_W{1'b0}}, carr_lo_carry_reg};
+  wire [HI_W+1:0] carr_pre = {2'b00, carr_phase_reg[NCO_W-1:LO_W]} +
+      {2'b00, carr_word_reg[NCO_W-1:LO_W]} + {2'b00, carr_aid[NCO_W-1:LO_W]};
+  wire [HI_W+1:0] carr_hi_sum = carr_pre_reg + {{HI_W{1'b0}}, carr_lo_carry_reg};
   wire [HI_W+1:0] carr_inc_sum = {1'b0, carr_inc_hi_reg} + {{(HI_W + 1) {1'b0}}, carr_inc_carry_reg};
   wire carr_step = carr_hi_sum[HI_W] ^ carr_inc_sum[HI_W];
 
@@ -214,8 +219,9 @@ module mw_track_channel #(
   wire [LO_W:0] code_inc_lo = {1'b0, code_word_reg[LO_W-1:0]} + {1'b0, code_aid[LO_W-1:0]} +
       {{LO_W{1'b0}}, code_carry};
   wire [HI_W:0] code_inc_hi = {1'b0, code_word_reg[NCO_W-1:LO_W]} + {1'b0, code_aid[NCO_W-1:LO_W]};
-  wire [HI_W+1:0] code_hi_sum = {2'b00, code_frac_reg[NCO_W-1:LO_W]} + {1'b0, code_inc_hi_reg} +
-      {{HI_W{1'b0}}, code_lo_carry_reg};
+  wire [HI_W+1:0] code_pre = {2'b00, code_frac_reg[NCO_W-1:LO_W]} +
+      {2'b00, code_word_reg[NCO_W-1:LO_W]} + {2'b00, code_aid[NCO_W-1:LO_W]};
+  wire [HI_W+1:0] code_hi_sum = code_pre_reg + {{HI_W{1'b0}}, code_lo_carry_reg};
   wire [HI_W+1:0] code_inc_sum = {1'b0, code_inc_hi_reg} + {{(HI_W + 1) {1'b0}}, code_inc_carry_reg};
   wire chip_step = code_hi_sum[HI_W] ^ code_inc_sum[HI_W];
 
@@ -419,9 +425,11 @@ module mw_track_channel #(
   always @(posedge clk) begin
     if (advance) begin
       carr_inc_hi_reg <= carr_inc_hi;
+      carr_pre_reg <= carr_pre;
       carr_lo_carry_reg <= carr_lo_sum[LO_W+1:LO_W];
       carr_inc_carry_reg <= carr_inc_lo[LO_W];
       code_inc_hi_reg <= code_inc_hi;
+      code_pre_reg <= code_pre;
       code_lo_carry_reg <= code_lo_sum[LO_W+1:LO_W];
       code_inc_carry_reg <= code_inc_lo[LO_W];
     end
