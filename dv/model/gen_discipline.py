@@ -371,13 +371,17 @@ def scenario_holdover_cycle(out, seed):
 
 
 def scenario_holdover_pullin(out, seed):
-    """Holdover entered while the loop removes a 300 ns error (b_avg near 100 ns)."""
+    """An outage ends 300 ns off; a second one starts while the loop removes it
+    (b_avg near 100 ns) and lasts 14,400 epochs."""
     bench, scenario = directed_loop(out, "disc_holdover_pullin", seed, preset_lsb=1960,
                                     drift_shift=12)
     bench.set_config(hold_n=10)
     for _ in range(20000):
         bench.loop_epoch()
-    disturb(bench, 300.0)
+    for epoch in range(600):
+        if epoch == 300:
+            disturb(bench, 300.0)
+        bench.loop_epoch(valid=False)
     while abs(bench.model.b_avg) < ticks_q32(150.0):
         bench.loop_epoch()
     while abs(bench.model.b_avg) > ticks_q32(100.0):

@@ -120,6 +120,7 @@ class Discipline:
         self.prev_period = 0
         self.miss = 0
         self.auto = False
+        self.rest = 0
         self.seen_valid = False
         self.sat_hi = False
         self.sat_lo = False
@@ -193,10 +194,12 @@ class Discipline:
                 x = self.b_last
             self.integ = self.bound(self.integ + gmul(self.kp_eff, x) - gmul(kp_eff, x))
 
-        # preset
+        # preset; a loop event rests the drift for one drift time constant
         if self.preset_armed:
             self.integ = self.bound(self.preset)
-            self.preset_armed = False
+        if kp_eff != self.kp_eff or self.preset_armed:
+            self.rest = 1 << act.drift_shift
+        self.preset_armed = False
 
         # measurement
         same_period = self.prev_valid and period == self.prev_period
@@ -225,7 +228,7 @@ class Discipline:
             if (word > cfg.dac_max and inc > 0) or (word < cfg.dac_min and inc < 0):
                 integ1 = self.integ
                 word = cfg.dac_center + round_shift(sat64(pterm + integ1), 32)
-            if not hold and same_period:
+            if not hold and same_period and self.rest == 0:
                 self.drift = clamp(filt(self.drift, rate(integ1 - self.integ, period),
                                         act.drift_shift), -DRIFT_MAX, DRIFT_MAX)
             self.integ = integ1
@@ -242,6 +245,8 @@ class Discipline:
             out["dac_word"] = word
 
         # bookkeeping
+        if run and not hold and self.rest:
+            self.rest -= 1
         if valid:
             self.b_last = b
         self.prev_valid = bool(valid)
@@ -294,6 +299,8 @@ class DisciplineDouble:
         self.u = 0.0
         self.preset = 0.0
         self.preset_armed = False
+        self.rest = 0
+        self.kp_word = 0
 
     def bound(self, value):
         high = float(self.config.dac_max - self.config.dac_center)
@@ -337,7 +344,9 @@ class DisciplineDouble:
         hold = act.steer == STEER_HOLDOVER or self.auto
         measure_only = act.steer >= 2
         kp_eff = 0.0 if (hold or measure_only) else kp
-        if kp_eff != self.kp_eff:
+        kp_word = 0 if (hold or measure_only) else act.kp & mask(32)
+        switch = kp_word != self.kp_word
+        if switch:
             if hold and not self.holdover:
                 x = self.drift * period / ki if ki != 0 else 0.0
             else:
@@ -345,7 +354,9 @@ class DisciplineDouble:
             self.integ = self.bound(self.integ + (self.kp_eff - kp_eff) * x)
         if self.preset_armed:
             self.integ = self.bound(self.preset)
-            self.preset_armed = False
+        if switch or self.preset_armed:
+            self.rest = 1 << act.drift_shift
+        self.preset_armed = False
         same_period = self.prev_valid and period == self.prev_period
         if valid:
             if same_period:
@@ -372,17 +383,20 @@ class DisciplineDouble:
             if (word > cfg.dac_max and inc > 0) or (word < cfg.dac_min and inc < 0):
                 integ1 = self.integ
                 offset = pterm + integ1
-            if not hold and same_period:
+            if not hold and same_period and self.rest == 0:
                 self.drift += ((integ1 - self.integ) / period - self.drift) / 2.0 ** act.drift_shift
             self.integ = integ1
             high = cfg.dac_max - cfg.dac_center
             low = cfg.dac_min - cfg.dac_center
             self.u = high if offset > high else (low if offset < low else offset)
             result = self.u
+            if not hold and self.rest:
+                self.rest -= 1
         if valid:
             self.b_last = b
         self.prev_valid = bool(valid)
         self.prev_period = period
         self.holdover = hold
         self.kp_eff = kp_eff
+        self.kp_word = kp_word
         return result
