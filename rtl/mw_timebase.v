@@ -64,17 +64,17 @@ module mw_timebase (
 
   // formation schedule, clocks after the start
   localparam [FORM_W-1:0] F_MUL = 8'd1;
-  localparam [FORM_W-1:0] F_ADD_RP = 8'd66;
-  localparam [FORM_W-1:0] F_SUB_CABLE_HI = 8'd69;
-  localparam [FORM_W-1:0] F_SUB_CABLE_LO = 8'd72;
-  localparam [FORM_W-1:0] F_ADD_USER_HI = 8'd75;
-  localparam [FORM_W-1:0] F_ADD_USER_LO = 8'd78;
-  localparam [FORM_W-1:0] F_CMP_HIGH = 8'd81;
-  localparam [FORM_W-1:0] F_CMP_LOW = 8'd84;
-  localparam [FORM_W-1:0] F_CLAMP = 8'd87;
-  localparam [FORM_W-1:0] F_TARGET_LO = 8'd88;
-  localparam [FORM_W-1:0] F_TARGET_HI = 8'd89;
-  localparam [FORM_W-1:0] F_EDGE_OFS = 8'd90;
+  localparam [FORM_W-1:0] F_ADD_RP = 8'd67;
+  localparam [FORM_W-1:0] F_SUB_CABLE_HI = 8'd70;
+  localparam [FORM_W-1:0] F_SUB_CABLE_LO = 8'd73;
+  localparam [FORM_W-1:0] F_ADD_USER_HI = 8'd76;
+  localparam [FORM_W-1:0] F_ADD_USER_LO = 8'd79;
+  localparam [FORM_W-1:0] F_CMP_HIGH = 8'd82;
+  localparam [FORM_W-1:0] F_CMP_LOW = 8'd85;
+  localparam [FORM_W-1:0] F_CLAMP = 8'd88;
+  localparam [FORM_W-1:0] F_TARGET_LO = 8'd89;
+  localparam [FORM_W-1:0] F_TARGET_HI = 8'd90;
+  localparam [FORM_W-1:0] F_EDGE_OFS = 8'd91;
   localparam [FORM_W-1:0] F_AHEAD = 8'd126;
   localparam [FORM_W-1:0] F_SEND = 8'd127;
   localparam [FORM_W-1:0] F_END = 8'd128;
@@ -554,6 +554,10 @@ module mw_timebase (
   reg limb_active;
   reg limb_to_offset;
 
+  // operands are selected a clock ahead, for the next count, and held in
+  // registers so that the adder reads them directly
+  wire [FORM_W-1:0] form_next = form_count_reg + 8'd1;
+
   always @(*) begin
     limb_x         = offset_reg;
     limb_y         = {OFS_W{1'b0}};
@@ -562,39 +566,39 @@ module mw_timebase (
     limb_active    = 1'b0;
     limb_to_offset = 1'b1;
     if (forming_reg) begin
-      if (form_count_reg >= F_ADD_RP && form_count_reg < F_SUB_CABLE_HI) begin
+      if (form_next >= F_ADD_RP && form_next < F_SUB_CABLE_HI) begin
         limb_x      = bias_w;
         limb_y      = rp_w;
-        limb_index  = form_count_reg[1:0] - F_ADD_RP[1:0];
+        limb_index  = form_next[1:0] - F_ADD_RP[1:0];
         limb_active = 1'b1;
-      end else if (form_count_reg >= F_SUB_CABLE_HI && form_count_reg < F_SUB_CABLE_LO) begin
+      end else if (form_next >= F_SUB_CABLE_HI && form_next < F_SUB_CABLE_LO) begin
         limb_y      = cable_hi_w;
         limb_sub    = 1'b1;
-        limb_index  = form_count_reg[1:0] - F_SUB_CABLE_HI[1:0];
+        limb_index  = form_next[1:0] - F_SUB_CABLE_HI[1:0];
         limb_active = 1'b1;
-      end else if (form_count_reg >= F_SUB_CABLE_LO && form_count_reg < F_ADD_USER_HI) begin
+      end else if (form_next >= F_SUB_CABLE_LO && form_next < F_ADD_USER_HI) begin
         limb_y      = cable_lo_w;
         limb_sub    = 1'b1;
-        limb_index  = form_count_reg[1:0] - F_SUB_CABLE_LO[1:0];
+        limb_index  = form_next[1:0] - F_SUB_CABLE_LO[1:0];
         limb_active = 1'b1;
-      end else if (form_count_reg >= F_ADD_USER_HI && form_count_reg < F_ADD_USER_LO) begin
+      end else if (form_next >= F_ADD_USER_HI && form_next < F_ADD_USER_LO) begin
         limb_y      = user_hi_w;
-        limb_index  = form_count_reg[1:0] - F_ADD_USER_HI[1:0];
+        limb_index  = form_next[1:0] - F_ADD_USER_HI[1:0];
         limb_active = 1'b1;
-      end else if (form_count_reg >= F_ADD_USER_LO && form_count_reg < F_CMP_HIGH) begin
+      end else if (form_next >= F_ADD_USER_LO && form_next < F_CMP_HIGH) begin
         limb_y      = user_lo_w;
-        limb_index  = form_count_reg[1:0] - F_ADD_USER_LO[1:0];
+        limb_index  = form_next[1:0] - F_ADD_USER_LO[1:0];
         limb_active = 1'b1;
-      end else if (form_count_reg >= F_CMP_HIGH && form_count_reg < F_CMP_LOW) begin
+      end else if (form_next >= F_CMP_HIGH && form_next < F_CMP_LOW) begin
         limb_x         = quarter_w;
         limb_y         = offset_reg;
         limb_sub       = 1'b1;
-        limb_index     = form_count_reg[1:0] - F_CMP_HIGH[1:0];
+        limb_index     = form_next[1:0] - F_CMP_HIGH[1:0];
         limb_active    = 1'b1;
         limb_to_offset = 1'b0;
-      end else if (form_count_reg >= F_CMP_LOW && form_count_reg < F_CLAMP) begin
+      end else if (form_next >= F_CMP_LOW && form_next < F_CLAMP) begin
         limb_y         = quarter_w;
-        limb_index     = form_count_reg[1:0] - F_CMP_LOW[1:0];
+        limb_index     = form_next[1:0] - F_CMP_LOW[1:0];
         limb_active    = 1'b1;
         limb_to_offset = 1'b0;
       end
@@ -603,8 +607,40 @@ module mw_timebase (
 
   wire [31:0] limb_x_word = limb_index == 2'd0 ? limb_x[31:0] : limb_index == 2'd1 ? limb_x[63:32] : limb_x[95:64];
   wire [31:0] limb_y_word = limb_index == 2'd0 ? limb_y[31:0] : limb_index == 2'd1 ? limb_y[63:32] : limb_y[95:64];
-  wire limb_cin = (limb_index == 2'd0) ? limb_sub : limb_carry_reg;
-  wire [32:0] limb_sum = {1'b0, limb_x_word} + {1'b0, limb_y_word ^ {32{limb_sub}}} + {32'd0, limb_cin};
+
+  reg [31:0] limb_x_reg;
+  reg [31:0] limb_y_reg;
+  reg limb_first_reg;
+  reg limb_sub_reg;
+  reg [1:0] limb_index_reg;
+  reg limb_active_reg;
+  reg limb_to_offset_reg;
+  reg limb_low_cmp_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      limb_x_reg         <= 32'd0;
+      limb_y_reg         <= 32'd0;
+      limb_first_reg     <= 1'b0;
+      limb_sub_reg       <= 1'b0;
+      limb_index_reg     <= 2'd0;
+      limb_active_reg    <= 1'b0;
+      limb_to_offset_reg <= 1'b0;
+      limb_low_cmp_reg   <= 1'b0;
+    end else begin
+      limb_x_reg         <= limb_x_word;
+      limb_y_reg         <= limb_y_word ^ {32{limb_sub}};
+      limb_first_reg     <= limb_index == 2'd0;
+      limb_sub_reg       <= limb_sub;
+      limb_index_reg     <= limb_index;
+      limb_active_reg    <= limb_active && forming_reg;
+      limb_to_offset_reg <= limb_to_offset;
+      limb_low_cmp_reg   <= form_next >= F_CMP_LOW;
+    end
+  end
+
+  wire limb_cin = limb_first_reg ? limb_sub_reg : limb_carry_reg;
+  wire [32:0] limb_sum = {1'b0, limb_x_reg} + {1'b0, limb_y_reg} + {32'd0, limb_cin};
 
   wire [32:0] target_lo_sum = {1'b0, bnd_lo_reg} + {1'b0, offset_reg[79:48]};
   wire [15:0] target_hi_sum = bnd_hi_reg + offset_reg[95:80] + {15'd0, target_carry_reg};
@@ -630,19 +666,19 @@ module mw_timebase (
     end else begin
       target_valid_reg <= 1'b0;
       clamp_evt_reg    <= 1'b0;
-      if (limb_active) begin
+      if (limb_active_reg) begin
         limb_carry_reg <= limb_sum[32];
-        if (limb_to_offset) begin
-          case (limb_index)
+        if (limb_to_offset_reg) begin
+          case (limb_index_reg)
             2'd0: offset_reg[31:0] <= limb_sum[31:0];
             2'd1: offset_reg[63:32] <= limb_sum[31:0];
             default: offset_reg[95:64] <= limb_sum[31:0];
           endcase
-        end else if (limb_index == 2'd2) begin
-          if (form_count_reg < F_CMP_LOW) begin
-            above_reg <= limb_sum[31];
-          end else begin
+        end else if (limb_index_reg == 2'd2) begin
+          if (limb_low_cmp_reg) begin
             below_reg <= limb_sum[31];
+          end else begin
+            above_reg <= limb_sum[31];
           end
         end
       end
