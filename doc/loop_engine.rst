@@ -115,9 +115,11 @@ A service runs as follows:
 
 1. Selection clock: ``m_dump_sel`` changes to the channel c taken.
 2. Capture clock (the next one): ``m_dump_ack`` is high with ``m_dump_sel`` = c
-   and the engine captures every ``m_dump_*`` value. If ``m_dump_gen`` differs
-   from ``ch_gen[c]`` in this clock, the dump is dropped. Nothing else of the
-   service happens and the engine is idle in the next clock.
+   and the engine captures every ``m_dump_*`` value, together with the
+   ``cfg_*`` inputs, whose values of this clock serve the whole service. If
+   ``m_dump_gen`` differs from ``ch_gen[c]`` in this clock, the dump is
+   dropped. Nothing else of the service happens and the engine is idle in the
+   next clock.
 3. Processing, with the steps of the next sections.
 4. Commit clock: if ``ch_gen[c]`` still equals the dump's generation, the
    engine writes channel c's new state and raises ``m_upd_valid`` for one
@@ -653,7 +655,48 @@ Implementation
 --------------
 
 The sequencer steps through each service on one 22 x 18 signed multiplier
-with a registered input and output, a 56-bit accumulator added in 28-bit
+with registered operands and product, a 56-bit accumulator added in 28-bit
 limbs, the 16-iteration CORDIC and one ``mw_div_iter`` (48-bit numerator,
-32-bit denominator). No path has more than one multiplier stage or one carry
-chain of 32 bits. The channel state is held in flops.
+32-bit denominator). Every service runs the same steps: both FLL and C/N0
+operations run even where their result is not used, so the service length
+does not depend on the data. No path has more than one multiplier stage or one
+carry chain of 32 bits. The channel state (661 bits a channel) is held in
+flops, because no SRAM macro of the kit fits its shape.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mw_loop_engine``
+     - dump service, channel state, commit, outputs
+   * - ``mw_loop_seq``
+     - per-dump sequence, filters, detectors, the shared divider
+   * - ``mw_loop_cordic``
+     - vectoring CORDIC
+   * - ``mw_loop_mul``
+     - pipelined multiplier
+   * - ``mw_loop_record``
+     - record words to the dump FIFO
+   * - ``mw_cn0_table``
+     - C/N0 tables, generated
+
+Checks and proof
+----------------
+
+The bound checker ``mw_loop_engine_chk`` asserts, as concurrent properties,
+that an acknowledge goes only to a pending channel and only when no fresh
+service is open, that every update carries the served channel and the
+dump's generation and that generation is still current, that an open fresh
+service is updated within 400 clocks of its capture clock, that channel
+state is written only for the channel of the update, and that records follow
+their update with contiguous words of the length in their header, within the
+400-clock budget.
+
+The SymbiYosys proof ``loop_update`` runs the engine with three channels
+against a model of the bank in which every channel's init carrier word is
+its own tag. It writes the same properties as immediate assertions and adds
+that a channel's stored state always carries its own tag, so a channel is
+never updated with another's state. The task ``identity`` proves the channel
+and generation properties unbounded (property-directed reachability, no
+depth). The task ``timing`` proves the 400-clock bound.

@@ -77,7 +77,17 @@ module mw_loop_engine #(
   reg                      start_reg;
   reg                      seed_reg;
 
-  // captured dump
+  // captured dump and the register values of its capture clock
+  reg     [ GAIN_USED-1:0] pll_k1_reg;
+  reg     [ GAIN_USED-1:0] pll_k2_reg;
+  reg     [ GAIN_USED-1:0] pll_k3_reg;
+  reg     [ GAIN_USED-1:0] fll_k1_reg;
+  reg     [ GAIN_USED-1:0] fll_k2_reg;
+  reg     [ GAIN_USED-1:0] dll_k_reg;
+  reg     [          27:0] lock_cfg_reg;
+  reg     [           2:0] cn0_win_reg;
+  reg     [           7:0] bitsync_n_reg;
+  reg                      raw_mode;
   reg     [     ACC_W-1:0] ie_reg;
   reg     [     ACC_W-1:0] qe_reg;
   reg     [     ACC_W-1:0] ip_reg;
@@ -136,19 +146,19 @@ module mw_loop_engine #(
   reg [STATE_W-1:0] state_read;
   reg stored_valid;
   reg [GEN_W-1:0] stored_gen;
-  reg raw_mode;
+  reg raw_now;
   integer read_index;
   always @(*) begin
     state_read = {STATE_W{1'b0}};
     stored_valid = 1'b0;
     stored_gen = {GEN_W{1'b0}};
-    raw_mode = 1'b0;
+    raw_now = 1'b0;
     for (read_index = 0; read_index < NCH; read_index = read_index + 1) begin
       if (channel_onehot[read_index]) begin
         state_read = state_mem[read_index];
         stored_valid = valid_reg[read_index];
         stored_gen = gen_mem[read_index];
-        raw_mode = cfg_nav_raw[read_index];
+        raw_now = cfg_nav_raw[read_index];
       end
     end
   end
@@ -191,15 +201,15 @@ module mw_loop_engine #(
       .init_carr    (init_carr_reg),
       .init_code    (init_code_reg),
       .state_in     (state_read),
-      .cfg_pll_k1   (cfg_pll_k1[GAIN_USED-1:0]),
-      .cfg_pll_k2   (cfg_pll_k2[GAIN_USED-1:0]),
-      .cfg_pll_k3   (cfg_pll_k3[GAIN_USED-1:0]),
-      .cfg_fll_k1   (cfg_fll_k1[GAIN_USED-1:0]),
-      .cfg_fll_k2   (cfg_fll_k2[GAIN_USED-1:0]),
-      .cfg_dll_k    (cfg_dll_k[GAIN_USED-1:0]),
-      .cfg_lock     (cfg_lock[27:0]),
-      .cfg_cn0_win  (cfg_cn0[2:0]),
-      .cfg_bitsync_n(cfg_cn0[15:8]),
+      .cfg_pll_k1   (pll_k1_reg),
+      .cfg_pll_k2   (pll_k2_reg),
+      .cfg_pll_k3   (pll_k3_reg),
+      .cfg_fll_k1   (fll_k1_reg),
+      .cfg_fll_k2   (fll_k2_reg),
+      .cfg_dll_k    (dll_k_reg),
+      .cfg_lock     (lock_cfg_reg),
+      .cfg_cn0_win  (cn0_win_reg),
+      .cfg_bitsync_n(bitsync_n_reg),
       .done         (seq_done),
       .state_out    (seq_state),
       .upd_carr     (seq_carr),
@@ -297,6 +307,16 @@ module mw_loop_engine #(
       gen_reg <= m_dump_gen;
       init_carr_reg <= m_dump_init_carr;
       init_code_reg <= m_dump_init_code;
+      pll_k1_reg <= cfg_pll_k1[GAIN_USED-1:0];
+      pll_k2_reg <= cfg_pll_k2[GAIN_USED-1:0];
+      pll_k3_reg <= cfg_pll_k3[GAIN_USED-1:0];
+      fll_k1_reg <= cfg_fll_k1[GAIN_USED-1:0];
+      fll_k2_reg <= cfg_fll_k2[GAIN_USED-1:0];
+      dll_k_reg <= cfg_dll_k[GAIN_USED-1:0];
+      lock_cfg_reg <= cfg_lock[27:0];
+      cn0_win_reg <= cfg_cn0[2:0];
+      bitsync_n_reg <= cfg_cn0[15:8];
+      raw_mode <= raw_now;
     end
   end
 
