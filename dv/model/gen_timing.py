@@ -523,6 +523,17 @@ def late_posting(rng):
     return sc.go(7).finish()
 
 
+def dropped_targets(rng):
+    # a result that comes too late for its edge: the target is dropped and the train goes on
+    sc = Scenario(rng)
+    period = 10 * MS
+    delays = [100, 100, period - 200, 100, 300, period + 40, 100, 100]
+    sc.disc_value = lambda epoch: (random_bias(rng, 20), 0, 0)
+    sc.disc_delay = lambda epoch: delays.pop(0) if delays else 100
+    sc.start()
+    return sc.go(5).finish()
+
+
 SCENARIOS = {
     "offsets": offsets,
     "late_writes": late_writes,
@@ -536,6 +547,7 @@ SCENARIOS = {
     "cadence": cadence,
     "run_requests": run_requests,
     "late_posting": late_posting,
+    "dropped_targets": dropped_targets,
 }
 
 
