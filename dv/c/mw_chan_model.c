@@ -28,8 +28,9 @@ typedef struct {
   int32_t sums[6];
   int pend_words_valid;
   uint32_t pend_carr, pend_code;
-  int pend_corr_valid;
-  int32_t pend_corr;
+  int corr_count;
+  int64_t corr_clock[8];
+  int32_t corr_value[8];
   int G;
   int epochs;
   int first;
@@ -51,8 +52,20 @@ typedef struct {
   uint64_t values[11];
 } event_t;
 
+typedef struct {
+  int valid;
+  int ch;
+  int host;
+  int64_t due;
+  uint32_t words[4];
+  uint64_t tx, start_tick, tick;
+} record_t;
+
 static channel_t channels[NCH];
 static uint32_t code_ram[512];
+static uint8_t code_written[512];
+static int64_t clock_count;
+static record_t deferred[4][2];
 static uint32_t accumulator, carr_aid, code_aid, aid_rem;
 static int enable_mask, prev_enable;
 static uint64_t meas_tick;
@@ -93,7 +106,11 @@ static uint32_t lfsr_step(uint32_t value) {
 
 static int last_bit_of(int word) { return word == 31 ? 30 : 31; }
 
-static uint32_t ram_word(int ch, int word) { return code_ram[32 * ch + ((word + 32) % 32)]; }
+/* a word not written since reset reads as zero */
+static uint32_t ram_word(int ch, int word) {
+  int address = 32 * ch + ((word + 32) % 32);
+  return code_written[address] ? code_ram[address] : 0u;
+}
 
 static void fetch_window(int ch) {
   channel_t *c = &channels[ch];
@@ -125,6 +142,9 @@ static void enter_word(int ch) {
 
 void mw_bank_reset(void) {
   memset(channels, 0, sizeof(channels));
+  memset(code_written, 0, sizeof(code_written));
+  memset(deferred, 0, sizeof(deferred));
+  clock_count = 0;
   accumulator = carr_aid = code_aid = aid_rem = 0;
   enable_mask = prev_enable = 0;
   meas_tick = 0;
@@ -141,7 +161,10 @@ void mw_bank_code_write(int address, int data) {
   staged_wr_data = (uint32_t)data;
 }
 
-int mw_bank_code_word(int address) { return (int)code_ram[address & 511]; }
+int mw_bank_code_word(int address) {
+  address &= 511;
+  return code_written[address] ? (int)code_ram[address] : 0;
+}
 
 void mw_bank_enable(int mask) { staged_enable = mask & 0xfff; }
 
@@ -227,8 +250,26 @@ static void code_epoch(int ch) {
   emit(OUT_DUMP, ch, none, 0);
   memset(c->sums, 0, sizeof(c->sums));
   c->first = 0;
-  c->X = (c->X + TICKS_PER_MS + (uint64_t)(int64_t)(c->pend_corr_valid ? c->pend_corr : 0)) & M48;
-  c->pend_corr_valid = 0;
+  /* the correction pending in clock s - 2 applies; a newer one stays pending */
+  {
+    int64_t correction = 0;
+    int keep = 0;
+    int32_t kept_value = 0;
+    int64_t kept_clock = 0;
+    for (int i = 0; i < c->corr_count; i++) {
+      if (c->corr_clock[i] <= clock_count - 3) {
+        correction = c->corr_value[i];
+      } else {
+        keep = 1;
+        kept_value = c->corr_value[i];
+        kept_clock = c->corr_clock[i];
+      }
+    }
+    c->X = (c->X + TICKS_PER_MS + (uint64_t)correction) & M48;
+    c->corr_count = keep;
+    c->corr_value[0] = kept_value;
+    c->corr_clock[0] = kept_clock;
+  }
   if (c->pend_words_valid) {
     c->WC = c->pend_carr;
     c->WK = c->pend_code;
@@ -324,7 +365,7 @@ static void start_channel(int ch, const uint32_t *words, uint64_t tx, uint64_t s
   c->R = 0x4d570000u + 0x1111u * (uint32_t)(ch + 1);
   memset(c->sums, 0, sizeof(c->sums));
   c->pend_words_valid = 0;
-  c->pend_corr_valid = 0;
+  c->corr_count = 0;
   c->epochs = 0;
   c->first = 1;
   c->start_tick = start_tick;
@@ -332,9 +373,24 @@ static void start_channel(int ch, const uint32_t *words, uint64_t tx, uint64_t s
   fetch_window(ch);
 }
 
-/* one clock: the sample (if any) and then every staged input; returns the number of events */
+static void defer(int host, int ch, const uint32_t *words, uint64_t tx, uint64_t start_tick, uint64_t tick) {
+  record_t *slot = &deferred[(clock_count + 2) & 3][host ? 0 : 1];
+  slot->valid = 1;
+  slot->ch = ch;
+  slot->host = host;
+  slot->due = clock_count + 2;
+  memcpy(slot->words, words, sizeof(slot->words));
+  slot->tx = tx;
+  slot->start_tick = start_tick;
+  slot->tick = tick;
+}
+
+/* one clock: loop words, records of two clocks before, enable clear, the sample, then the rest */
 int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
   uint64_t tick = (uint64_t)tick_in & M48;
+  uint64_t none[1] = {0};
+  record_t *host = &deferred[clock_count & 3][0];
+  record_t *handover = &deferred[clock_count & 3][1];
   int cleared = 0;
   event_count = 0;
   if (staged_enable >= 0) {
@@ -342,6 +398,66 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
     enable_mask = staged_enable;
     staged_enable = -1;
   }
+
+  /* loop words and corrections of this clock count at a code epoch in it */
+  if (staged_upd_valid && staged_upd_ch < NCH && channels[staged_upd_ch].G == staged_upd_gen) {
+    channels[staged_upd_ch].pend_words_valid = 1;
+    channels[staged_upd_ch].pend_carr = staged_upd_carr;
+    channels[staged_upd_ch].pend_code = staged_upd_code;
+  }
+  if (staged_txc_valid && staged_txc_ch < NCH && channels[staged_txc_ch].G == staged_txc_gen) {
+    channel_t *c = &channels[staged_txc_ch];
+    int kept = 0;
+    /* drop commands that a newer one, already three clocks old, replaces for every later epoch */
+    for (int i = 0; i < c->corr_count; i++) {
+      int superseded = 0;
+      for (int j = i + 1; j < c->corr_count; j++)
+        if (c->corr_clock[j] <= clock_count - 3) superseded = 1;
+      if (!superseded) {
+        c->corr_clock[kept] = c->corr_clock[i];
+        c->corr_value[kept] = c->corr_value[i];
+        kept++;
+      }
+    }
+    if (kept == 8) {
+      for (int i = 1; i < 8; i++) {
+        c->corr_clock[i - 1] = c->corr_clock[i];
+        c->corr_value[i - 1] = c->corr_value[i];
+      }
+      kept = 7;
+    }
+    c->corr_value[kept] = staged_txc_ticks;
+    c->corr_clock[kept] = clock_count;
+    c->corr_count = kept + 1;
+  }
+
+  /* records of clock c - 2 */
+  if (host->valid && host->due != clock_count) host->valid = 0;
+  if (handover->valid && handover->due != clock_count) handover->valid = 0;
+  if (handover->valid) {
+    int ch = handover->ch;
+    int waiting_host = ch < NCH && channels[ch].mode == WAITING && channels[ch].waiting_host;
+    if ((host->valid && host->ch == ch) || waiting_host) {
+      emit(OUT_HO_DROP, 0, none, 0);
+      handover->valid = 0;
+    }
+  }
+  if (host->valid) start_channel(host->ch, host->words, host->tx, host->start_tick, host->tick, 1);
+  if (handover->valid)
+    start_channel(handover->ch, handover->words, handover->tx, handover->start_tick, handover->tick, 0);
+  host->valid = 0;
+  handover->valid = 0;
+  for (int ch = 0; ch < NCH; ch++) {
+    if ((cleared >> ch) & 1) {
+      channel_t *c = &channels[ch];
+      c->G = (c->G + 1) & 15;
+      c->mode = IDLE;
+      c->pend_words_valid = 0;
+      c->corr_count = 0;
+      c->waiting_host = 0;
+    }
+  }
+
   if (valid) process_sample(data, tick, epoch);
   if (valid && epoch) {
     for (int ch = 0; ch < NCH; ch++) {
@@ -355,42 +471,18 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
     }
   }
 
-  /* loop words and corrections, then starts, then enable clear */
-  if (staged_upd_valid && staged_upd_ch < NCH && channels[staged_upd_ch].G == staged_upd_gen) {
-    channels[staged_upd_ch].pend_words_valid = 1;
-    channels[staged_upd_ch].pend_carr = staged_upd_carr;
-    channels[staged_upd_ch].pend_code = staged_upd_code;
-  }
-  if (staged_txc_valid && staged_txc_ch < NCH && channels[staged_txc_ch].G == staged_txc_gen) {
-    channels[staged_txc_ch].pend_corr_valid = 1;
-    channels[staged_txc_ch].pend_corr = staged_txc_ticks;
-  }
-  if (staged_start_valid) start_channel(staged_start_ch, staged_start, staged_start_tx, staged_start_tick, tick, 1);
-  if (staged_ho_valid) {
-    uint64_t none[1] = {0};
-    int ch = staged_ho_ch;
-    int waiting_host = ch < NCH && channels[ch].mode == WAITING && channels[ch].waiting_host;
-    if ((staged_start_valid && staged_start_ch == ch) || waiting_host)
-      emit(OUT_HO_DROP, 0, none, 0);
-    else
-      start_channel(ch, staged_ho, staged_ho_tx, staged_ho_tick, tick, 0);
-  }
-  for (int ch = 0; ch < NCH; ch++) {
-    if ((cleared >> ch) & 1) {
-      channel_t *c = &channels[ch];
-      c->G = (c->G + 1) & 15;
-      c->mode = IDLE;
-      c->pend_words_valid = 0;
-      c->pend_corr_valid = 0;
-      c->waiting_host = 0;
-    }
-  }
+  if (staged_start_valid)
+    defer(1, staged_start_ch, staged_start, staged_start_tx, staged_start_tick, tick);
+  if (staged_ho_valid) defer(0, staged_ho_ch, staged_ho, staged_ho_tx, staged_ho_tick, tick);
   if (staged_aid_valid) {
     carr_aid = staged_aid[0];
     code_aid = staged_aid[1];
     aid_rem = staged_aid[2];
   }
-  if (staged_wr_valid) code_ram[staged_wr_addr & 511] = staged_wr_data;
+  if (staged_wr_valid) {
+    code_ram[staged_wr_addr & 511] = staged_wr_data;
+    code_written[staged_wr_addr & 511] = 1;
+  }
   prev_enable = enable_mask;
   staged_start_valid = staged_ho_valid = staged_upd_valid = staged_txc_valid = 0;
   staged_aid_valid = staged_wr_valid = 0;
@@ -410,6 +502,7 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
       emit(OUT_RUNNING, ch, value, 1);
     }
   }
+  clock_count++;
   return event_count;
 }
 

@@ -346,6 +346,10 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
                             tick0 + 1000, 0)
         model.mw_bank_clock(0, 0, tick, 0)
         tick += 1
+    # a record takes effect two clocks after its own
+    for _ in range(2):
+        model.mw_bank_clock(0, 0, tick, 0)
+        tick += 1
 
     # samples from tick0 + 1000 on, one every five ticks
     sample = 0

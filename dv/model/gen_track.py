@@ -41,6 +41,10 @@ class Run:
         self.code_plan = False
         self.second_pass = None
 
+    def after(self, n, offset, clocks):
+        n2, offset2 = divmod(offset + clocks, 5)
+        return (n + n2, offset2)
+
     def clock_of(self, n, offset=0):
         return FRAME_BASE + 5 * n + offset
 
@@ -92,12 +96,14 @@ class Run:
         dump_counts = {}
         hold = 0
         held = {}
+        deferred = {}
         for n in range(self.count):
             if self.code_plan and n % 1500 == 700:
                 self.plan_code_writes(n, bank)
             for offset in range(5):
                 key = (n, offset)
                 events = self.events.get(key, []) + self.dynamic.get(key, [])
+                starts_now = deferred.pop(key, [])
                 if reset_left > 0:
                     reset_left -= 1
                     if events:
@@ -105,10 +111,11 @@ class Run:
                     if reset_left == 0:
                         after_reset = True
                     continue
-                if not events and offset != 0:
+                if not events and not starts_now and offset != 0:
                     continue
                 position = (n, offset)
                 following = (n, offset + 1) if offset < 4 else (n + 1, 0)
+                second = self.after(n, offset, 2)
                 bank.clock = self.clock_of(n, offset)
                 if after_reset:
                     gens = [ch.G for ch in bank.channels]
@@ -122,9 +129,34 @@ class Run:
                 if epoch and offset != 0:
                     sys.exit("epoch strobe outside a sample clock")
                 tick = self.tick_of(n, offset)
+
+                # loop words and corrections of this clock count at a code epoch in it
+                for kind, args in events:
+                    if kind == EV_UPD:
+                        bank.update(args[0], args[1], args[2], args[3])
+                    elif kind == EV_TXC:
+                        bank.txc(args[0], args[1], args[2])
+
+                # records of clock c - 2 are checked and take effect now; no sample for the channel
+                hosts = {record["ch"] for record in starts_now if record["source"] == "host"}
+                decisions = []
+                for record in starts_now:
+                    ch = record["ch"]
+                    if record["source"] == "handover":
+                        waiting_host = (ch < bank_model.NCH and
+                                        bank.channels[ch].mode == bank_model.WAITING and
+                                        bank.channels[ch].waiting_source == "host")
+                        if ch in hosts or waiting_host:
+                            out.append(("ho_drop", 0, following))
+                            continue
+                    decisions.append(record)
+                for record in decisions:
+                    bank.start(record["ch"], record, record["tick"], out, following, record["source"])
+                bank.enable_clear(cleared)
+
                 if offset == 0:
                     produced = []
-                    bank.sample(int(self.samples[n]), tick, epoch, produced, following)
+                    bank.sample(int(self.samples[n]), tick, epoch, produced, second)
                     for item in produced:
                         if item[0] != "dump":
                             out.append(item)
@@ -145,28 +177,12 @@ class Run:
                         for ch in bank.channels:
                             out.append(("latch", ch.index, (n, 0), ch.latch + (bank.meas_tick,)))
 
-                # clock-end effects in a fixed order: loop words, corrections, starts, enable clear
-                for kind, args in events:
-                    if kind == EV_UPD:
-                        bank.update(args[0], args[1], args[2], args[3])
-                    elif kind == EV_TXC:
-                        bank.txc(args[0], args[1], args[2])
-                host_channels = {args[0] for kind, args in events if kind == EV_START}
                 for kind, args in events:
                     if kind in (EV_START, EV_HO):
-                        record = dict(carr=args[1], code=args[2], chip=args[3], frac=args[4],
-                                      tx=args[5], start_tick=args[6])
-                        ch = args[0]
-                        if kind == EV_HO:
-                            waiting_host = (ch < bank_model.NCH and
-                                            bank.channels[ch].mode == bank_model.WAITING and
-                                            bank.channels[ch].waiting_source == "host")
-                            if ch in host_channels or waiting_host:
-                                out.append(("ho_drop", 0, following))
-                                continue
-                        bank.start(ch, record, tick, out, following,
-                                   "handover" if kind == EV_HO else "host")
-                bank.enable_clear(cleared)
+                        record = dict(ch=args[0], carr=args[1], code=args[2], chip=args[3], frac=args[4],
+                                      tx=args[5], start_tick=args[6], tick=tick,
+                                      source="handover" if kind == EV_HO else "host")
+                        deferred.setdefault(second, []).append(record)
                 for kind, args in events:
                     if kind == EV_AID:
                         bank.carr_aid = args[0] & M32
@@ -175,7 +191,7 @@ class Run:
                     elif kind == EV_CODE_WR:
                         bank.code_write(args[0], args[1] & M32)
                     elif kind in (EV_CODE_RD, EV_ACQ_RD):
-                        args[1] = bank.ram[args[0]]
+                        args[1] = bank.read(args[0])
                     elif kind == EV_HOLD:
                         for ch in list(held):
                             if not (args[0] >> ch) & 1:
@@ -185,6 +201,7 @@ class Run:
                     elif kind == EV_RESET:
                         bank.reset()
                         held = {}
+                        deferred = {}
                         reset_left = args[0] - 1
                         if reset_left == 0:
                             after_reset = True
@@ -504,6 +521,12 @@ def scenario_reset(run):
     run.code_write(n_reset + 1, 4, 0, a["code_bits"])
     run.start(n_reset + 12, 1, 0, c["carr"], c["code"], c["chip"], c["frac"], c["tx"], c["start_tick"])
     run.code_write(n_reset + 10, 0, 1, b["code_bits"])
+    # channel 2's code was never written: it reads as zero and the channel tracks an all-zero code
+    run.add(n_reset + 2, 3, EV_ENABLE, 0x7)
+    run.start(n_reset + 20, 2, 2, 0x40000000, 0x10000000, 1000, 0x12345678, 777, run.tick_of(n_reset + 90))
+    run.add(n_reset + 25, 1, EV_CODE_RD, 32 * 2 + 5, 0)
+    run.add(n_reset + 25, 1, EV_ACQ_RD, 32 * 3 + 31, 0)
+    run.add(n_reset + 26, 1, EV_CODE_RD, 32 * 1 + 3, 0)
     d = truth_start(run, 1, 10, n_reset + 400, 1000.0, -700.0)
     launch(run, d, n_reset + 30, 1)
     run.synthesize(list(run.trajectories.values()))
@@ -545,17 +568,27 @@ def scenario_meet(run):
         for item in out:
             if item[0] == "dump":
                 dumps.setdefault(item[1], []).append(item[2][0])
-        # channel 0: a loop update in the clock of its code epoch waits one more period
+        # channel 0: a loop update in the clock of its code epoch counts at it, one a clock later waits
         s = dumps[0][1]
         run.add(s, 0, EV_UPD, 0, 1, 0x40001234, 0x10000123)
-        # channel 1: a correction in the code epoch's clock applies at the next one
+        s = dumps[0][2]
+        run.add(s, 1, EV_UPD, 0, 1, 0x40001434, 0x10000133)
+        # channel 1: a correction three clocks before a code epoch applies at it, two clocks before waits
         s = dumps[1][0]
-        run.add(s, 0, EV_TXC, 1, 1, 4321)
+        run.add(s - 1, 2, EV_TXC, 1, 1, 4321)
+        s = dumps[1][1]
+        run.add(s - 1, 3, EV_TXC, 1, 1, 98765)
+        run.add(s, 0, EV_TXC, 1, 1, (-55) & M32)
         # channel 2: an epoch strobe at its code epoch sample sees the state before the sample
         run.add(dumps[2][1], 0, EV_EPOCH)
-        # channel 3: an update and a restart in one clock; the restart leaves no pending words
+        # channel 3: updates from the record's clock to the one where the new generation shows;
+        # only the last, with the new generation, survives the restart
         s = dumps[3][1] + 100
         run.add(s, 1, EV_UPD, 3, 1, 0x45000000, 0x10100000)
+        run.add(s, 3, EV_UPD, 3, 2, 0x45000100, 0x10100100)
+        run.add(s, 3, EV_TXC, 3, 1, 1000)
+        run.add(s, 4, EV_TXC, 3, 1, 2000)
+        run.add(s, 4, EV_UPD, 3, 2, 0x40000100, 0x10000100)
         spec = specs[3]
         run.start(s, 1, 3, spec["carr"], spec["code"], spec["chip"], spec["frac"], spec["tx"],
                   run.tick_of(s + 400))

@@ -51,7 +51,7 @@ class Channel:
         self.R = 0
         self.sums = [0] * 6
         self.pend_words = None
-        self.pend_corr = None
+        self.pend_corr = []
         self.G = 0
         self.epochs = 0
         self.first = False
@@ -70,11 +70,11 @@ class Channel:
     def fetch_window(self, ram, clock):
         word = word_of(self.K)
         self.fetched = {w % 32: clock for w in (word - 1, word, word + 1)}
-        self.held = {word: ram[32 * self.index + word],
-                     (word + 1) % 32: ram[32 * self.index + (word + 1) % 32]}
+        self.held = {word: ram(32 * self.index + word),
+                     (word + 1) % 32: ram(32 * self.index + (word + 1) % 32)}
         previous = (word - 1) % 32
         last_bit = 30 if previous == 31 else 31
-        self.prev_last = (ram[32 * self.index + previous] >> last_bit) & 1
+        self.prev_last = (ram(32 * self.index + previous) >> last_bit) & 1
 
     def chip(self, n):
         n %= CHIPS
@@ -95,7 +95,7 @@ class Channel:
         following = (new_word + 1) % 32
         self.fetched[following] = clock
         self.held = {new_word: self.held[new_word],
-                     following: ram[32 * self.index + following]}
+                     following: ram(32 * self.index + following)}
 
 
 class TrackBank:
@@ -104,7 +104,12 @@ class TrackBank:
         self.channels = [Channel(c) for c in range(NCH)]
         self.reset()
 
+    # a word not written since reset reads as zero
+    def read(self, address):
+        return self.ram[address] if address in self.written else 0
+
     def reset(self):
+        self.written = set()
         for channel in self.channels:
             channel.reset()
         self.A = 0
@@ -126,6 +131,7 @@ class TrackBank:
                 raise AssertionError(f"code write to word {address} in clock {self.clock} meets "
                                      f"the channel's fetch in clock {when}")
         self.ram[address] = value
+        self.written.add(address)
 
     # one sample in its clock; events of the clock are applied by the caller afterwards
     def sample(self, data, tick, epoch, out, position):
@@ -187,7 +193,7 @@ class TrackBank:
                 else:
                     channel.K += 1
                 if word_of(channel.K) != old_word:
-                    channel.enter_word(self.ram, old_word, self.clock)
+                    channel.enter_word(self.read, old_word, self.clock)
 
     def code_epoch(self, channel, out, position):
         c = channel.index
@@ -199,10 +205,14 @@ class TrackBank:
         out.append(("dump", c, position, channel.dump_reg))
         channel.sums = [0] * 6
         channel.first = False
+        # the correction pending in clock s - 2 applies; a newer one stays pending
         correction = 0
-        if channel.pend_corr is not None:
-            correction = channel.pend_corr
-            channel.pend_corr = None
+        if channel.pend_corr:
+            older = [item for item in channel.pend_corr if item[0] <= self.clock - 3]
+            newer = [item for item in channel.pend_corr if item[0] > self.clock - 3]
+            if older:
+                correction = older[-1][1]
+            channel.pend_corr = newer[-1:] if newer else []
         channel.X = (channel.X + TICKS_PER_MS + correction) & M48
         armed = channel.epochs >= 1
         if channel.pend_words is not None:
@@ -222,7 +232,7 @@ class TrackBank:
             ticks &= M32
             if ticks >= 1 << 31:
                 ticks -= 1 << 32
-            self.channels[ch].pend_corr = ticks
+            self.channels[ch].pend_corr.append((self.clock, ticks))
 
     def start(self, ch, record, tick, out, position, source="host"):
         if ch >= NCH or not (self.enable >> ch) & 1:
@@ -246,12 +256,12 @@ class TrackBank:
         channel.R = lfsr_seed(ch)
         channel.sums = [0] * 6
         channel.pend_words = None
-        channel.pend_corr = None
+        channel.pend_corr = []
         channel.epochs = 0
         channel.first = True
         channel.start_tick = record["start_tick"] & M48
         channel.waiting_source = source
-        channel.fetch_window(self.ram, self.clock)
+        channel.fetch_window(self.read, self.clock)
         return True
 
     def set_enable(self, mask, out, position):
@@ -265,7 +275,7 @@ class TrackBank:
                 channel.G = (channel.G + 1) & 15
                 channel.mode = IDLE
                 channel.pend_words = None
-                channel.pend_corr = None
+                channel.pend_corr = []
                 channel.waiting_source = None
 
     def ack(self, ch):

@@ -293,6 +293,10 @@ module tb_loop_closed;
         tick++;
         ch_gen[ch[k]*`MW_GEN_W+:`MW_GEN_W] = 1;
       end
+      repeat (2) begin
+        void'(mw_bank_clock(0, 0, tick, 0));
+        tick++;
+      end
     end
     $fclose(fd);
 

@@ -473,12 +473,13 @@ module tb_track;
         expected.push_back(entry);
       end else if (kind == OUT_DUMP) begin
         if (!c_pending[ch]) begin
-          c_rise_sample[ch] = position(clock + 1, offset);
+          c_rise_sample[ch] = position(clock + 2, offset);
           c_rise_offset[ch] = offset;
         end
         c_pending[ch] = 1;
       end else begin
-        entry.sample = position(clock + 1, offset);
+        // a sample's dump events show two clocks after it, the others in the next clock
+        entry.sample = position(clock + ((kind == OUT_DEADLINE || kind == OUT_OVERRUN) ? 2 : 1), offset);
         entry.offset = offset;
         expected.push_back(entry);
       end

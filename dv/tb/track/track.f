@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/mw_ram_2p.v
 rtl/mw_track_arbiter.v
+rtl/mw_track_lead.v
 rtl/mw_track_channel.v
 rtl/mw_track_bank.v
 dv/macros/RM_IHPSG13_2P_512x32_c2_bm_bist.v
