@@ -269,8 +269,7 @@ module tb_loop;
   always @(posedge clk) begin
     if (rst_n && rst_1) begin
       for (int c = 0; c < NCH; c++) begin
-        if (!commit_1[c] && (!stored_valid[c] || gen_1[c*`MW_GEN_W+:`MW_GEN_W] != stored_gen[c]) &&
-            ch_gen[c*`MW_GEN_W+:`MW_GEN_W] == gen_1[c*`MW_GEN_W+:`MW_GEN_W]) begin
+        if (!stored_valid[c] || ch_gen[c*`MW_GEN_W+:`MW_GEN_W] != stored_gen[c]) begin
           zero_checks++;
           if (ch_lock[c] || ch_fll[c] || ch_bitsync[c] || ch_cn0[c*`MW_CN0_W+:`MW_CN0_W] != 0) begin
             errors++;
@@ -292,48 +291,103 @@ module tb_loop;
     rst_1 <= rst_n;
   end
 
-  // m_dump_sel is 0 after reset and moves only in a selection clock, one service at a time
+  // service schedule of the chapter, clock by clock: idle clocks, selection, capture, commit at
+  // capture + 193, records, and the next idle clock
+  localparam ST_IDLE = 0;
+  localparam ST_SELECT = 1;
+  localparam ST_CAPTURE = 2;
+  localparam ST_PROCESS = 3;
+  localparam ST_FIRST_WORD = 4;
+  localparam ST_RECORD = 5;
+  localparam ST_AFTER_RECORD = 6;
+  localparam COMMIT_DELAY = 193;
+  int st = ST_IDLE;
+  int st_ch = 0;
+  int st_search = 0;
+  int st_commit = 0;
+  int st_left = 0;
+  logic [`MW_GEN_W-1:0] st_gen = 0;
   logic [`MW_CH_W-1:0] sel_1 = 0;
-  logic sel_moved = 0;
-  logic rst_sel_1 = 0;
-  bit busy = 0;
-  bit busy_may_vanish = 0;
-  int busy_ch = 0;
-  logic [`MW_GEN_W-1:0] busy_gen = 0;
+  logic rst_sched_1 = 0;
+  int schedule_checks = 0;
+
+  task automatic schedule_error(string what);
+    errors++;
+    if (errors < 40) $display("ERROR: cycle %0d schedule: %s", cycle, what);
+  endtask
+
+  task automatic idle_clock();
+    if (m_dump_ack || m_upd_valid || m_rec_valid) schedule_error("output in an idle clock");
+    if (dump_pending != 0) begin
+      for (int k = 0; k < NCH; k++) begin
+        if (dump_pending[(st_search+k)%NCH]) begin
+          st_ch = (st_search + k) % NCH;
+          break;
+        end
+      end
+      st_search = (st_ch + 1) % NCH;
+      st = ST_SELECT;
+    end
+  endtask
 
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (!rst_sel_1 && m_dump_sel != 0) begin
-        errors++;
-        $display("ERROR: cycle %0d m_dump_sel %0d in the first clock after reset", cycle, m_dump_sel);
-      end
-      if (sel_moved) begin
-        checks++;
-        if (!m_dump_ack || m_dump_sel != sel_1) begin
-          errors++;
-          $display("ERROR: cycle %0d m_dump_sel moved without a capture in the next clock", cycle);
-        end
-      end
-      if (m_dump_ack) begin
-        if (busy && !busy_may_vanish) begin
-          errors++;
-          $display("ERROR: cycle %0d capture while the previous service runs", cycle);
-        end
-        busy = m_dump_gen == ch_gen[m_dump_sel*`MW_GEN_W+:`MW_GEN_W];
-        busy_may_vanish = 0;
-        busy_ch = m_dump_sel;
-        busy_gen = m_dump_gen;
-      end else if (busy && ch_gen[busy_ch*`MW_GEN_W+:`MW_GEN_W] != busy_gen) begin
-        // a result made stale is dropped without a trace
-        busy_may_vanish = 1;
-      end
-      if (m_upd_valid) busy = 0;
+    if (!rst_n) begin
+      st = ST_IDLE;
+      st_search = 0;
     end else begin
-      busy = 0;
+      schedule_checks++;
+      if (!rst_sched_1 && m_dump_sel != 0) schedule_error("m_dump_sel not 0 after reset");
+      if (st != ST_SELECT && rst_sched_1 && m_dump_sel != sel_1) schedule_error("m_dump_sel moved");
+      case (st)
+        ST_IDLE: idle_clock();
+        ST_SELECT: begin
+          if (m_dump_sel != st_ch || m_dump_ack || m_upd_valid || m_rec_valid)
+            schedule_error($sformatf("selection of channel %0d expected, m_dump_sel %0d", st_ch, m_dump_sel));
+          st = ST_CAPTURE;
+        end
+        ST_CAPTURE: begin
+          if (!m_dump_ack || m_dump_sel != st_ch) schedule_error("capture expected");
+          if (m_dump_gen != ch_gen[st_ch*`MW_GEN_W+:`MW_GEN_W]) st = ST_IDLE;
+          else begin
+            st_gen = m_dump_gen;
+            st_commit = cycle + COMMIT_DELAY;
+            st = ST_PROCESS;
+          end
+        end
+        ST_PROCESS: begin
+          if (m_dump_ack || m_rec_valid) schedule_error("capture or record during processing");
+          if (cycle < st_commit) begin
+            if (m_upd_valid) schedule_error("update before the commit clock");
+          end else begin
+            if (m_upd_valid !== (ch_gen[st_ch*`MW_GEN_W+:`MW_GEN_W] == st_gen) ||
+                (m_upd_valid && m_upd_ch != st_ch))
+              schedule_error("commit clock");
+            st = ST_FIRST_WORD;
+          end
+        end
+        ST_FIRST_WORD: begin
+          if (m_rec_valid && m_rec_first) begin
+            st_left = m_rec_data[19:16] - 1;
+            st = st_left > 0 ? ST_RECORD : ST_AFTER_RECORD;
+            if (m_dump_ack || m_upd_valid) schedule_error("output beside a record word");
+          end else begin
+            st = ST_IDLE;
+            idle_clock();
+          end
+        end
+        ST_RECORD: begin
+          if (!m_rec_valid || m_rec_first || m_dump_ack || m_upd_valid) schedule_error("record word");
+          st_left--;
+          if (st_left == 0) st = ST_AFTER_RECORD;
+        end
+        default: begin
+          if (m_dump_ack || m_upd_valid || m_rec_valid) schedule_error("output after a record");
+          st = ST_IDLE;
+        end
+      endcase
     end
-    sel_moved <= rst_n && rst_sel_1 && m_dump_sel != sel_1;
     sel_1 <= m_dump_sel;
-    rst_sel_1 <= rst_n;
+    rst_sched_1 <= rst_n;
   end
 
   // update, status and record monitor
@@ -367,17 +421,6 @@ module tb_loop;
           $display("ERROR: cycle %0d ack of channel %0d with no dump pending", cycle, m_dump_sel);
         end
 
-        // round robin: no channel between the search start and the one taken waited throughout
-        checks++;
-        for (int k = search_start; k != m_dump_sel; k = (k + 1) % NCH) begin
-          if (pending_1[k] && pending_2[k]) begin
-            errors++;
-            $display("ERROR: cycle %0d took channel %0d while channel %0d waited nearer the search start %0d",
-                     cycle, m_dump_sel, k, search_start);
-            break;
-          end
-        end
-        search_start = (m_dump_sel + 1) % NCH;
         last_ack_ch = m_dump_sel;
         last_ack_cycle = cycle;
       end
@@ -498,7 +541,7 @@ module tb_loop;
       errors++;
       $display("ERROR: %0d clocks from a capture to its last output, above 400", worst_service);
     end
-    checks += zero_checks;
+    checks += zero_checks + schedule_checks;
     $display("%0d checks, %0d errors, %0d overruns in stimulus", checks, errors, overruns);
     if (checks == 0) $fatal(1, "no check made");
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
