@@ -472,86 +472,74 @@ module mw_track_bank (
   endgenerate
 
   // dump read mux
-  reg [ACC_W-1:0] dump_ie_reg;
-  reg [ACC_W-1:0] dump_qe_reg;
-  reg [ACC_W-1:0] dump_ip_reg;
-  reg [ACC_W-1:0] dump_qp_reg;
-  reg [ACC_W-1:0] dump_il_reg;
-  reg [ACC_W-1:0] dump_ql_reg;
-  reg [TICK_W-1:0] dump_tx_tick_reg;
-  reg [GEN_W-1:0] dump_gen_reg;
-  reg dump_first_reg;
-  reg [NCO_W-1:0] dump_init_carr_reg;
-  reg [NCO_W-1:0] dump_init_code_reg;
+  localparam DUMP_W = 6 * ACC_W + TICK_W + GEN_W + 1 + 2 * NCO_W;
+  localparam MEAS_W = 1 + GEN_W + CHIP_W + NCO_W + TICK_W + `MW_CARR_CYC_W + NCO_W;
 
-  wire dump_sel_ok = s_dump_sel < NCH;
-  wire [`MW_CH_W-1:0] dump_idx = dump_sel_ok ? s_dump_sel : {`MW_CH_W{1'b0}};
+  wire [NCH*DUMP_W-1:0] ch_dump_rec;
+  wire [NCH*MEAS_W-1:0] ch_meas_rec;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dump_ie_reg <= {ACC_W{1'b0}};
-      dump_qe_reg <= {ACC_W{1'b0}};
-      dump_ip_reg <= {ACC_W{1'b0}};
-      dump_qp_reg <= {ACC_W{1'b0}};
-      dump_il_reg <= {ACC_W{1'b0}};
-      dump_ql_reg <= {ACC_W{1'b0}};
-      dump_tx_tick_reg <= {TICK_W{1'b0}};
-      dump_gen_reg <= {GEN_W{1'b0}};
-      dump_first_reg <= 1'b0;
-      dump_init_carr_reg <= {NCO_W{1'b0}};
-      dump_init_code_reg <= {NCO_W{1'b0}};
-    end else begin
-      dump_ie_reg <= ch_dump_ie[dump_idx*ACC_W+:ACC_W];
-      dump_qe_reg <= ch_dump_qe[dump_idx*ACC_W+:ACC_W];
-      dump_ip_reg <= ch_dump_ip[dump_idx*ACC_W+:ACC_W];
-      dump_qp_reg <= ch_dump_qp[dump_idx*ACC_W+:ACC_W];
-      dump_il_reg <= ch_dump_il[dump_idx*ACC_W+:ACC_W];
-      dump_ql_reg <= ch_dump_ql[dump_idx*ACC_W+:ACC_W];
-      dump_tx_tick_reg <= ch_dump_tx_tick[dump_idx*TICK_W+:TICK_W];
-      dump_gen_reg <= ch_dump_gen[dump_idx*GEN_W+:GEN_W];
-      dump_first_reg <= ch_dump_first[dump_idx];
-      dump_init_carr_reg <= ch_init_carr[dump_idx*NCO_W+:NCO_W];
-      dump_init_code_reg <= ch_init_code[dump_idx*NCO_W+:NCO_W];
+  generate
+    for (c = 0; c < NCH; c = c + 1) begin : g_pack
+      assign ch_dump_rec[c*DUMP_W+:DUMP_W] = {
+        ch_dump_ie[c*ACC_W+:ACC_W],
+        ch_dump_qe[c*ACC_W+:ACC_W],
+        ch_dump_ip[c*ACC_W+:ACC_W],
+        ch_dump_qp[c*ACC_W+:ACC_W],
+        ch_dump_il[c*ACC_W+:ACC_W],
+        ch_dump_ql[c*ACC_W+:ACC_W],
+        ch_dump_tx_tick[c*TICK_W+:TICK_W],
+        ch_dump_gen[c*GEN_W+:GEN_W],
+        ch_dump_first[c],
+        ch_init_carr[c*NCO_W+:NCO_W],
+        ch_init_code[c*NCO_W+:NCO_W]
+      };
+      assign ch_meas_rec[c*MEAS_W+:MEAS_W] = {
+        ch_meas_valid[c],
+        ch_meas_gen[c*GEN_W+:GEN_W],
+        ch_meas_chip[c*CHIP_W+:CHIP_W],
+        ch_meas_frac[c*NCO_W+:NCO_W],
+        ch_meas_tx_tick[c*TICK_W+:TICK_W],
+        ch_meas_carr_cyc[c*`MW_CARR_CYC_W+:`MW_CARR_CYC_W],
+        ch_meas_carr_phase[c*NCO_W+:NCO_W]
+      };
+    end
+  endgenerate
+
+  // a select above channel 11 reads zeros
+  reg [DUMP_W-1:0] dump_mux;
+  reg [MEAS_W-1:0] meas_mux;
+  integer m;
+  always @(*) begin
+    dump_mux = {DUMP_W{1'b0}};
+    meas_mux = {MEAS_W{1'b0}};
+    for (m = 0; m < NCH; m = m + 1) begin
+      if (s_dump_sel == m[`MW_CH_W-1:0]) begin
+        dump_mux = ch_dump_rec[m*DUMP_W+:DUMP_W];
+      end
+      if (s_meas_sel == m[`MW_CH_W-1:0]) begin
+        meas_mux = ch_meas_rec[m*MEAS_W+:MEAS_W];
+      end
     end
   end
 
-  // measurement read mux and latch strobe
+  reg [DUMP_W-1:0] dump_rec_reg;
+  reg [MEAS_W-1:0] meas_rec_reg;
   reg latch_done_reg;
   reg [TICK_W-1:0] meas_tick_reg;
-  reg meas_valid_reg;
-  reg [GEN_W-1:0] meas_gen_reg;
-  reg [CHIP_W-1:0] meas_chip_reg;
-  reg [NCO_W-1:0] meas_frac_reg;
-  reg [TICK_W-1:0] meas_tx_tick_reg;
-  reg [`MW_CARR_CYC_W-1:0] meas_carr_cyc_reg;
-  reg [NCO_W-1:0] meas_carr_phase_reg;
-
-  wire meas_sel_ok = s_meas_sel < NCH;
-  wire [`MW_CH_W-1:0] meas_idx = meas_sel_ok ? s_meas_sel : {`MW_CH_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      dump_rec_reg   <= {DUMP_W{1'b0}};
+      meas_rec_reg   <= {MEAS_W{1'b0}};
       latch_done_reg <= 1'b0;
-      meas_tick_reg <= {TICK_W{1'b0}};
-      meas_valid_reg <= 1'b0;
-      meas_gen_reg <= {GEN_W{1'b0}};
-      meas_chip_reg <= {CHIP_W{1'b0}};
-      meas_frac_reg <= {NCO_W{1'b0}};
-      meas_tx_tick_reg <= {TICK_W{1'b0}};
-      meas_carr_cyc_reg <= {`MW_CARR_CYC_W{1'b0}};
-      meas_carr_phase_reg <= {NCO_W{1'b0}};
+      meas_tick_reg  <= {TICK_W{1'b0}};
     end else begin
+      dump_rec_reg   <= dump_mux;
+      meas_rec_reg   <= meas_mux;
       latch_done_reg <= epoch_stb;
       if (epoch_stb) begin
         meas_tick_reg <= tick;
       end
-      meas_valid_reg <= meas_sel_ok && ch_meas_valid[meas_idx];
-      meas_gen_reg <= ch_meas_gen[meas_idx*GEN_W+:GEN_W];
-      meas_chip_reg <= ch_meas_chip[meas_idx*CHIP_W+:CHIP_W];
-      meas_frac_reg <= ch_meas_frac[meas_idx*NCO_W+:NCO_W];
-      meas_tx_tick_reg <= ch_meas_tx_tick[meas_idx*TICK_W+:TICK_W];
-      meas_carr_cyc_reg <= ch_meas_carr_cyc[meas_idx*`MW_CARR_CYC_W+:`MW_CARR_CYC_W];
-      meas_carr_phase_reg <= ch_meas_carr_phase[meas_idx*NCO_W+:NCO_W];
     end
   end
 
@@ -560,26 +548,12 @@ module mw_track_bank (
   assign start_err_evt = start_err_reg;
   assign ch_gen = gen;
 
-  assign s_dump_ie = dump_ie_reg;
-  assign s_dump_qe = dump_qe_reg;
-  assign s_dump_ip = dump_ip_reg;
-  assign s_dump_qp = dump_qp_reg;
-  assign s_dump_il = dump_il_reg;
-  assign s_dump_ql = dump_ql_reg;
-  assign s_dump_tx_tick = dump_tx_tick_reg;
-  assign s_dump_gen = dump_gen_reg;
-  assign s_dump_first = dump_first_reg;
-  assign s_dump_init_carr = dump_init_carr_reg;
-  assign s_dump_init_code = dump_init_code_reg;
+  assign {s_dump_ie, s_dump_qe, s_dump_ip, s_dump_qp, s_dump_il, s_dump_ql, s_dump_tx_tick, s_dump_gen,
+          s_dump_first, s_dump_init_carr, s_dump_init_code} = dump_rec_reg;
 
   assign latch_done = latch_done_reg;
   assign meas_tick = meas_tick_reg;
-  assign s_meas_valid = meas_valid_reg;
-  assign s_meas_gen = meas_gen_reg;
-  assign s_meas_chip = meas_chip_reg;
-  assign s_meas_frac = meas_frac_reg;
-  assign s_meas_tx_tick = meas_tx_tick_reg;
-  assign s_meas_carr_cyc = meas_carr_cyc_reg;
-  assign s_meas_carr_phase = meas_carr_phase_reg;
+  assign {s_meas_valid, s_meas_gen, s_meas_chip, s_meas_frac, s_meas_tx_tick, s_meas_carr_cyc,
+          s_meas_carr_phase} = meas_rec_reg;
 
 endmodule
