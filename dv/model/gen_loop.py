@@ -211,6 +211,15 @@ def scenario_random(run):
                            fll_k2=int(run.rng.integers(0, 1 << 32)), dll_k=int(run.rng.integers(0, 1 << 32)),
                            nav_raw=0x5A5)
         run.batch(overrides=overrides)
+    # a configuration change during a service: the values of the capture clock serve it
+    when = run.cycle
+    run.batch(channels=[3], spread=1)
+    c = run.config
+    c.pll_k1, c.dll_k, c.nav_raw = 0x0003BC25, 0x00058333, 0x008
+    run.event(when + 5, EV_CONFIG, c.pll_k1, c.pll_k2, c.pll_k3, c.fll_k1, c.fll_k2, c.dll_k, c.lock, c.cn0,
+              c.nav_raw)
+    run.batch()
+
     # saturation of the integrators with the largest gains
     run.set_config(pll_k1=0xFFFF, pll_k2=0xFFFF, pll_k3=0xFFFF, fll_k1=0xFFFF, fll_k2=0xFFFF, dll_k=0xFFFF)
     for index in range(12):
