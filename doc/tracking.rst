@@ -417,6 +417,48 @@ A host write to a word that a running channel still has to fetch reaches the
 channel; a word already fetched keeps its old chips. The order is free, so
 the code of a running channel should be written only while it is idle.
 
+Channel module
+--------------
+
+``mw_track_channel`` is instantiated twelve times. Its parameters set the
+widths, so that a formal harness can reduce them. The shipped values are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+     - Meaning
+   * - ``NCO_W``
+     - 32
+     - phase fraction, chip fraction and word width (at least 12)
+   * - ``CYC_W``
+     - 32
+     - carrier cycle count
+   * - ``CHIP_W``
+     - 10
+     - chip index; a code period has 2^CHIP_W - 1 chips
+   * - ``TICK_W``, ``TICK_LO_W``
+     - 48, 32
+     - tick width and the split of the tick additions
+   * - ``ACC_W``
+     - 18
+     - correlator sums
+   * - ``GEN_W``, ``TXC_W``
+     - 4, 32
+     - generation and correction widths
+   * - ``CODE_TICKS``
+     - 81,840
+     - advance of X per code period
+   * - ``SEED``
+     - per channel
+     - LFSR seed
+
+The bank decodes the channel number of every command, checks the generation
+of updates and corrections, decides starts and holds the aid registers, the
+global accumulator and the tick history. The channel sees only its own
+strobes.
+
 Port timing
 -----------
 
