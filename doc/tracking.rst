@@ -384,15 +384,15 @@ of channel c at address 32 c + w. ``s_code_wr`` writes ``s_code_wdata`` to
 
 The read port is shared by fourteen requesters in round-robin order: channels
 0 to 11, the host port and the acquisition port. In each clock the arbiter
-grants the first requester at or after its pointer and the pointer moves to
-the requester after the one granted. The RAM reads the word in the clock after
-the grant, and the data are returned two clocks after the grant. A request
-therefore waits for at most 13 other grants.
+grants the first requester at or after its pointer, the RAM reads the word in
+that clock, the data are returned in the next clock, and the pointer moves to
+the requester after the one granted. A request therefore waits for at most 13
+other grants.
 
-The host port takes ``s_code_rd`` with ``s_code_addr`` in a clock in which no
-host read is outstanding, and can be granted in that same clock.
-``s_code_rvalid`` is high for one clock with
-``s_code_rdata`` at most 15 clocks after that clock. The request is
+The host port takes ``s_code_rd`` with ``s_code_addr`` in a clock c in which
+no host read is outstanding. The request can be granted from clock c + 1, and
+``s_code_rvalid`` is high for one clock with ``s_code_rdata`` at most 15 clocks
+after clock c. The request is
 outstanding up to and including the ``s_code_rvalid`` clock, so ``s_code_rd``
 may be held high for a whole APB access. The acquisition port
 (``s_acq_rd``, ``s_acq_addr``, ``s_acq_rvalid``, ``s_acq_rdata``) works the
@@ -400,7 +400,7 @@ same way.
 
 A channel holds the word of chip K, the following word and the last chip of
 the preceding word. When the chip index enters a new word, the channel asks
-for the word after it from the next clock on, and the word arrives within 16
+for the word after it from the next clock on, and the word arrives within 15
 clocks of the change. The channel needs it only after at least 30 more chip
 advances, which take at least 30 samples, or 60 clocks, because a sample
 advances the code by less than one chip. No channel ever waits for a chip.
