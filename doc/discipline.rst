@@ -38,6 +38,9 @@ Formats and functions
    * - miss count
      - 16-bit unsigned
      - saturates at 65,535
+   * - I_ref (reference integrator)
+     - 64-bit two's complement, 32.32 DAC LSBs
+     - within the integrator bound after every write
    * - rest count Q
      - 32-bit unsigned
      - at most 2^31, set to 2^DRIFT_SHIFT and counted down
@@ -105,12 +108,14 @@ processing. The steps, in order:
    The new holdover state is h' = (mode is holdover) or the automatic flag.
    Measure-only is q = mode is 2 or 3.
 #. **Gain transition.** Kp_eff' is 0 when h' or q, and the active Kp
-   otherwise. When Kp_eff' differs from Kp_eff as a 32-bit word,
-   ``I = bound(I + gmul(Kp_eff, x) - gmul(Kp_eff', x))`` with x = b_ss on
-   holdover entry (h' high, h low) and x = b_last otherwise. The difference is
+   otherwise. On holdover entry (h' high, h low),
+   ``I = bound(I_ref + gmul(Kp_eff, b_ss) - gmul(Kp_eff', b_ss))``, which is
+   ``bound(I_ref + gmul(Kp_eff, b_ss))`` because Kp_eff' is 0. Otherwise, when
+   Kp_eff' differs from Kp_eff as a 32-bit word,
+   ``I = bound(I + gmul(Kp_eff, b_last) - gmul(Kp_eff', b_last))``. The sums are
    exact before the bound.
-#. **Preset.** When a preset is armed, ``I = bound(preset)`` and the arm
-   clears.
+#. **Preset.** When a preset is armed, ``I = bound(preset)``, ``I_ref = I``
+   and the arm clears.
 
    When Kp_eff' differs from Kp_eff, or a preset was armed, the rest count Q
    (32-bit, reset 0) is set to ``2^DRIFT_SHIFT``.
@@ -134,6 +139,8 @@ processing. The steps, in order:
 #. **DAC word.** The word is w clamped: ``DAC_MAX`` when w > ``DAC_MAX``
    (``sat_hi``), else ``DAC_MIN`` when w < ``DAC_MIN`` (``sat_lo``), else w.
    ``sat_evt`` pulses when it was clamped.
+#. **Reference integrator.** When step 6 ran in steering and Q is 0,
+   ``I_ref = I``. Otherwise ``I_ref = bound(I_ref + rnd(drift * P, 16))``.
 #. **Bookkeeping.** When v is high, b_last = b. p_v = v, P_prev = P, h = h',
    Kp_eff = Kp_eff'. When step 6 ran in steering and Q is not 0, Q decreases
    by one.
@@ -180,8 +187,17 @@ the drift is learned only while Q is 0. Q counts down once for each epoch in
 which the loop ran in steering, so the drift rests for one time constant of its
 own filter after the event.
 
-Holdover is left bumplessly by the same transition rule with x = b_last, the
-last bias before the exit epoch. The time solution treats the first valid epoch
+The integrator itself carries the same transient: during a pull-in it holds
+Ki times the sum of the bias so far, a deliberate frequency offset that the
+loop would take back later. Holdover therefore starts from the reference
+integrator I_ref instead of I. I_ref equals I in every steering epoch in which
+the drift is learned, and in every other epoch (resting, invalid, measure-only
+or holdover) it runs on by the drift, as a settled integrator would. At
+holdover entry I is set to I_ref plus the folded Kp b_ss, which is the command
+a settled loop would give, whatever pull-in was in progress.
+
+Holdover is left bumplessly by the transition rule with b_last, the last bias
+before the exit epoch. The time solution treats the first valid epoch
 after holdover entry as a set change with no common satellite, so b stays
 continuous across the outage.
 
@@ -191,7 +207,7 @@ Time steps
 A time step of D ticks (``tstep_stb``) adds ``D * 2^32`` to b_last and b_avg,
 and to b of a processing that has started. A step during a processing is summed
 and added when the processing ends, so the arithmetic of an epoch works on one
-time scale. r, the drift, I and b_ss are rates or DAC values and are not
+time scale. r, the drift, I, I_ref and b_ss are rates or DAC values and are not
 corrected.
 
 The step is registered before it is added, so ``disc_bias`` and ``stat_bavg``

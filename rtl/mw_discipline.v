@@ -107,6 +107,10 @@ module mw_discipline (
   localparam PC_CLAMP = 6'd33;
   localparam PC_BOOK = 6'd34;
   localparam PC_LP_KEEP = 6'd35;
+  localparam PC_IREF = 6'd36;
+  localparam PC_IR_RND = 6'd37;
+  localparam PC_IR_ADD = 6'd38;
+  localparam PC_IR_BOUND = 6'd39;
   localparam PC_GM_LO = 6'd40;
   localparam PC_GM_HI = 6'd41;
   localparam PC_GM_ADD = 6'd42;
@@ -190,6 +194,8 @@ module mw_discipline (
   reg  [     `MW_STEP_W-1:0] step_acc_reg;
   reg                        step_d1_reg;
   reg  [               31:0] quiet_reg;
+  reg  [     `MW_BIAS_W-1:0] iref_reg;
+  reg                        entry_reg;
   reg  [     `MW_STEP_W-1:0] step_d1_ticks_reg;
   reg  [      `MW_DAC_W-1:0] center_reg;
   reg  [      `MW_DAC_W-1:0] min_reg;
@@ -406,7 +412,17 @@ module mw_discipline (
       end
       PC_TR_ADD: begin
         alu_start = !issued_reg;
-        alu_a     = sext(integ_reg);
+        alu_a     = entry_reg ? sext(iref_reg) : sext(integ_reg);
+        alu_b     = tmp_reg;
+      end
+      PC_IR_RND: begin
+        alu_start = !issued_reg;
+        alu_op    = OP_RND;
+        alu_shift = 7'd16;
+      end
+      PC_IR_ADD: begin
+        alu_start = !issued_reg;
+        alu_a     = sext(iref_reg);
         alu_b     = tmp_reg;
       end
       PC_RT_SUB: begin
@@ -567,6 +583,8 @@ module mw_discipline (
       step_acc_reg         <= {`MW_STEP_W{1'b0}};
       step_d1_reg          <= 1'b0;
       quiet_reg            <= 32'd0;
+      iref_reg             <= {`MW_BIAS_W{1'b0}};
+      entry_reg            <= 1'b0;
       step_d1_ticks_reg    <= {`MW_STEP_W{1'b0}};
       center_reg           <= `MW_RST_DAC_CENTER;
       min_reg              <= `MW_RST_DAC_MIN;
@@ -682,9 +700,8 @@ module mw_discipline (
           if (kpeff_new_reg != kpeff_reg) begin
             quiet_reg <= quiet_start;
           end
-          if (kpeff_new_reg == kpeff_reg) begin
-            pc_reg <= PC_PRESET;
-          end else if (hold_new_reg && !hold_reg) begin
+          entry_reg <= hold_new_reg && !hold_reg;
+          if (hold_new_reg && !hold_reg) begin
             if (ki_mant == {MANT_W{1'b0}}) begin
               x_reg  <= {`MW_BIAS_W{1'b0}};
               pc_reg <= PC_TR_GOLD;
@@ -692,9 +709,11 @@ module mw_discipline (
               ret_reg <= PC_BSS_ABS;
               pc_reg  <= PC_DP_LO;
             end
-          end else begin
+          end else if (kpeff_new_reg != kpeff_reg) begin
             x_reg  <= blast_reg;
             pc_reg <= PC_TR_GOLD;
+          end else begin
+            pc_reg <= PC_PRESET;
           end
         end
 
@@ -778,6 +797,7 @@ module mw_discipline (
           if (preset_arm_reg) begin
             quiet_reg      <= quiet_start;
             integ_reg      <= bound_out;
+            iref_reg       <= bound_out;
             preset_arm_reg <= 1'b0;
           end
           pc_reg <= PC_MEAS;
@@ -843,7 +863,7 @@ module mw_discipline (
             ret_reg     <= PC_LP_PTERM;
             pc_reg      <= PC_GM_LO;
           end else begin
-            pc_reg <= PC_BOOK;
+            pc_reg <= PC_IREF;
           end
         end
 
@@ -946,7 +966,37 @@ module mw_discipline (
           sat_hi_reg <= word_above;
           sat_lo_reg <= !word_above && word_below;
           clamp_reg  <= word_above || word_below;
-          pc_reg     <= PC_BOOK;
+          pc_reg     <= PC_IREF;
+        end
+
+        // reference integrator: follows I while the drift is learned, else runs on the drift
+        PC_IREF: begin
+          if (word_run_reg && !hold_new_reg && (quiet_reg == 32'd0)) begin
+            iref_reg <= integ_reg;
+            pc_reg   <= PC_BOOK;
+          end else begin
+            ret_reg <= PC_IR_RND;
+            pc_reg  <= PC_DP_LO;
+          end
+        end
+
+        PC_IR_RND: begin
+          if (alu_done) begin
+            tmp_reg <= alu_result;
+            pc_reg  <= PC_IR_ADD;
+          end
+        end
+
+        PC_IR_ADD: begin
+          if (alu_done) begin
+            tmp_reg <= alu_result;
+            pc_reg  <= PC_IR_BOUND;
+          end
+        end
+
+        PC_IR_BOUND: begin
+          iref_reg <= bound_out;
+          pc_reg   <= PC_BOOK;
         end
 
         // book only in a clock without a step in it or pending, so the sum is complete

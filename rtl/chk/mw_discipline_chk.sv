@@ -21,6 +21,7 @@ module mw_discipline_chk (
 
     input logic [`MW_BIAS_W-1:0] integ_reg,
     input logic [`MW_BIAS_W-1:0] integ_new_reg,
+    input logic [`MW_BIAS_W-1:0] iref_reg,
     input logic [`MW_RATE_W-1:0] drift_reg,
     input logic [   `MW_DAC_W:0] lim_hi_reg,
     input logic [   `MW_DAC_W:0] lim_lo_reg,
@@ -75,6 +76,16 @@ module mw_discipline_chk (
       IntegMax
   ) && $signed(
       integ_new_reg
+  ) >= $signed(
+      IntegMin
+  ));
+  a_iref_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      iref_reg
+  ) <= $signed(
+      IntegMax
+  ) && $signed(
+      iref_reg
   ) >= $signed(
       IntegMin
   ));
@@ -142,30 +153,31 @@ module mw_discipline_chk (
 endmodule
 
 bind mw_discipline mw_discipline_chk u_mw_discipline_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .sol_done(sol_done),
-    .disc_done(disc_done),
-    .m_dac_valid(m_dac_valid),
-    .m_dac_word(m_dac_word),
-    .cfg_dac_min(cfg_dac_min),
-    .cfg_dac_max(cfg_dac_max),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .sol_done      (sol_done),
+    .disc_done     (disc_done),
+    .m_dac_valid   (m_dac_valid),
+    .m_dac_word    (m_dac_word),
+    .cfg_dac_min   (cfg_dac_min),
+    .cfg_dac_max   (cfg_dac_max),
     .spi_frame_done(spi_frame_done),
-    .aid_valid(aid_valid),
-    .code_aid_rem(code_aid_rem),
-    .holdover(holdover),
-    .holdover_evt(holdover_evt),
-    .sat_hi(sat_hi),
-    .sat_lo(sat_lo),
-    .sat_evt(sat_evt),
-    .integ_reg(integ_reg),
+    .aid_valid     (aid_valid),
+    .code_aid_rem  (code_aid_rem),
+    .holdover      (holdover),
+    .holdover_evt  (holdover_evt),
+    .sat_hi        (sat_hi),
+    .sat_lo        (sat_lo),
+    .sat_evt       (sat_evt),
+    .integ_reg     (integ_reg),
     .integ_new_reg (integ_new_reg),
-    .drift_reg(drift_reg),
-    .lim_hi_reg(lim_hi_reg),
-    .lim_lo_reg(lim_lo_reg),
-    .idle(pc_reg == PC_IDLE),
-    .book((pc_reg == PC_BOOK) && !tstep_stb && !step_d1_reg),
-    .clamp(pc_reg == PC_CLAMP),
+    .iref_reg      (iref_reg),
+    .drift_reg     (drift_reg),
+    .lim_hi_reg    (lim_hi_reg),
+    .lim_lo_reg    (lim_lo_reg),
+    .idle          (pc_reg == PC_IDLE),
+    .book          ((pc_reg == PC_BOOK) && !tstep_stb && !step_d1_reg),
+    .clamp         (pc_reg == PC_CLAMP),
     .integ_write   ((pc_reg == PC_TR_BOUND) || (pc_reg == PC_PRESET && preset_arm_reg)),
-    .aid_idle(u_aid.state_reg == 4'd0)
+    .aid_idle      (u_aid.state_reg == 4'd0)
 );
