@@ -65,6 +65,7 @@ static channel_t channels[NCH];
 static uint32_t code_ram[512];
 static uint8_t code_written[512];
 static int64_t clock_count;
+static uint64_t tick_history[4];
 static record_t deferred[4][2];
 static uint32_t accumulator, carr_aid, code_aid, aid_rem;
 static int enable_mask, prev_enable;
@@ -280,7 +281,7 @@ static void code_epoch(int ch) {
   if (c->epochs < 2) c->epochs++;
 }
 
-static void process_sample(int data, uint64_t tick, int epoch) {
+static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch) {
   int magnitude = (data & 1) ? 3 : 1;
   int x = (data & 2) ? -magnitude : magnitude;
   uint32_t total = accumulator + aid_rem;
@@ -291,7 +292,7 @@ static void process_sample(int data, uint64_t tick, int epoch) {
     channel_t *c = &channels[ch];
     int process = ((enable_mask >> ch) & 1) &&
                   (c->mode == RUNNING ||
-                   (c->mode == WAITING && ((tick - c->start_tick) & M48) < (1ull << 47)));
+                   (c->mode == WAITING && ((lead - c->start_tick) & M48) < (1ull << 47)));
     if (epoch) {
       c->latch_valid = process;
       c->latch_values[0] = (uint64_t)c->G;
@@ -458,7 +459,12 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
     }
   }
 
-  if (valid) process_sample(data, tick, epoch);
+  /* the start condition takes the tick of three clocks before, plus 3 */
+  tick_history[clock_count & 3] = tick;
+  if (valid) {
+    uint64_t lead = clock_count >= 3 ? (tick_history[(clock_count - 3) & 3] + 3) & M48 : tick;
+    process_sample(data, tick, lead, epoch);
+  }
   if (valid && epoch) {
     for (int ch = 0; ch < NCH; ch++) {
       channel_t *c = &channels[ch];

@@ -16,7 +16,7 @@ from mwmodel import signal
 FRAME_BASE = 8
 
 EV_START, EV_HO, EV_TXC, EV_AID, EV_ENABLE, EV_EPOCH = 1, 2, 3, 4, 5, 6
-EV_CODE_WR, EV_CODE_RD, EV_UPD, EV_RESET, EV_HOLD, EV_ACQ_RD = 7, 8, 9, 10, 11, 12
+EV_CODE_WR, EV_CODE_RD, EV_UPD, EV_RESET, EV_HOLD, EV_ACQ_RD, EV_TICK_STEP = 7, 8, 9, 10, 11, 12, 13
 
 OUT_KIND = dict(dump=0, start_err=1, deadline=2, overrun=3, ho_drop=4, latch=5, gen=6, running=7)
 M32 = (1 << 32) - 1
@@ -40,6 +40,7 @@ class Run:
         self.answer_seed = int(rng.integers(0, 1 << 31))
         self.code_plan = False
         self.second_pass = None
+        self.steps = []
 
     def after(self, n, offset, clocks):
         n2, offset2 = divmod(offset + clocks, 5)
@@ -48,8 +49,16 @@ class Run:
     def clock_of(self, n, offset=0):
         return FRAME_BASE + 5 * n + offset
 
+    def tick_at(self, clock):
+        return (self.tick0 + clock + sum(d for c, d in self.steps if c <= clock)) & M48
+
     def tick_of(self, n, offset=0):
-        return (self.tick0 + self.clock_of(n, offset)) & M48
+        return self.tick_at(self.clock_of(n, offset))
+
+    def tick_step(self, n, offset, ticks):
+        # the tick in this clock is the previous tick plus 1 + ticks
+        self.steps.append((self.clock_of(n, offset), ticks))
+        self.add(n, offset, EV_TICK_STEP, ticks & M48)
 
     def busy(self, n, offset, kind):
         return any(k == kind for table in (self.events, self.dynamic)
@@ -156,7 +165,8 @@ class Run:
 
                 if offset == 0:
                     produced = []
-                    bank.sample(int(self.samples[n]), tick, epoch, produced, second)
+                    lead = (self.tick_at(self.clock_of(n, offset) - 3) + 3) & M48
+                    bank.sample(int(self.samples[n]), tick, epoch, produced, second, lead)
                     for item in produced:
                         if item[0] != "dump":
                             out.append(item)
@@ -612,7 +622,38 @@ def scenario_meet(run):
     return run
 
 
-SCENARIOS = dict(overrun=(scenario_overrun, 3 * 16368 + 400),
+def scenario_step(run):
+    """Time steps of the tick while channels wait: the tick of three clocks before decides."""
+    run.add(0, 1, EV_ENABLE, 0xF)
+    specs = []
+    for ch in range(4):
+        spec = truth_start(run, ch, 2 + 9 * ch, 2000, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-1500, 1500)))
+        run.code_write(3 + 7 * ch, 0, ch, spec["code_bits"])
+        specs.append(spec)
+    # channel 0: a forward step lands past its start tick between samples
+    run.start(300, 0, 0, specs[0]["carr"], specs[0]["code"], specs[0]["chip"], specs[0]["frac"], specs[0]["tx"],
+              run.tick_of(500, 0) + 7000)
+    run.tick_step(400, 2, 6000)
+    # channel 1: a backward step after the start tick was reached delays nothing already running;
+    # channel 2 waits through a backward step
+    run.start(301, 0, 1, specs[1]["carr"], specs[1]["code"], specs[1]["chip"], specs[1]["frac"], specs[1]["tx"],
+              run.tick_of(420, 0))
+    run.start(302, 0, 2, specs[2]["carr"], specs[2]["code"], specs[2]["chip"], specs[2]["frac"], specs[2]["tx"],
+              run.tick_of(470, 0))
+    run.tick_step(450, 1, -2000)
+    # channel 3: steps of one and two clocks around the sample clock that meets the start tick
+    run.start(303, 0, 3, specs[3]["carr"], specs[3]["code"], specs[3]["chip"], specs[3]["frac"], specs[3]["tx"],
+              run.tick_of(700, 0) + 2)
+    run.tick_step(700, 3, 1)
+    run.tick_step(701, 1, 2)
+    run.synthesize(list(run.trajectories.values()))
+    epochs(run, 402, 2001)
+    return run
+
+
+SCENARIOS = dict(step=(scenario_step, 2 * 16368),
+                 overrun=(scenario_overrun, 3 * 16368 + 400),
                  meet=(scenario_meet, 4 * 16368 + 400),
                  basic=(scenario_basic, 3 * 16368 + 800),
                  wrap=(scenario_wrap, 16368 + 2500),

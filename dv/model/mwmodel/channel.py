@@ -134,7 +134,8 @@ class TrackBank:
         self.written.add(address)
 
     # one sample in its clock; events of the clock are applied by the caller afterwards
-    def sample(self, data, tick, epoch, out, position):
+    def sample(self, data, tick, epoch, out, position, lead=None):
+        lead = tick if lead is None else lead
         magnitude = 3 if data & 1 else 1
         x = -magnitude if data & 2 else magnitude
         total = self.A + self.aid_rem
@@ -146,7 +147,7 @@ class TrackBank:
             c = channel.index
             enabled = (self.enable >> c) & 1
             process = enabled and (channel.mode == RUNNING or
-                                   (channel.mode == WAITING and after_or_at(tick, channel.start_tick)))
+                                   (channel.mode == WAITING and after_or_at(lead, channel.start_tick)))
             if epoch:
                 if process:
                     channel.latch = (1, channel.G, channel.K, channel.F, channel.X, channel.C, channel.P)

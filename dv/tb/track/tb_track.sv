@@ -18,6 +18,7 @@ module tb_track;
   localparam EV_RESET = 10;
   localparam EV_HOLD = 11;
   localparam EV_ACQ_RD = 12;
+  localparam EV_TICK_STEP = 13;
 
   localparam OUT_DUMP = 0;
   localparam OUT_START_ERR = 1;
@@ -342,6 +343,7 @@ module tb_track;
   int reset_left = 0;
   bit stimulus_done = 0;
   bit in_reset;
+  longint unsigned tick_offset = 0;
 
   function automatic void clear_strobes();
     s_start_valid <= 0;
@@ -433,6 +435,7 @@ module tb_track;
         s_upd_code <= a[3];
       end
       EV_HOLD: dump_hold <= a[0];
+      EV_TICK_STEP: tick_offset += a[0];
       EV_ACQ_RD: begin
         s_acq_rd <= 1;
         s_acq_addr <= a[0];
@@ -502,6 +505,7 @@ module tb_track;
       if (next_event < event_count && (ev_sample[next_event] < sample_index ||
           (ev_sample[next_event] == sample_index && ev_offset[next_event] < frame_phase)))
         $fatal(1, "events.txt out of order at event %0d", next_event);
+      tick <= tick0 + cycle + 1 + tick_offset;
       in_reset = reset_left > 0;
       if (in_reset) begin
         rst_n <= 0;
@@ -514,7 +518,7 @@ module tb_track;
       end else smp_valid <= 0;
       if (use_c && !in_reset) begin
         c_step(frame_phase == 0 && sample_index < sample_count, samples[sample_index],
-               tick0 + cycle + 1, epoch_now, cycle + 1);
+               tick0 + cycle + 1 + tick_offset, epoch_now, cycle + 1);
       end
       if (sample_index >= sample_count) stimulus_done = 1;
     end else smp_valid <= 0;
