@@ -44,6 +44,18 @@ module mw_track_channel_chk #(
     input logic [ ACC_W-1:0] dump_ql,
     input logic [TICK_W-1:0] dump_tx_tick,
 
+    input logic              epoch_stb,
+    input logic              meas_valid,
+    input logic [CHIP_W-1:0] meas_chip,
+    input logic [ NCO_W-1:0] meas_frac,
+    input logic [TICK_W-1:0] meas_tx_tick,
+    input logic [ CYC_W-1:0] meas_carr_cyc,
+    input logic [ NCO_W-1:0] meas_carr_phase,
+    input logic              pend_valid_reg,
+    input logic [ NCO_W-1:0] pend_carr_reg,
+    input logic [ NCO_W-1:0] pend_code_reg,
+    input logic              txc_valid_reg,
+    input logic [ TXC_W-1:0] txc_reg,
     input logic              advance,
     input logic              stage2_reg,
     input logic              code_epoch,
@@ -211,6 +223,27 @@ module mw_track_channel_chk #(
   a_sample_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) smp_valid |=> !smp_valid);
 
+  // pending words and correction
+  a_pending_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_valid |-> pend_valid_reg == pend_valid &&
+      (!pend_valid || (pend_carr_reg == pend_carr && pend_code_reg == pend_code)));
+  a_pending_correction :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_valid |-> txc_valid_reg == txc_valid && (!txc_valid || txc_reg == txc_value));
+
+  // epoch latch at the ports
+  a_latch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_valid && epoch_stb && advance && !start_load |=> meas_valid &&
+      {meas_carr_cyc, meas_carr_phase} == $past(
+      carr_integral
+  ) && {meas_chip, meas_frac} == $past(
+      code_integral
+  ) && meas_tx_tick == $past(
+      tx_integral
+  ));
+
   // one word load per code epoch
   a_words_only_at_epoch :
   assert property (@(posedge clk) disable iff (!rst_n) !code_epoch && !start_load |=> $stable(
@@ -295,6 +328,18 @@ bind mw_track_channel mw_track_channel_chk #(
     .dump_il           (dump_il),
     .dump_ql           (dump_ql),
     .dump_tx_tick      (dump_tx_tick),
+    .epoch_stb         (epoch_stb),
+    .meas_valid        (meas_valid),
+    .meas_chip         (meas_chip),
+    .meas_frac         (meas_frac),
+    .meas_tx_tick      (meas_tx_tick),
+    .meas_carr_cyc     (meas_carr_cyc),
+    .meas_carr_phase   (meas_carr_phase),
+    .pend_valid_reg    (pend_valid_reg),
+    .pend_carr_reg     (pend_carr_reg),
+    .pend_code_reg     (pend_code_reg),
+    .txc_valid_reg     (txc_valid_reg),
+    .txc_reg           (txc_reg),
     .advance           (advance),
     .stage2_reg        (stage2_reg),
     .code_epoch        (code_epoch),
