@@ -380,7 +380,8 @@ Code RAM and arbiter
 
 The code RAM is a 512 x 32 two-port RAM of which 384 words are used, word w
 of channel c at address 32 c + w. ``s_code_wr`` writes ``s_code_wdata`` to
-``s_code_addr`` in its clock and never waits.
+``s_code_addr`` in its clock and never waits. A write while ``rst_n`` is low is
+refused.
 
 The read port is shared by fourteen requesters in round-robin order: channels
 0 to 11, the host port and the acquisition port. In each clock the arbiter

@@ -318,8 +318,8 @@ module mw_track_bank (
     end
   end
 
-  // a word not written since reset reads as zero without a ram access, so no
-  // ram word is read before it is written
+  // A word not written since reset reads as zero without a ram access, so no
+  // ram word is read before it is written. Writes in reset are refused.
   reg [`MW_CODE_WORDS-1:0] code_written_reg;
   reg written1_reg;
   reg host_written_reg;
@@ -362,7 +362,7 @@ module mw_track_bank (
       .ADDR_WIDTH(`MW_CODE_AW)
   ) u_code_ram (
       .clk    (clk),
-      .wr_en  (s_code_wr),
+      .wr_en  (s_code_wr && rst_n),
       .wr_addr(s_code_addr),
       .wr_data(s_code_wdata),
       .rd_en  (rd_written),
