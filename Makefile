@@ -21,6 +21,7 @@ GLS_TEST ?=
 GLS_FILELIST ?=
 
 include tools/tools.mk
+.DEFAULT_GOAL := all
 include $(wildcard dv/tb/*/*.mk)
 
 VERILATOR_FLAGS = --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
