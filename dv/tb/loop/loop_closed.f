@@ -6,5 +6,6 @@ rtl/mw_loop_mul.v
 rtl/mw_loop_seq.v
 rtl/mw_loop_record.v
 rtl/mw_loop_engine.v
+rtl/chk/mw_loop_engine_chk.sv
 dv/c/mw_chan_model.c
 dv/tb/loop/tb_loop_closed.sv
