@@ -128,7 +128,7 @@ Formation of the target of pulse k+1 starts in clock S, the first clock in
 which all of the following hold:
 
 * edge k has fired (``edge_stb`` in an earlier clock, or the start),
-* boundary k+1 is settled (the clock after the passing check at the latest),
+* boundary k+1 is settled (from the clock after its passing check),
 * epoch k is solved: a ``disc_done`` has arrived in an earlier clock since
   the previous formation started, or epoch k was skipped by a time step. A
   ``disc_done`` in clock S itself counts for the next formation. Only a
@@ -171,7 +171,7 @@ In clock V + 64 the PPS posts: ``corr_evt`` is high, and ``corr_ps`` and
 read as a signed 48-bit number, is less than 81,840. The posting interrupt is
 ``PPS_POSTED`` and the late one ``PPS_LATE``. A late edge is still placed.
 A target that arrives while the PPS is computing or waiting for an edge is
-ignored; the time base never sends one.
+ignored. The time base never sends one.
 
 Edge and pin
 ------------
@@ -192,8 +192,9 @@ Shadow registers at the edge
 ----------------------------
 
 In the clock of ``edge_stb`` the time base copies the shadow period, cable
-delay, user offset, width and step to the active copies, which are visible
-from the next clock. A write that completes in the edge clock reaches the
+delay, user offset and width to the active copies, which are visible from the
+next clock. The step and its arm bit are used from the shadow registers in the
+edge clock itself. A write that completes in the edge clock reaches the
 shadow register one clock later, so it belongs to the following edge. The
 target of pulse k+1, formed after edge k, therefore uses the values copied at
 edge k, and the correction already posted for pulse k stays true.
@@ -204,9 +205,9 @@ Time step
 
 A step is armed when ``shd_step_arm`` is high in an edge clock. In that
 clock ``tstep_stb`` and ``step_evt`` are high, ``tstep_ticks`` is the shadow
-step D (32-bit signed ticks), and T(c+1) = T(c) + 1 + D. The boundaries do not
-move, so every boundary moves by -D relative to T. The kept bias is corrected
-by D in the same clock.
+step D (32-bit signed ticks), and T(c+1) = T(c) + 1 + D. The boundaries keep
+their tick values, so relative to T each of them moves by -D. The kept bias is
+corrected by D in the same clock.
 
 The step is followed by the settling check of the schedule:
 
@@ -320,7 +321,7 @@ with first-word-fall-through output. ``level`` is the number of words held.
 ``s_pop_data`` is the oldest word whenever ``level`` is nonzero, and 0
 otherwise, and ``s_pop_empty`` is high when ``level`` is zero. A word pushed
 in clock c is counted in ``level`` and, if it is then the oldest, readable
-from clock c + 1. ``s_pop`` in clock c removes the word shown in clock c; a
+from clock c + 1. ``s_pop`` in clock c removes the word shown in clock c. A
 pop of an empty FIFO does nothing. A push and a pop in one clock both take
 place.
 
@@ -331,15 +332,16 @@ when the same clock pops a word (0 otherwise), the record is accepted when
 F + p >= 8 and dropped otherwise. The remaining words of a dropped record, and
 words without a first word since reset, are discarded. For a drop whose
 first word arrives in clock c, ``drop_evt`` is high in clock c + 1, and
-``drop_count`` shows one more from clock c + 1, saturating at 2^32 - 1. Because a record holds at most 8 words, an
-accepted record always fits, and a word that would still find the FIFO full
-without a pop is discarded and never overwrites a held word.
+``drop_count`` shows one more from clock c + 1, saturating at 2^32 - 1.
+Because a record holds at most 8 words, an accepted record always fits, and a
+word that would still find the FIFO full without a pop is discarded and never
+overwrites a held word.
 
 ``avail_evt`` is high in clock c + 1 when ``level`` is at or above the
 threshold (``cfg_thresh``, with 0 taken as 1) in clock c and was below it in
 clock c - 1. ``level``, ``drop_count`` and the events are registered and
-clear at reset. The RAM contents are not reset and
-a word is read only after it has been written.
+clear at reset. The RAM contents are not reset, and a word is read only after
+it has been written.
 
 Checks and proofs
 -----------------
