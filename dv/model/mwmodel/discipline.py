@@ -121,6 +121,7 @@ class Discipline:
         self.miss = 0
         self.auto = False
         self.rest = 0
+        self.integ_ref = 0
         self.seen_valid = False
         self.sat_hi = False
         self.sat_lo = False
@@ -187,16 +188,17 @@ class Discipline:
 
         # gain transition
         kp_eff = 0 if (hold or measure_only) else act.kp & mask(32)
-        if kp_eff != self.kp_eff:
-            if hold and not self.holdover:
-                x = steady_bias(self.drift, period, act.ki)
-            else:
-                x = self.b_last
+        if hold and not self.holdover:
+            x = steady_bias(self.drift, period, act.ki)
+            self.integ = self.bound(self.integ_ref + gmul(self.kp_eff, x) - gmul(kp_eff, x))
+        elif kp_eff != self.kp_eff:
+            x = self.b_last
             self.integ = self.bound(self.integ + gmul(self.kp_eff, x) - gmul(kp_eff, x))
 
         # preset; a loop event rests the drift for one drift time constant
         if self.preset_armed:
             self.integ = self.bound(self.preset)
+            self.integ_ref = self.integ
         if kp_eff != self.kp_eff or self.preset_armed:
             self.rest = 1 << act.drift_shift
         self.preset_armed = False
@@ -243,6 +245,12 @@ class Discipline:
             out["sat_evt"] = int(self.sat_hi or self.sat_lo)
             out["dac_valid"] = 1
             out["dac_word"] = word
+
+        # reference integrator
+        if run and not hold and self.rest == 0:
+            self.integ_ref = self.integ
+        else:
+            self.integ_ref = self.bound(self.integ_ref + round_shift(self.drift * period, 16))
 
         # bookkeeping
         if run and not hold and self.rest:
@@ -301,6 +309,7 @@ class DisciplineDouble:
         self.preset_armed = False
         self.rest = 0
         self.kp_word = 0
+        self.integ_ref = 0.0
 
     def bound(self, value):
         high = float(self.config.dac_max - self.config.dac_center)
@@ -346,14 +355,14 @@ class DisciplineDouble:
         kp_eff = 0.0 if (hold or measure_only) else kp
         kp_word = 0 if (hold or measure_only) else act.kp & mask(32)
         switch = kp_word != self.kp_word
-        if switch:
-            if hold and not self.holdover:
-                x = self.drift * period / ki if ki != 0 else 0.0
-            else:
-                x = self.b_last
-            self.integ = self.bound(self.integ + (self.kp_eff - kp_eff) * x)
+        if hold and not self.holdover:
+            x = self.drift * period / ki if ki != 0 else 0.0
+            self.integ = self.bound(self.integ_ref + (self.kp_eff - kp_eff) * x)
+        elif switch:
+            self.integ = self.bound(self.integ + (self.kp_eff - kp_eff) * self.b_last)
         if self.preset_armed:
             self.integ = self.bound(self.preset)
+            self.integ_ref = self.integ
         if switch or self.preset_armed:
             self.rest = 1 << act.drift_shift
         self.preset_armed = False
@@ -390,8 +399,12 @@ class DisciplineDouble:
             low = cfg.dac_min - cfg.dac_center
             self.u = high if offset > high else (low if offset < low else offset)
             result = self.u
-            if not hold and self.rest:
-                self.rest -= 1
+        if run and not hold and self.rest == 0:
+            self.integ_ref = self.integ
+        else:
+            self.integ_ref = self.bound(self.integ_ref + self.drift * period)
+        if run and not hold and self.rest:
+            self.rest -= 1
         if valid:
             self.b_last = b
         self.prev_valid = bool(valid)

@@ -256,7 +256,7 @@ module tb_discipline;
 
   // clocked stimulus
   task automatic idle(input int clocks);
-    repeat (clocks) @(posedge clk);
+    repeat (clocks) @(negedge clk);
   endtask
 
   task automatic wait_done(output logic seen);
@@ -264,14 +264,14 @@ module tb_discipline;
     seen  = 1'b0;
     count = 0;
     while (done_events == 0 && count < WATCHDOG_CLOCKS) begin
-      @(posedge clk);
+      @(negedge clk);
       count++;
     end
     if (done_events != 0) seen = 1'b1;
     idle(EVENT_WINDOW);
     count = 0;
     while (!spi_idle && count < WATCHDOG_CLOCKS) begin
-      @(posedge clk);
+      @(negedge clk);
       count++;
     end
     idle(2);
@@ -280,23 +280,23 @@ module tb_discipline;
   task automatic run_solution(input logic valid, input logic [63:0] bias, input int edge_delay,
                               input logic step_arm, input logic [31:0] step);
     logic seen;
-    sol_done  <= 1'b1;
-    sol_valid <= valid;
-    sol_bias  <= bias;
-    @(posedge clk);
-    sol_done  <= 1'b0;
-    sol_valid <= 1'b0;
+    sol_done = 1'b1;
+    sol_valid = valid;
+    sol_bias = bias;
+    @(negedge clk);
+    sol_done = 1'b0;
+    sol_valid = 1'b0;
     epoch++;
     if (edge_delay > 0) begin
       idle(edge_delay - 1);
       if (done_events != 0) $fatal(1, "line %0d: disc_done before the edge meant to meet the processing",
                                    line_number);
-      edge_stb <= 1'b1;
-      tstep_stb <= step_arm;
-      tstep_ticks <= step;
-      @(posedge clk);
-      edge_stb <= 1'b0;
-      tstep_stb <= 1'b0;
+      edge_stb = 1'b1;
+      tstep_stb = step_arm;
+      tstep_ticks = step;
+      @(negedge clk);
+      edge_stb = 1'b0;
+      tstep_stb = 1'b0;
     end
     wait_done(seen);
     if (!seen) begin
@@ -345,10 +345,10 @@ module tb_discipline;
   endtask
 
   task automatic apply_reset(input int clocks);
-    rst_n <= 1'b0;
+    rst_n = 1'b0;
     idle(clocks);
     clear_events();
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
   endtask
 
   task automatic run_vectors(input string path);
@@ -376,50 +376,50 @@ module tb_discipline;
         end
         "C": begin
           void'($sscanf(line, "C %h %h %h %h %h %h", a, b, c, d, e, f));
-          cfg_dac_center <= a;
-          cfg_dac_min <= b;
-          cfg_dac_max <= c;
-          cfg_aid_gain <= d;
-          cfg_aid_ref <= e;
-          cfg_hold_n <= f;
+          cfg_dac_center = a;
+          cfg_dac_min = b;
+          cfg_dac_max = c;
+          cfg_aid_gain = d;
+          cfg_aid_ref = e;
+          cfg_hold_n = f;
         end
         "H": begin
           void'($sscanf(line, "H %h %h %h %h %h %h %h %h", a, b, c, d, e, f, g, h));
-          shd_steer <= a;
-          shd_kp <= b;
-          shd_ki <= c;
-          shd_avg_shift <= d;
-          shd_rate_shift <= e;
-          shd_drift_shift <= f;
-          shd_preset <= g;
-          shd_preset_arm <= h;
+          shd_steer = a;
+          shd_kp = b;
+          shd_ki = c;
+          shd_avg_shift = d;
+          shd_rate_shift = e;
+          shd_drift_shift = f;
+          shd_preset = g;
+          shd_preset_arm = h;
         end
         "E": begin
           // edge, with an optional step; the active period follows in the next clock
           void'($sscanf(line, "E %h %h %h", a, b, c));
-          edge_stb <= 1'b1;
-          tstep_stb <= a;
-          tstep_ticks <= b;
-          @(posedge clk);
-          edge_stb <= 1'b0;
-          tstep_stb <= 1'b0;
-          act_period_ms <= c;
+          edge_stb = 1'b1;
+          tstep_stb = a;
+          tstep_ticks = b;
+          @(negedge clk);
+          edge_stb = 1'b0;
+          tstep_stb = 1'b0;
+          act_period_ms = c;
           if (a != 0) osc_state = osc_state + ($signed(b[31:0]) <<< 64);
           if (a != 0) osc_double_state = osc_double_state + ($signed(b[31:0]) <<< 64);
         end
         "B": begin
           // edge and solution in one clock
           void'($sscanf(line, "B %h %h %h %h", a, b, c, d));
-          edge_stb <= 1'b1;
-          tstep_stb <= a;
-          tstep_ticks <= b;
-          sol_done <= 1'b1;
-          sol_valid <= c;
-          sol_bias <= d;
-          @(posedge clk);
-          edge_stb <= 1'b0;
-          tstep_stb <= 1'b0;
-          sol_done <= 1'b0;
+          edge_stb = 1'b1;
+          tstep_stb = a;
+          tstep_ticks = b;
+          sol_done = 1'b1;
+          sol_valid = c;
+          sol_bias = d;
+          @(negedge clk);
+          edge_stb = 1'b0;
+          tstep_stb = 1'b0;
+          sol_done = 1'b0;
           epoch++;
           wait_done(seen);
           if (!seen) $fatal(1, "epoch %0d: no disc_done", epoch);
@@ -432,12 +432,12 @@ module tb_discipline;
         "T": begin
           // solution cut by a reset after a number of clocks
           void'($sscanf(line, "T %h %h %h %h", a, b, c, d));
-          sol_done  <= 1'b1;
-          sol_valid <= a;
-          sol_bias  <= b;
-          @(posedge clk);
-          sol_done  <= 1'b0;
-          sol_valid <= 1'b0;
+          sol_done = 1'b1;
+          sol_valid = a;
+          sol_bias = b;
+          @(negedge clk);
+          sol_done = 1'b0;
+          sol_valid = 1'b0;
           idle(c);
           apply_reset(d);
         end

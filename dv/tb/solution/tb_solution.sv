@@ -177,14 +177,14 @@ module tb_solution;
   end
 
   task automatic idle(input int clocks);
-    repeat (clocks) @(posedge clk);
+    repeat (clocks) @(negedge clk);
   endtask
 
   task automatic wait_solution;
     int count;
     count = 0;
     while (done_events == 0 && count < WATCHDOG_CLOCKS) begin
-      @(posedge clk);
+      @(negedge clk);
       count++;
     end
     if (done_events == 0) begin
@@ -195,10 +195,10 @@ module tb_solution;
   endtask
 
   task automatic apply_reset(input int clocks);
-    rst_n <= 1'b0;
+    rst_n = 1'b0;
     solve_open = 1'b0;
     idle(clocks);
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
   endtask
 
   task automatic run_vectors(input string path);
@@ -226,21 +226,21 @@ module tb_solution;
         "K": begin
           // channel enables, locks and generations
           void'($sscanf(line, "K %h %h %h", a, b, c));
-          ch_enable <= a;
-          ch_lock <= b;
-          ch_gen <= c;
+          ch_enable = a;
+          ch_lock = b;
+          ch_gen = c;
         end
         "Q": begin
           void'($sscanf(line, "Q %h %h", a, b));
-          ch_weight[a*`MW_WEIGHT_W+:`MW_WEIGHT_W] <= b;
+          ch_weight[a*`MW_WEIGHT_W+:`MW_WEIGHT_W] = b;
         end
         "G": begin
           void'($sscanf(line, "G %h %h %h %h %h", a, b, c, d, e));
-          shd_single <= a;
-          shd_single_ch <= b;
-          cfg_median_thresh <= c;
-          cfg_slew_limit <= d;
-          holdover <= e;
+          shd_single = a;
+          shd_single_ch = b;
+          cfg_median_thresh = c;
+          cfg_slew_limit = d;
+          holdover = e;
         end
         "M": begin
           void'($sscanf(line, "M %h %h %h %h %h %h %h %h", a, b, c, d, e, f, g, h));
@@ -254,36 +254,36 @@ module tb_solution;
         end
         "P": begin
           void'($sscanf(line, "P %h %h %h", a, b, c));
-          s_pred_wr <= 1'b1;
-          s_pred_ch <= a;
-          s_pred_field <= b;
-          s_pred_wdata <= c;
-          @(posedge clk);
-          s_pred_wr <= 1'b0;
+          s_pred_wr = 1'b1;
+          s_pred_ch = a;
+          s_pred_field = b;
+          s_pred_wdata = c;
+          @(negedge clk);
+          s_pred_wr = 1'b0;
         end
         "C": begin
           void'($sscanf(line, "C %h", a));
-          s_pred_commit <= 1'b1;
-          s_pred_commit_ch <= a;
-          @(posedge clk);
-          s_pred_commit <= 1'b0;
+          s_pred_commit = 1'b1;
+          s_pred_commit_ch = a;
+          @(negedge clk);
+          s_pred_commit = 1'b0;
         end
         "E": begin
           // latch done, optionally with a commit and an edge in the same clock
           void'($sscanf(line, "E %h %h %h %h %h %h", a, b, c, d, e, f));
           done_events = 0;
-          latch_done <= 1'b1;
-          meas_tick <= a;
-          s_pred_commit <= b;
-          s_pred_commit_ch <= c;
-          edge_stb <= d;
-          tstep_stb <= e;
-          tstep_ticks <= f;
-          @(posedge clk);
-          latch_done <= 1'b0;
-          s_pred_commit <= 1'b0;
-          edge_stb <= 1'b0;
-          tstep_stb <= 1'b0;
+          latch_done = 1'b1;
+          meas_tick = a;
+          s_pred_commit = b;
+          s_pred_commit_ch = c;
+          edge_stb = d;
+          tstep_stb = e;
+          tstep_ticks = f;
+          @(negedge clk);
+          latch_done = 1'b0;
+          s_pred_commit = 1'b0;
+          edge_stb = 1'b0;
+          tstep_stb = 1'b0;
           solve_open = 1'b1;
           epoch++;
         end
@@ -293,12 +293,12 @@ module tb_solution;
           if (solve_open && done_events != 0)
             $fatal(1, "line %0d: the step meant to meet the solve came after sol_done",
                    line_number);
-          edge_stb <= 1'b1;
-          tstep_stb <= a;
-          tstep_ticks <= b;
-          @(posedge clk);
-          edge_stb <= 1'b0;
-          tstep_stb <= 1'b0;
+          edge_stb = 1'b1;
+          tstep_stb = a;
+          tstep_ticks = b;
+          @(negedge clk);
+          edge_stb = 1'b0;
+          tstep_stb = 1'b0;
         end
         "Y": wait_solution();
         "y": begin
@@ -316,9 +316,9 @@ module tb_solution;
           edge_stb = 1'b1;
           tstep_stb = a;
           tstep_ticks = b;
-          @(posedge clk);
-          edge_stb <= 1'b0;
-          tstep_stb <= 1'b0;
+          @(negedge clk);
+          edge_stb = 1'b0;
+          tstep_stb = 1'b0;
           wait (done_events != 0);
         end
         "J": begin
@@ -348,19 +348,19 @@ module tb_solution;
         "V": begin
           // residual read-back
           void'($sscanf(line, "V %h %h %h", a, b, c));
-          res_rd_ch <= a;
-          @(posedge clk);
-          @(posedge clk);
+          res_rd_ch = a;
+          @(negedge clk);
+          @(negedge clk);
           check($sformatf("res_rd_data[%0d]", a), res_rd_data, b);
           check($sformatf("res_rd_status[%0d]", a), res_rd_status, c);
         end
         "U": begin
           // prediction read-back and committed flags
           void'($sscanf(line, "U %h %h %h", a, b, c));
-          s_pred_rd_ch <= a;
-          s_pred_rd_field <= b;
-          @(posedge clk);
-          @(posedge clk);
+          s_pred_rd_ch = a;
+          s_pred_rd_field = b;
+          @(negedge clk);
+          @(negedge clk);
           check($sformatf("s_pred_rdata[%0d][%0d]", a, b), s_pred_rdata, c);
         end
         "Z": begin
