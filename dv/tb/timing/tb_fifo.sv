@@ -56,9 +56,9 @@ module tb_fifo;
     string out_dir;
     int file;
     logic [31:0] field[12];
-    int drops = 0;
-    int full_clocks = 0;
-    int pops = 0;
+    automatic int drops = 0;
+    automatic int full_clocks = 0;
+    automatic int pops = 0;
 
     if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "no +out= given");
     file = $fopen({out_dir, "/fifo.trace"}, "r");

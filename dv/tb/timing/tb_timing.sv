@@ -232,6 +232,7 @@ module tb_timing;
   always @(posedge clk) rising <= rising + 1;
 
   // sample source: segments of samples five clocks apart
+  longint reset_until = -1;
   longint segment_start = -1;
   longint segment_end = -1;
   int sample_phase = 0;
@@ -256,7 +257,6 @@ module tb_timing;
   logic expected_running = 0;
   logic [`MW_PERIOD_MS_W-1:0] expected_period = 1000;
   logic [`MW_WIDTH_W-1:0] expected_width = 8184;
-  longint reset_until = -1;
   bit on_boundary;
   bit checking = 0;
   longint count_check_epoch = -1;
