@@ -699,4 +699,9 @@ its own tag. It writes the same properties as immediate assertions and adds
 that a channel's stored state always carries its own tag, so a channel is
 never updated with another's state. The task ``identity`` proves the channel
 and generation properties unbounded (property-directed reachability, no
-depth). The task ``timing`` proves the 400-clock bound.
+depth). The task ``timing`` proves
+the 400-clock bound, together with the same properties, unbounded by
+k-induction at depth 4. Because the sequence is a fixed schedule, its
+harness adds the clock count since the capture clock in every step as
+invariants (the commit clock is the 193rd), and these invariants are proved
+with the rest. Both tasks pass (``make formal``).

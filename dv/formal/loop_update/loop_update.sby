@@ -1,7 +1,7 @@
 # identity: the channel and generation properties, unbounded by
 # property-directed reachability.
-# timing: the 400-clock service bound, unbounded by property-directed
-# reachability.
+# timing: the 400-clock service bound, unbounded by k-induction; the base
+# case and the induction step both run to the depth below.
 
 [tasks]
 identity
@@ -9,9 +9,11 @@ timing
 
 [options]
 mode prove
+timing: depth 4
 
 [engines]
-abc pdr
+identity: abc pdr
+timing: smtbmc bitwuzla
 
 [script]
 identity: read_slang --top loop_update_tb loop_update_tb.sv mw_div_iter.v mw_cn0_table.v mw_loop_mul.v mw_loop_cordic.v mw_loop_record.v mw_loop_seq.v mw_loop_engine.v

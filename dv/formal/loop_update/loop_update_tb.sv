@@ -172,6 +172,10 @@ module loop_update_tb (
     end
   end
 
+  wire cordic_busy = dut.u_seq.u_cordic.busy_reg;
+  wire [3:0] cordic_iter = dut.u_seq.u_cordic.iter_reg;
+  wire div_busy = dut.u_seq.u_div.busy_reg;
+  wire [5:0] div_count = dut.u_seq.u_div.count_reg;
   wire in_service = (dut.service_reg == SV_RUN) || (dut.service_reg == SV_COMMIT);
   wire holds_dump = in_service || (dut.service_reg == SV_RECORD);
   wire [`MW_NCO_W-1:0] served_tag = {{(`MW_NCO_W - CH_W) {1'b0}}, dut.channel_reg} + 1'b1;
@@ -188,6 +192,341 @@ module loop_update_tb (
 
 `ifdef LOOP_UPDATE_TIMING
       assert (!(open_reg && !stale_reg) || age_reg < BUDGET);
+      assert (!(open_reg && !stale_reg) || in_service);
+      assert ((dut.service_reg != SV_COMMIT) || age_reg == 10'd193);
+      assert ((dut.service_reg == SV_RUN) || (!cordic_busy && !div_busy));
+
+      // The sequence is a fixed schedule. These invariants give the clocks since the capture clock
+      // in each step, so k-induction closes; they follow the step list and change with it.
+      if (dut.service_reg == SV_RUN) begin
+        case (dut.u_seq.step_reg)
+          7'd0: begin
+            assert (dut.start_reg ? age_reg == 10'd1 : age_reg == 10'd192);
+            assert (!cordic_busy);
+            assert (!div_busy);
+          end
+          7'd1: begin
+            assert (age_reg == 10'd2);
+            assert (!cordic_busy);
+            assert (!div_busy);
+          end
+          7'd2: begin
+            assert (cordic_busy ? age_reg == 10'd3 + cordic_iter : age_reg == 10'd19);
+            assert (!div_busy);
+          end
+          7'd3: begin
+            assert (cordic_busy ? age_reg == 10'd20 + cordic_iter : age_reg == 10'd36);
+            assert (!div_busy);
+          end
+          7'd4: begin
+            assert (age_reg == 10'd37);
+            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
+            assert (!div_busy);
+          end
+          7'd5: begin
+            assert (age_reg == 10'd38);
+            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
+            assert (!div_busy);
+          end
+          7'd6: begin
+            assert (age_reg == 10'd39);
+            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
+            assert (!div_busy);
+          end
+          7'd7: begin
+            assert (age_reg == 10'd40);
+            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd8: begin
+            assert (age_reg == 10'd41);
+            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd9: begin
+            assert (age_reg == 10'd42);
+            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd10: begin
+            assert (age_reg == 10'd43);
+            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd11: begin
+            assert (age_reg == 10'd44);
+            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd12: begin
+            assert (age_reg == 10'd45);
+            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd13: begin
+            assert (cordic_busy ? age_reg == 10'd37 + cordic_iter : age_reg == 10'd53);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd14: begin
+            assert (age_reg == 10'd54);
+            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd15: begin
+            assert (age_reg == 10'd55);
+            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd16: begin
+            assert (age_reg == 10'd56);
+            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd17: begin
+            assert (age_reg == 10'd57);
+            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd18: begin
+            assert (age_reg == 10'd58);
+            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd19: begin
+            assert (age_reg == 10'd59);
+            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd20: begin
+            assert (age_reg == 10'd60);
+            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd21: begin
+            assert (age_reg == 10'd61);
+            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd22: begin
+            assert (age_reg == 10'd62);
+            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd23: begin
+            assert (age_reg == 10'd63);
+            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd24: begin
+            assert (cordic_busy ? age_reg == 10'd54 + cordic_iter : age_reg == 10'd70);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd25: begin
+            assert (age_reg == 10'd71);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd26: begin
+            assert (age_reg == 10'd72);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd27: begin
+            assert (age_reg == 10'd73);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd28: begin
+            assert (age_reg == 10'd74);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd29: begin
+            assert (age_reg == 10'd75);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd30: begin
+            assert (age_reg == 10'd76);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd31: begin
+            assert (age_reg == 10'd77);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd32: begin
+            assert (age_reg == 10'd78);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd33: begin
+            assert (age_reg == 10'd79);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd34: begin
+            assert (age_reg == 10'd80);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd35: begin
+            assert (age_reg == 10'd81);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd36: begin
+            assert (age_reg == 10'd82);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd37: begin
+            assert (age_reg == 10'd83);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd38: begin
+            assert (age_reg == 10'd84);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd39: begin
+            assert (age_reg == 10'd85);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd40: begin
+            assert (age_reg == 10'd86);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd41: begin
+            assert (age_reg == 10'd87);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd88);
+          end
+          7'd42: begin
+            assert (age_reg == 10'd88);
+            assert (!cordic_busy);
+            assert (!div_busy);
+          end
+          7'd43: begin
+            assert (age_reg == 10'd89);
+            assert (!cordic_busy);
+            assert (!div_busy);
+          end
+          7'd44: begin
+            assert (age_reg == 10'd90);
+            assert (!cordic_busy);
+            assert (!div_busy);
+          end
+          7'd45: begin
+            assert (age_reg == 10'd91);
+            assert (!cordic_busy);
+            assert (!div_busy);
+          end
+          7'd46: begin
+            assert (age_reg == 10'd92);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd140);
+          end
+          7'd47: begin
+            assert (age_reg == 10'd93);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd140);
+          end
+          7'd48: begin
+            assert (age_reg == 10'd94);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd140);
+          end
+          7'd49: begin
+            assert (age_reg == 10'd95);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd140);
+          end
+          7'd50: begin
+            assert (age_reg == 10'd96);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd140);
+          end
+          7'd51: begin
+            assert (age_reg == 10'd97);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd140);
+          end
+          7'd52: begin
+            assert (age_reg == 10'd98);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd140);
+          end
+          7'd53: begin
+            assert (age_reg == 10'd99);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd140);
+          end
+          7'd54: begin
+            assert (age_reg == 10'd100);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd140);
+          end
+          7'd55: begin
+            assert (age_reg == 10'd101);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd140);
+          end
+          7'd56: begin
+            assert (age_reg == 10'd102);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd140);
+          end
+          7'd57: begin
+            assert (age_reg == 10'd103);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd140);
+          end
+          7'd58: begin
+            assert (age_reg == 10'd104);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd140);
+          end
+          7'd59: begin
+            assert (age_reg == 10'd105);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd140);
+          end
+          7'd60: begin
+            assert (!cordic_busy);
+            assert (div_busy ? age_reg + div_count == 10'd140 : age_reg == 10'd140);
+          end
+          7'd61: begin
+            assert (age_reg == 10'd141);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd189);
+          end
+          7'd62: begin
+            assert (age_reg == 10'd142);
+            assert (!cordic_busy);
+            assert (div_busy && age_reg + div_count == 10'd189);
+          end
+          7'd63: begin
+            assert (!cordic_busy);
+            assert (div_busy ? age_reg + div_count == 10'd189 : age_reg == 10'd189);
+          end
+          7'd64: begin
+            assert (age_reg == 10'd190);
+            assert (!cordic_busy);
+            assert (!div_busy);
+          end
+          7'd65: begin
+            assert (age_reg == 10'd191);
+            assert (!cordic_busy);
+            assert (!div_busy);
+          end
+          default: assert (1'b0);
+        endcase
+      end
 `endif
 
       // state written for the served channel only, and each channel's state stays its own
@@ -199,6 +538,7 @@ module loop_update_tb (
 
       // service invariants
       assert (dut.service_reg <= SV_RECORD);
+      assert (dut.next_reg < NCH);
       assert ((dut.service_reg == SV_IDLE) || dut.channel_reg < NCH);
       assert ((dut.service_reg != SV_CAPTURE) || sel_prev_reg == dut.channel_reg);
       assert (!in_service || (open_reg && open_ch_reg == dut.channel_reg
