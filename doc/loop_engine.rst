@@ -704,4 +704,4 @@ the 400-clock bound, together with the same properties, unbounded by
 k-induction at depth 4. Because the sequence is a fixed schedule, its
 harness adds the clock count since the capture clock in every step as
 invariants (the commit clock is the 193rd), and these invariants are proved
-with the rest. Both tasks pass (``make formal``).
+with the rest. Both tasks pass when sby runs them from the proof's folder.
