@@ -25,4 +25,5 @@ rtl/mw_timebase_mul.v
 rtl/mw_track_arbiter.v
 rtl/mw_track_bank.v
 rtl/mw_track_channel.v
+rtl/mw_track_lead.v
 rtl/mw_gpsdo_top.v
