@@ -198,7 +198,7 @@ Channel state
      - 17-bit signed, 17-bit signed, 27-bit unsigned, 1 bit
      - sums of the C/N0 block in progress
    * - ``nblk``, ``nb``, ``wb``
-     - 8-bit, 30-bit, 26-bit unsigned
+     - 8-bit, 31-bit, 27-bit unsigned
      - blocks in the window, narrowband and wideband power sums
    * - ``cn0``
      - 16-bit unsigned
@@ -478,8 +478,9 @@ is set. If the dump declared bit sync, ``si``, ``sq`` and ``w`` are cleared
 afterwards and ``blk_ok`` is cleared, so the block that straddles the
 realignment is dropped.
 
-When ``nblk`` reaches 2^``WIN``, the estimate is formed and ``nb``, ``wb``
-and ``nblk`` are cleared::
+When ``nblk`` is at least 2^``WIN`` after a block end, the estimate is formed
+and ``nb``, ``wb`` and ``nblk`` are cleared (a smaller ``WIN`` written during a
+window therefore ends it at the next block)::
 
     num = nb - wb
     den = 20 wb - nb
@@ -660,7 +661,7 @@ limbs, the 16-iteration CORDIC and one ``mw_div_iter`` (48-bit numerator,
 32-bit denominator). Every service runs the same steps: both FLL and C/N0
 operations run even where their result is not used, so the service length
 does not depend on the data. No path has more than one multiplier stage or one
-carry chain of 32 bits. The channel state (661 bits a channel) is held in
+carry chain of 32 bits. The channel state (663 bits a channel) is held in
 flops, because no SRAM macro of the kit fits its shape.
 
 .. list-table::

@@ -50,7 +50,7 @@ module mw_loop_engine #(
     output wire [          NCH-1:0] lock_lost_evt
 );
 
-  localparam STATE_W = 661;
+  localparam STATE_W = 663;
   localparam GAIN_USED = 21;
   localparam CH_W = `MW_CH_W;
   localparam GEN_W = `MW_GEN_W;

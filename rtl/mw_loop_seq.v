@@ -1,7 +1,7 @@
 `include "mw_defs.vh"
 
 module mw_loop_seq #(
-    parameter STATE_W   = 661,
+    parameter STATE_W   = 663,
     parameter GAIN_USED = 21
 ) (
     input wire clk,
@@ -54,8 +54,8 @@ module mw_loop_seq #(
   localparam NAV_W = 23;
   localparam BLK_W = 17;
   localparam WIDE_W = 27;
-  localparam NB_W = 30;
-  localparam WB_W = 26;
+  localparam NB_W = 31;
+  localparam WB_W = 27;
   localparam CN0_W = `MW_CN0_W;
   localparam FIELDS_W = 2 * `MW_NCO_W + 2 * FILT_W + REM_W + FRAC_W + 2 * ACC_W + 1 + 2 * LOCKF_W
       + COUNT_W + 1 + MS_W + HIST_W + COUNT_W + MS_W + 1 + 2 * NAV_W + 1 + 2 * BLK_W + WIDE_W + 1
@@ -298,8 +298,8 @@ module mw_loop_seq #(
   reg signed [CN0_IN_W-1:0] cn0_q_reg;
   reg [31:0] square_reg;
   reg signed [31:0] est_num_reg;
-  reg signed [32:0] est_den_reg;
-  reg [30:0] wb20_reg;
+  reg signed [33:0] est_den_reg;
+  reg [31:0] wb20_reg;
   reg [5:0] cn0_pos_reg;
   reg [4:0] cn0_mant_reg;
   reg cn0_zero_reg;
@@ -452,7 +452,7 @@ module mw_loop_seq #(
   wire [31:0] square_shifted = square_reg >> cn0_win;
   wire unused_cn0 = &{1'b0, lead_aligned[46], lead_aligned[40:0], square_shifted[31:NB_W]};
   wire est_num_pos = !est_num_reg[31] && (est_num_reg != 32'sd0);
-  wire est_den_pos = !est_den_reg[32] && (est_den_reg != 33'sd0);
+  wire est_den_pos = !est_den_reg[33] && (est_den_reg != 34'sd0);
 
   // operand selection
   always @(*) begin
@@ -788,7 +788,7 @@ module mw_loop_seq #(
           wb_reg   <= wb_reg + (w_reg[WB_W-1:0] >> cn0_win);
           nblk_reg <= nblk_reg + 1'b1;
         end
-        estimate_reg <= block_end_reg && blk_ok_reg && ((nblk_reg + 1'b1) == (8'd1 << cn0_win));
+        estimate_reg <= block_end_reg && blk_ok_reg && ((nblk_reg + 1'b1) >= (8'd1 << cn0_win));
         if (block_end_reg || declared_reg) begin
           si_reg <= {BLK_W{1'b0}};
           sq_reg <= {BLK_W{1'b0}};
@@ -798,7 +798,7 @@ module mw_loop_seq #(
         else if (block_end_reg) blk_ok_reg <= 1'b1;
       end
       S_EST_NUM: begin
-        est_num_reg <= $signed({2'b00, nb_reg}) - $signed({6'd0, wb_reg});
+        est_num_reg <= $signed({1'b0, nb_reg}) - $signed({5'd0, wb_reg});
         wb20_reg <= {1'b0, wb_reg, 4'd0} + {3'd0, wb_reg, 2'd0};
       end
       S_EST_DEN: begin

@@ -32,8 +32,8 @@ module loop_update_tb (
   localparam GEN_W = `MW_GEN_W;
   localparam CH_W = `MW_CH_W;
   localparam BUDGET = 400;
-  localparam INIT_MSB = 660;
-  localparam INIT_LSB = 629;
+  localparam INIT_MSB = 662;
+  localparam INIT_LSB = 631;
 
   // service states of the engine
   localparam [2:0] SV_IDLE = 3'd0;
