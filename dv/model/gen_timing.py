@@ -534,6 +534,21 @@ def dropped_targets(rng):
     return sc.go(5).finish()
 
 
+def half_ticks(rng):
+    # targets exactly half a tick from two edges go to the later tick; also one LSB either side
+    sc = Scenario(rng)
+    half = 1 << 31
+    values = []
+    for whole in [0, 3, -3, 1000, -1000]:
+        for delta in [0, 1, -1]:
+            values.append(((whole << 32) + half + delta) & ((1 << 64) - 1))
+    values += [((-5 << 32) - half) & ((1 << 64) - 1)]
+    sc.disc_value = lambda epoch: (values[(epoch - 1) % len(values)], 0, 0)
+    sc.disc_delay = lambda epoch: rng.randint(20, 2_000)
+    sc.start()
+    return sc.go(len(values) + 1).finish()
+
+
 SCENARIOS = {
     "offsets": offsets,
     "late_writes": late_writes,
@@ -548,6 +563,7 @@ SCENARIOS = {
     "run_requests": run_requests,
     "late_posting": late_posting,
     "dropped_targets": dropped_targets,
+    "half_ticks": half_ticks,
 }
 
 
