@@ -318,7 +318,7 @@ module mw_track_bank (
     end
   end
 
-  // A word not written since reset reads as zero without a ram access, so no
+  // a word not written since reset reads as zero without a ram access, so no
   // ram word is read before it is written. Writes in reset are refused.
   reg [`MW_CODE_WORDS-1:0] code_written_reg;
   reg written1_reg;

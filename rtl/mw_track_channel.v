@@ -199,7 +199,7 @@ module mw_track_channel #(
   wire start_now = (mode_reg == MODE_WAIT) && start_due_reg && init_ready_reg;
   wire advance = smp_valid && enable && !start_load && ((mode_reg == MODE_RUN) || start_now);
 
-  // Both NCOs add in two halves because samples are at least two clocks apart.
+  // both NCOs add in two halves because samples are at least two clocks apart.
   // The first clock adds the low half and, in parallel, the high half without
   // the low carry; the second clock only adds that carry. The increment wraps
   // first, so the carry of the increment itself is taken back out of the carry
@@ -525,7 +525,9 @@ module mw_track_channel #(
       meas_cyc_reg <= carr_cyc_reg + {{(CYC_W - 1) {1'b0}}, carr_cyc_carry_reg};
       meas_phase_reg <= carr_phase_reg;
     end
-  end  // code fetch: three words after a start, then one word ahead
+  end
+
+  // code fetch: three words after a start, then one word ahead
   wire enter_word = chip_move && word_last;
   wire [WORD_AW-1:0] start_word = start_chip[CHIP_W-1:5];
   wire [WORD_AW-1:0] entered_word = chip_inc_reg[CHIP_W-1:5];
