@@ -66,6 +66,7 @@ static uint32_t code_ram[512];
 static uint8_t code_written[512];
 static int64_t clock_count;
 static uint64_t tick_history[4];
+static int64_t last_used;
 static record_t deferred[4][2];
 static uint32_t accumulator, carr_aid, code_aid, aid_rem;
 static int enable_mask, prev_enable;
@@ -146,6 +147,7 @@ void mw_bank_reset(void) {
   memset(code_written, 0, sizeof(code_written));
   memset(deferred, 0, sizeof(deferred));
   clock_count = 0;
+  last_used = -10;
   accumulator = carr_aid = code_aid = aid_rem = 0;
   enable_mask = prev_enable = 0;
   meas_tick = 0;
@@ -461,9 +463,16 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
 
   /* the start condition takes the tick of three clocks before, plus 3 */
   tick_history[clock_count & 3] = tick;
-  if (valid) {
+  if (valid && clock_count == last_used + 1) {
+    /* a sample right after a used sample is not used at all */
+    if (epoch) {
+      meas_tick = tick;
+      for (int ch = 0; ch < NCH; ch++) channels[ch].latch_valid = 0;
+    }
+  } else if (valid) {
     uint64_t lead = clock_count >= 3 ? (tick_history[(clock_count - 3) & 3] + 3) & M48 : tick;
     process_sample(data, tick, lead, epoch);
+    last_used = clock_count;
   }
   if (valid && epoch) {
     for (int ch = 0; ch < NCH; ch++) {
@@ -653,7 +662,10 @@ void mw_sig_clear(void) { memset(signals, 0, sizeof(signals)); }
 int mw_bank_run(long long first_sample, int max_samples, long long first_tick) {
   for (int i = 0; i < max_samples; i++) {
     int data = mw_sig_sample(first_sample + i);
-    if (mw_bank_clock(1, data, first_tick + 5ll * i, 0) > 0) return i + 1;
+    int events = mw_bank_clock(1, data, first_tick + 5ll * i, 0);
+    /* the other four clocks of the sample frame, up to the first event */
+    for (int k = 1; k < 5 && events == 0; k++) events = mw_bank_clock(0, 0, first_tick + 5ll * i + k, 0);
+    if (events > 0) return i + 1;
   }
   return max_samples;
 }

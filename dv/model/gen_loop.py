@@ -241,7 +241,10 @@ def scenario_track(run):
             for ch in (2, 5):
                 run.sources[ch].amplitude = 0
         if index == 120:
-            run.set_config(cn0=(3 << 8) | 1)
+            run.set_config(cn0=(3 << 8) | 2)
+        if index == 131:
+            # a smaller window mid-window
+            run.set_config(cn0=(3 << 8) | 0)
         run.batch()
 
 

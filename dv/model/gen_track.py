@@ -17,6 +17,7 @@ FRAME_BASE = 8
 
 EV_START, EV_HO, EV_TXC, EV_AID, EV_ENABLE, EV_EPOCH = 1, 2, 3, 4, 5, 6
 EV_CODE_WR, EV_CODE_RD, EV_UPD, EV_RESET, EV_HOLD, EV_ACQ_RD, EV_TICK_STEP = 7, 8, 9, 10, 11, 12, 13
+EV_EXTRA = 14
 
 OUT_KIND = dict(dump=0, start_err=1, deadline=2, overrun=3, ho_drop=4, latch=5, gen=6, running=7)
 M32 = (1 << 32) - 1
@@ -106,6 +107,7 @@ class Run:
         hold = 0
         held = {}
         deferred = {}
+        last_used = -10
         for n in range(self.count):
             if self.code_plan and n % 1500 == 700:
                 self.plan_code_writes(n, bank)
@@ -135,7 +137,10 @@ class Run:
                     if kind == EV_ENABLE:
                         cleared |= bank.set_enable(args[0], out, position)
                 epoch = any(kind == EV_EPOCH for kind, _ in events)
-                if epoch and offset != 0:
+                extra = [args[0] for kind, args in events if kind == EV_EXTRA]
+                if extra and offset == 0:
+                    sys.exit("extra sample in a sample clock")
+                if epoch and offset != 0 and not extra:
                     sys.exit("epoch strobe outside a sample clock")
                 tick = self.tick_of(n, offset)
 
@@ -163,10 +168,20 @@ class Run:
                     bank.start(record["ch"], record, record["tick"], out, following, record["source"])
                 bank.enable_clear(cleared)
 
-                if offset == 0:
+                clock = self.clock_of(n, offset)
+                if offset == 0 or extra:
+                    data = int(self.samples[n]) if offset == 0 else extra[0]
                     produced = []
-                    lead = (self.tick_at(self.clock_of(n, offset) - 3) + 3) & M48
-                    bank.sample(int(self.samples[n]), tick, epoch, produced, second, lead)
+                    lead = (self.tick_at(clock - 3) + 3) & M48
+                    if clock == last_used + 1:
+                        # a sample right after a used sample is not used at all
+                        if epoch:
+                            bank.meas_tick = tick
+                            for ch in bank.channels:
+                                ch.latch = (0,)
+                    else:
+                        bank.sample(data, tick, epoch, produced, second, lead)
+                        last_used = clock
                     for item in produced:
                         if item[0] != "dump":
                             out.append(item)
@@ -185,7 +200,7 @@ class Run:
                             bank.ack(ch)
                     if epoch:
                         for ch in bank.channels:
-                            out.append(("latch", ch.index, (n, 0), ch.latch + (bank.meas_tick,)))
+                            out.append(("latch", ch.index, (n, offset), ch.latch + (bank.meas_tick,)))
 
                 for kind, args in events:
                     if kind in (EV_START, EV_HO):
@@ -212,6 +227,7 @@ class Run:
                         bank.reset()
                         held = {}
                         deferred = {}
+                        last_used = -10
                         reset_left = args[0] - 1
                         if reset_left == 0:
                             after_reset = True
@@ -652,7 +668,37 @@ def scenario_step(run):
     return run
 
 
-SCENARIOS = dict(step=(scenario_step, 2 * 16368),
+def scenario_cadence(run):
+    """Samples off the five-clock cadence: two clocks or more apart they count, one clock apart the
+    second is not used, also with an epoch strobe."""
+    run.add(0, 1, EV_ENABLE, 0x7)
+    for ch in range(3):
+        spec = truth_start(run, ch, 14 + ch, 400 + ch, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-2000, 2000)))
+        run.code_write(3 + 7 * ch, 0, ch, spec["code_bits"])
+        launch(run, spec, 200 + 2 * ch, 1)
+    run.synthesize(list(run.trajectories.values()))
+    for n in range(600, run.count - 20, 97):
+        choice = int(run.rng.integers(0, 4))
+        data = int(run.rng.integers(0, 4))
+        if choice == 0:
+            run.add(n, 1, EV_EXTRA, data)
+        elif choice == 1:
+            run.add(n, 2, EV_EXTRA, data)
+        elif choice == 2:
+            run.add(n, 3, EV_EXTRA, data)
+        else:
+            run.add(n, 4, EV_EXTRA, data)
+    # epoch strobes on some unused and some extra used samples
+    for key, items in list(run.events.items()):
+        if any(kind == EV_EXTRA for kind, _ in items) and key[0] % 5 == 0:
+            run.add(key[0], key[1], EV_EPOCH)
+    epochs(run, 700, 1999)
+    return run
+
+
+SCENARIOS = dict(cadence=(scenario_cadence, 2 * 16368 + 500),
+                 step=(scenario_step, 2 * 16368),
                  overrun=(scenario_overrun, 3 * 16368 + 400),
                  meet=(scenario_meet, 4 * 16368 + 400),
                  basic=(scenario_basic, 3 * 16368 + 800),

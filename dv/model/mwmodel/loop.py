@@ -257,16 +257,17 @@ def step(state, dump, ch, cfg):
         state.sq = 0
         state.w = 0
         state.blk_ok = 1
+        # a smaller window written meanwhile ends the window at this block end
+        if state.nblk >= (1 << win):
+            state.cn0 = cn0_from(state.nb, state.wb)
+            state.nb = 0
+            state.wb = 0
+            state.nblk = 0
     if declared:
         state.si = 0
         state.sq = 0
         state.w = 0
         state.blk_ok = 0
-    if state.nblk >= (1 << win):
-        state.cn0 = cn0_from(state.nb, state.wb)
-        state.nb = 0
-        state.wb = 0
-        state.nblk = 0
 
     # end of the dump
     state.ip_prev = ip

@@ -19,6 +19,7 @@ module tb_track;
   localparam EV_HOLD = 11;
   localparam EV_ACQ_RD = 12;
   localparam EV_TICK_STEP = 13;
+  localparam EV_EXTRA = 14;
 
   localparam OUT_DUMP = 0;
   localparam OUT_START_ERR = 1;
@@ -344,6 +345,8 @@ module tb_track;
   bit stimulus_done = 0;
   bit in_reset;
   longint unsigned tick_offset = 0;
+  bit extra_now;
+  logic [1:0] extra_data;
 
   function automatic void clear_strobes();
     s_start_valid <= 0;
@@ -436,6 +439,10 @@ module tb_track;
       end
       EV_HOLD: dump_hold <= a[0];
       EV_TICK_STEP: tick_offset += a[0];
+      EV_EXTRA: begin
+        extra_now = 1;
+        extra_data = a[0];
+      end
       EV_ACQ_RD: begin
         s_acq_rd <= 1;
         s_acq_addr <= a[0];
@@ -472,7 +479,7 @@ module tb_track;
       for (int k = 0; k < 8; k++) entry.value[k] = v[k];
       if (kind == OUT_LATCH) begin
         entry.sample = position(clock, offset);
-        entry.offset = 0;
+        entry.offset = offset;
         expected.push_back(entry);
       end else if (kind == OUT_DUMP) begin
         if (!c_pending[ch]) begin
@@ -496,6 +503,7 @@ module tb_track;
     tick <= tick0 + cycle + 1;
     clear_strobes();
     epoch_now = 0;
+    extra_now = 0;
     if (cycle + 1 >= frame_base && !stimulus_done) begin
       while (next_event < event_count && ev_sample[next_event] == sample_index &&
              ev_offset[next_event] == frame_phase) begin
@@ -515,10 +523,17 @@ module tb_track;
         if (use_c_signal) samples[sample_index] = mw_sig_sample(sample_index);
         smp_valid <= !in_reset;
         smp_data <= samples[sample_index];
+      end else if (extra_now) begin
+        // an extra sample off the five-clock cadence
+        smp_valid <= !in_reset;
+        smp_data <= extra_data;
       end else smp_valid <= 0;
       if (use_c && !in_reset) begin
-        c_step(frame_phase == 0 && sample_index < sample_count, samples[sample_index],
-               tick0 + cycle + 1 + tick_offset, epoch_now, cycle + 1);
+        if (frame_phase != 0 && extra_now)
+          c_step(1, extra_data, tick0 + cycle + 1 + tick_offset, epoch_now, cycle + 1);
+        else
+          c_step(frame_phase == 0 && sample_index < sample_count, samples[sample_index],
+                 tick0 + cycle + 1 + tick_offset, epoch_now, cycle + 1);
       end
       if (sample_index >= sample_count) stimulus_done = 1;
     end else smp_valid <= 0;
@@ -678,13 +693,11 @@ module tb_track;
   int latch_state = 0;
   int latch_ch = 0;
   int latch_epoch_sample = 0;
+  int latch_epoch_offset = 0;
   logic [`MW_TICK_W-1:0] latch_tick;
 
   always @(posedge clk) begin
-    if (epoch_stb && smp_valid) begin
-      int offset;
-      latch_epoch_sample = position(cycle, offset);
-    end
+    if (epoch_stb && smp_valid) latch_epoch_sample = position(cycle, latch_epoch_offset);
     if (!rst_n) latch_state <= 0;
     else begin
       case (latch_state)
@@ -703,7 +716,7 @@ module tb_track;
         default: begin
           record_t entry;
           entry.sample = latch_epoch_sample;
-          entry.offset = 0;
+          entry.offset = latch_epoch_offset;
           entry.kind = OUT_LATCH;
           entry.ch = latch_ch;
           entry.value = '{default: 0};
