@@ -456,15 +456,20 @@ def scenario_period_change(out, seed):
     bench.set_shadow(steer=1)
     for _ in range(20000):
         bench.loop_epoch()
-    print("period change: drift %g -> %g LSB/ms, holdover at 10 ms moved %.2f ns over 200 s" % (
+    print("period change: drift %g -> %g LSB/ms, holdover at 10 ms moved %.3f ns over 200 s" % (
         drift_before / 2.0 ** 48, bench.model.drift / 2.0 ** 48,
         bench.state_ns(bench.osc_state - entry)))
-    # back to 1 s in holdover
+    # back to 1 s in holdover: the drift learned at 10 ms must still hold the time
     kp, ki = loop_gains(osc["dac_gain"], 300.0, 0.707, 1000)
     bench.set_shadow(kp=kp, ki=ki)
+    bench.line("F", 2, 0)
+    entry = bench.osc_state
     bench.loop_epoch(period=1000)
-    for _ in range(200):
+    for _ in range(14399):
         bench.loop_epoch()
+    bench.line("F", 4, hex_word(300000, 32))
+    print("holdover at 1 s after learning at 10 ms: moved %.1f ns over 14,400 epochs" % (
+        bench.state_ns(bench.osc_state - entry)))
     bench.set_shadow(steer=0)
     for _ in range(200):
         bench.loop_epoch()

@@ -485,14 +485,14 @@ module tb_discipline;
             holdover_start = osc_state;
             loop_epochs = 0;
           end else if (a == 4) begin
-            // holdover entered with a transient still being removed
+            // time moved during a holdover, whatever the error at its entry
             checks++;
-            $display("holdover from a pull-in: moved %.3f ns over %0d epochs (limit %.3f ns)",
+            $display("holdover: moved %.3f ns over %0d epochs (limit %.3f ns)",
                      state_ps(osc_state - holdover_start) / 1000.0, loop_epochs,
                      $itor(b) / 1000.0);
             if (state_ps(abs128(osc_state - holdover_start)) > $itor(b)) begin
               errors++;
-              $display("MISMATCH holdover from a pull-in moved beyond the limit");
+              $display("MISMATCH holdover moved beyond the limit");
             end
           end else begin
             checks++;
