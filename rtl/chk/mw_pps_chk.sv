@@ -107,11 +107,7 @@ module mw_pps_chk (
       pps
   ) && !pps && $past(
       rst_n
-  ) |-> $past(
-      high_count_reg
-  ) + 24'd1 == $past(
-      pulse_width_reg
-  ));
+  ) |-> high_count_reg == pulse_width_reg);
 
 endmodule
 
