@@ -18,6 +18,7 @@ FRAME_BASE = 8
 EV_START, EV_HO, EV_TXC, EV_AID, EV_ENABLE, EV_EPOCH = 1, 2, 3, 4, 5, 6
 EV_CODE_WR, EV_CODE_RD, EV_UPD, EV_RESET, EV_HOLD, EV_ACQ_RD, EV_TICK_STEP = 7, 8, 9, 10, 11, 12, 13
 EV_EXTRA = 14
+EV_FORCE_ACK = 15
 
 OUT_KIND = dict(dump=0, start_err=1, deadline=2, overrun=3, ho_drop=4, latch=5, gen=6, running=7)
 M32 = (1 << 32) - 1
@@ -108,6 +109,7 @@ class Run:
         held = {}
         deferred = {}
         last_used = -10
+        dumped_at = {}
         for n in range(self.count):
             if self.code_plan and n % 1500 == 700:
                 self.plan_code_writes(n, bank)
@@ -180,7 +182,10 @@ class Run:
                             for ch in bank.channels:
                                 ch.latch = (0,)
                     else:
-                        bank.sample(data, tick, epoch, produced, second, lead)
+                        # an acknowledge in the next clock meets a new dump of its channel
+                        following_events = self.events.get(following, [])
+                        acked = {args[0] for kind, args in following_events if kind == EV_FORCE_ACK}
+                        bank.sample(data, tick, epoch, produced, second, lead, acked)
                         last_used = clock
                     for item in produced:
                         if item[0] != "dump":
@@ -190,6 +195,7 @@ class Run:
                         channel = bank.channels[ch]
                         item[3]["init"] = (channel.init_carr, channel.init_code)
                         self.answer(n, ch, item[3]["gen"], dump_counts)
+                        dumped_at[ch] = clock
                         if (hold >> ch) & 1:
                             # a held dump is replaced by the next; the pending bit rose with the first
                             if ch in held:
@@ -217,6 +223,12 @@ class Run:
                         bank.code_write(args[0], args[1] & M32)
                     elif kind in (EV_CODE_RD, EV_ACQ_RD):
                         args[1] = bank.read(args[0])
+                    elif kind == EV_FORCE_ACK:
+                        ch = args[0]
+                        if dumped_at.get(ch) != self.clock_of(n, offset) - 1:
+                            # the held dump is cleared unread
+                            held.pop(ch, None)
+                            bank.ack(ch)
                     elif kind == EV_HOLD:
                         for ch in list(held):
                             if not (args[0] >> ch) & 1:
@@ -697,7 +709,34 @@ def scenario_cadence(run):
     return run
 
 
-SCENARIOS = dict(cadence=(scenario_cadence, 2 * 16368 + 500),
+def scenario_ackmeet(run):
+    """An acknowledge in the clock after a new dump's sample keeps the bit set with no overrun;
+    one at another time clears a held dump unread."""
+    run.add(0, 1, EV_ENABLE, 0x1)
+    spec = truth_start(run, 0, 8, 300, float(run.rng.uniform(0, 1023)), float(run.rng.uniform(-2000, 2000)))
+    run.code_write(3, 0, 0, spec["code_bits"])
+    launch(run, spec, 150, 1)
+    run.add(200, 0, EV_HOLD, 0x1)
+
+    def acks(run, out):
+        dumps = [item[2][0] for item in out if item[0] == "dump"]
+        # the dumps are held, so only the replacing ones show in the first pass
+        first = [item[2][0] for item in out if item[0] == "overrun"]
+        s1 = first[0]
+        run.add(s1, 1, EV_FORCE_ACK, 0)
+        run.add(s1 + 3000, 2, EV_HOLD, 0x0)
+        run.add(s1 + 16368 + 500, 3, EV_HOLD, 0x1)
+        run.add(s1 + 2 * 16368 + 4000, 4, EV_FORCE_ACK, 0)
+        run.add(s1 + 2 * 16368 + 9000, 0, EV_HOLD, 0x0)
+
+    run.second_pass = acks
+    run.synthesize(list(run.trajectories.values()))
+    epochs(run, 1000, 5000)
+    return run
+
+
+SCENARIOS = dict(ackmeet=(scenario_ackmeet, 4 * 16368),
+                 cadence=(scenario_cadence, 2 * 16368 + 500),
                  step=(scenario_step, 2 * 16368),
                  overrun=(scenario_overrun, 3 * 16368 + 400),
                  meet=(scenario_meet, 4 * 16368 + 400),

@@ -134,8 +134,9 @@ class TrackBank:
         self.written.add(address)
 
     # one sample in its clock; events of the clock are applied by the caller afterwards
-    def sample(self, data, tick, epoch, out, position, lead=None):
+    def sample(self, data, tick, epoch, out, position, lead=None, acked=()):
         lead = tick if lead is None else lead
+        self.acked_next = acked
         magnitude = 3 if data & 1 else 1
         x = -magnitude if data & 2 else magnitude
         total = self.A + self.aid_rem
@@ -199,7 +200,7 @@ class TrackBank:
     def code_epoch(self, channel, out, position):
         c = channel.index
         sums = [value & ACC_MASK for value in channel.sums]
-        if channel.pending:
+        if channel.pending and c not in self.acked_next:
             out.append(("overrun", c, position))
         channel.dump_reg = dict(gen=channel.G, first=int(channel.first), sums=sums, tx=channel.X)
         channel.pending = True

@@ -20,6 +20,7 @@ module tb_track;
   localparam EV_ACQ_RD = 12;
   localparam EV_TICK_STEP = 13;
   localparam EV_EXTRA = 14;
+  localparam EV_FORCE_ACK = 15;
 
   localparam OUT_DUMP = 0;
   localparam OUT_START_ERR = 1;
@@ -439,6 +440,7 @@ module tb_track;
       end
       EV_HOLD: dump_hold <= a[0];
       EV_TICK_STEP: tick_offset += a[0];
+      EV_FORCE_ACK: ;
       EV_EXTRA: begin
         extra_now = 1;
         extra_data = a[0];
@@ -552,9 +554,29 @@ module tb_track;
     return (at_cycle - frame_base) / 5;
   endfunction
 
+  // acknowledges forced at given clocks, for a held channel, outside the stand-in's own services
+  int force_clock[$];
+  int force_ch[$];
+
+  initial begin
+    wait (event_count > 0);
+    for (int i = 0; i < event_count; i++) begin
+      if (ev_kind[i] == EV_FORCE_ACK) begin
+        force_clock.push_back(frame_base + 5 * ev_sample[i] + ev_offset[i]);
+        force_ch.push_back(ev_arg[i][0]);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     s_dump_ack <= 0;
-    if (!rst_n) begin
+    if (force_clock.size() > 0 && force_clock[0] == cycle + 1) begin
+      if (dump_state != 0) $fatal(1, "forced acknowledge during a service");
+      s_dump_sel <= force_ch[0];
+      s_dump_ack <= 1;
+      void'(force_clock.pop_front());
+      void'(force_ch.pop_front());
+    end else if (!rst_n) begin
       dump_state <= 0;
       pending_seen = 0;
     end else begin
