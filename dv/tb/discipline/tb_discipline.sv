@@ -105,7 +105,7 @@ module tb_discipline;
       .holdover_evt   (holdover_evt)
   );
 
-  // dac spi master, frame timing of the time base chapter with h clocks per half period
+  // dac spi master, 50 half periods of spi_half clocks a frame
   int spi_half = 2;
   logic spi_busy;
   logic spi_pending;
@@ -119,8 +119,8 @@ module tb_discipline;
       spi_pending = 1'b0;
       spi_count = 0;
       spi_frame_start <= 1'b0;
-      spi_frame_done <= 1'b0;
-      spi_frame_word <= '0;
+      spi_frame_done  <= 1'b0;
+      spi_frame_word  <= '0;
     end else begin
       if (spi_frame_start) spi_pending = 1'b0;
       if (m_dac_valid) begin
@@ -138,7 +138,7 @@ module tb_discipline;
         spi_frame_word <= spi_pending_word;
       end
       spi_frame_start <= spi_next_start;
-      spi_frame_done <= spi_busy && spi_count == 1 + 49 * spi_half;
+      spi_frame_done  <= spi_busy && spi_count == 1 + 49 * spi_half;
     end
   end
 
@@ -240,7 +240,7 @@ module tb_discipline;
   endfunction
 
   function automatic logic signed [63:0] measure(input logic signed [127:0] state,
-                                                  input logic signed [63:0] noise);
+                                                 input logic signed [63:0] noise);
     logic signed [127:0] rounded;
     if (state >= 0) rounded = (state + (128'sd1 <<< 31)) >>> 32;
     else rounded = -((-state + (128'sd1 <<< 31)) >>> 32);
@@ -280,22 +280,22 @@ module tb_discipline;
   task automatic run_solution(input logic valid, input logic [63:0] bias, input int edge_delay,
                               input logic step_arm, input logic [31:0] step);
     logic seen;
-    sol_done = 1'b1;
+    sol_done  = 1'b1;
     sol_valid = valid;
-    sol_bias = bias;
+    sol_bias  = bias;
     @(negedge clk);
-    sol_done = 1'b0;
+    sol_done  = 1'b0;
     sol_valid = 1'b0;
     epoch++;
     if (edge_delay > 0) begin
       idle(edge_delay - 1);
-      if (done_events != 0) $fatal(1, "line %0d: disc_done before the edge meant to meet the processing",
-                                   line_number);
+      if (done_events != 0)
+        $fatal(1, "line %0d: disc_done before the edge meant to meet the processing", line_number);
       edge_stb = 1'b1;
       tstep_stb = step_arm;
       tstep_ticks = step;
       @(negedge clk);
-      edge_stb = 1'b0;
+      edge_stb  = 1'b0;
       tstep_stb = 1'b0;
     end
     wait_done(seen);
@@ -312,10 +312,27 @@ module tb_discipline;
   task automatic check_outputs(input string line);
     logic [127:0] field[17];
     int count;
-    count = $sscanf(line, "X %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", field[0],
-                    field[1], field[2], field[3], field[4], field[5], field[6], field[7],
-                    field[8], field[9], field[10], field[11], field[12], field[13], field[14],
-                    field[15], field[16]);
+    count = $sscanf(
+        line,
+        "X %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+        field[0],
+        field[1],
+        field[2],
+        field[3],
+        field[4],
+        field[5],
+        field[6],
+        field[7],
+        field[8],
+        field[9],
+        field[10],
+        field[11],
+        field[12],
+        field[13],
+        field[14],
+        field[15],
+        field[16]
+    );
     if (count != 17) $fatal(1, "vector line %0d: expected 17 fields: %s", line_number, line);
     check("disc_done", done_events, 1);
     check("m_dac_valid", dac_events, field[0]);
@@ -359,7 +376,9 @@ module tb_discipline;
     logic seen;
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "cannot open %s", path);
-    while (!$feof(file)) begin
+    while (!$feof(
+        file
+    )) begin
       line = "";
       void'($fgets(line, file));
       line_number++;
@@ -417,9 +436,9 @@ module tb_discipline;
           sol_valid = c;
           sol_bias = d;
           @(negedge clk);
-          edge_stb = 1'b0;
+          edge_stb  = 1'b0;
           tstep_stb = 1'b0;
-          sol_done = 1'b0;
+          sol_done  = 1'b0;
           epoch++;
           wait_done(seen);
           if (!seen) $fatal(1, "epoch %0d: no disc_done", epoch);
@@ -432,11 +451,11 @@ module tb_discipline;
         "T": begin
           // solution cut by a reset after a number of clocks
           void'($sscanf(line, "T %h %h %h %h", a, b, c, d));
-          sol_done = 1'b1;
+          sol_done  = 1'b1;
           sol_valid = a;
-          sol_bias = b;
+          sol_bias  = b;
           @(negedge clk);
-          sol_done = 1'b0;
+          sol_done  = 1'b0;
           sol_valid = 1'b0;
           idle(c);
           apply_reset(d);
@@ -471,7 +490,7 @@ module tb_discipline;
             max_loop_error = abs128(osc_state - osc_double_state);
         end
         "F": begin
-          // figure: 1 loop error, 2 holdover start, 3 holdover end
+          // figure: 1 loop error, 2 holdover start, 3 holdover end, 4 holdover movement
           void'($sscanf(line, "F %h %h", a, b));
           if (a == 1) begin
             checks++;
@@ -487,18 +506,18 @@ module tb_discipline;
           end else if (a == 4) begin
             // time moved during a holdover, whatever the error at its entry
             checks++;
-            $display("holdover: moved %.3f ns over %0d epochs (limit %.3f ns)",
-                     state_ps(osc_state - holdover_start) / 1000.0, loop_epochs,
-                     $itor(b) / 1000.0);
+            $display("holdover: moved %.3f ns over %0d epochs (limit %.3f ns)", state_ps(
+                     osc_state - holdover_start) / 1000.0, loop_epochs, $itor(b) / 1000.0);
             if (state_ps(abs128(osc_state - holdover_start)) > $itor(b)) begin
               errors++;
               $display("MISMATCH holdover moved beyond the limit");
             end
           end else begin
             checks++;
-            $display("FIGURE holdover: time error after %0d epochs = %.3f ns, moved %.3f ns (target %.3f ns)",
-                     loop_epochs, state_ps(osc_state) / 1000.0,
-                     state_ps(osc_state - holdover_start) / 1000.0, $itor(b) / 1000.0);
+            $display(
+                "FIGURE holdover: time error after %0d epochs = %.3f ns, moved %.3f ns (target %.3f ns)",
+                loop_epochs, state_ps(osc_state) / 1000.0, state_ps(osc_state - holdover_start
+                ) / 1000.0, $itor(b) / 1000.0);
             if (state_ps(abs128(osc_state)) > $itor(b)) begin
               errors++;
               $display("MISMATCH holdover figure above target");
@@ -533,8 +552,8 @@ module tb_discipline;
           checks++;
           if (integ > $signed(a[63:0]) || integ < $signed(b[63:0])) begin
             errors++;
-            $display("MISMATCH line %0d epoch %0d integrator %h outside %h..%h", line_number, epoch,
-                     stat_integ, b[63:0], a[63:0]);
+            $display("MISMATCH line %0d epoch %0d integrator %h outside %h..%h", line_number,
+                     epoch, stat_integ, b[63:0], a[63:0]);
           end
         end
         "P": begin
@@ -552,8 +571,8 @@ module tb_discipline;
   longint clock_limit = 64'd400000000;
   always @(posedge clk) begin
     clocks++;
-    if (clocks > clock_limit) $fatal(1, "watchdog: %0d clocks without the end of the vectors",
-                                     clocks);
+    if (clocks > clock_limit)
+      $fatal(1, "watchdog: %0d clocks without the end of the vectors", clocks);
   end
 
   initial begin

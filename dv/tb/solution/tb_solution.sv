@@ -208,7 +208,9 @@ module tb_solution;
     logic [127:0] a, b, c, d, e, f, g, h;
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "cannot open %s", path);
-    while (!$feof(file)) begin
+    while (!$feof(
+        file
+    )) begin
       line = "";
       void'($fgets(line, file));
       line_number++;
@@ -291,13 +293,14 @@ module tb_solution;
           // pulse edge, with an optional step
           void'($sscanf(line, "D %h %h", a, b));
           if (solve_open && done_events != 0)
-            $fatal(1, "line %0d: the step meant to meet the solve came after sol_done",
-                   line_number);
+            $fatal(
+                1, "line %0d: the step meant to meet the solve came after sol_done", line_number
+            );
           edge_stb = 1'b1;
           tstep_stb = a;
           tstep_ticks = b;
           @(negedge clk);
-          edge_stb = 1'b0;
+          edge_stb  = 1'b0;
           tstep_stb = 1'b0;
         end
         "Y": wait_solution();
@@ -311,13 +314,13 @@ module tb_solution;
             @(negedge clk);
             count++;
           end
-          if (!sol_done) $fatal(1, "line %0d: no sol_done within %0d clocks", line_number,
-                                WATCHDOG_CLOCKS);
+          if (!sol_done)
+            $fatal(1, "line %0d: no sol_done within %0d clocks", line_number, WATCHDOG_CLOCKS);
           edge_stb = 1'b1;
           tstep_stb = a;
           tstep_ticks = b;
           @(negedge clk);
-          edge_stb = 1'b0;
+          edge_stb  = 1'b0;
           tstep_stb = 1'b0;
           wait (done_events != 0);
         end
@@ -381,8 +384,8 @@ module tb_solution;
   longint clock_limit = 64'd50000000;
   always @(posedge clk) begin
     clocks++;
-    if (clocks > clock_limit) $fatal(1, "watchdog: %0d clocks without the end of the vectors",
-                                     clocks);
+    if (clocks > clock_limit)
+      $fatal(1, "watchdog: %0d clocks without the end of the vectors", clocks);
   end
 
   initial begin
