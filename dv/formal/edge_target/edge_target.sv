@@ -23,7 +23,7 @@ module edge_target (
     input logic                  disc_holdover
 );
 
-  logic started_reg = 1'b0;
+  logic                       started_reg = 1'b0;
 
   logic                       smp_valid;
   logic [                1:0] smp_data;
@@ -44,12 +44,12 @@ module edge_target (
   logic                       tstep_stb;
   logic [     `MW_STEP_W-1:0] tstep_ticks;
 
-  logic                     pps;
-  logic                     corr_evt;
-  logic [`MW_CORR_PS_W-1:0] corr_ps;
-  logic [   `MW_TICK_W-1:0] edge_tick;
-  logic                     late_evt;
-  logic [             31:0] pps_count;
+  logic                       pps;
+  logic                       corr_evt;
+  logic [  `MW_CORR_PS_W-1:0] corr_ps;
+  logic [     `MW_TICK_W-1:0] edge_tick;
+  logic                       late_evt;
+  logic [               31:0] pps_count;
 
   mw_timebase u_timebase (
       .clk           (clk),
@@ -158,23 +158,30 @@ module edge_target (
       if (u_pps.busy_reg && u_pps.count_reg == 7'd2) begin
         assert ({u_pps.edge_carry_reg, u_pps.edge_lo_reg} == edge_lo_expected);
       end
-      if (u_pps.busy_reg && u_pps.count_reg >= 7'd3) assert (edge_pair == held_tick + {47'd0, round_up});
+      if (u_pps.busy_reg && u_pps.count_reg >= 7'd3)
+        assert (edge_pair == held_tick + {47'd0, round_up});
       if (corr_evt) assert (!u_pps.busy_reg && edge_tick == held_tick + {47'd0, round_up});
 
       // the time base forms a target only while the pps is idle
       if (!u_timebase.running_reg) assert (!u_timebase.forming_reg && !u_timebase.edge_seen_reg);
-      if (!u_timebase.running_reg) assert (!u_pps.busy_reg && !u_pps.armed_reg && !u_pps.edge_stb_reg);
-      if (u_timebase.forming_reg) assert (!u_pps.busy_reg && !u_pps.armed_reg && !u_pps.edge_stb_reg);
-      if (u_timebase.edge_seen_reg) assert (!u_pps.busy_reg && !u_pps.armed_reg && !u_pps.edge_stb_reg);
+      if (!u_timebase.running_reg)
+        assert (!u_pps.busy_reg && !u_pps.armed_reg && !u_pps.edge_stb_reg);
+      if (u_timebase.forming_reg)
+        assert (!u_pps.busy_reg && !u_pps.armed_reg && !u_pps.edge_stb_reg);
+      if (u_timebase.edge_seen_reg)
+        assert (!u_pps.busy_reg && !u_pps.armed_reg && !u_pps.edge_stb_reg);
       if (u_timebase.running_reg) assert (!u_timebase.chk1_reg && !u_timebase.chk2_reg);
       assert (!(u_timebase.chk1_reg && u_timebase.chk2_reg));
       if (u_pps.edge_stb_reg) assert (!u_pps.busy_reg && !u_pps.armed_reg);
       if (u_pps.corr_evt_reg) assert (u_pps.armed_reg);
       if (u_timebase.forming_reg) assert (!u_timebase.edge_seen_reg);
       if (u_timebase.target_valid_reg) assert (u_timebase.forming_reg);
-      if (u_timebase.forming_reg && u_timebase.form_count_reg != 8'd128) assert (!u_timebase.target_valid_reg);
-      if (u_timebase.forming_reg) assert (u_timebase.form_count_reg >= 8'd1 && u_timebase.form_count_reg <= 8'd128);
-      if (u_timebase.drop_reg) assert (u_timebase.forming_reg && u_timebase.form_count_reg == 8'd128);
+      if (u_timebase.forming_reg && u_timebase.form_count_reg != 8'd128)
+        assert (!u_timebase.target_valid_reg);
+      if (u_timebase.forming_reg)
+        assert (u_timebase.form_count_reg >= 8'd1 && u_timebase.form_count_reg <= 8'd128);
+      if (u_timebase.drop_reg)
+        assert (u_timebase.forming_reg && u_timebase.form_count_reg == 8'd128);
     end
   end
 

@@ -13,9 +13,9 @@ module pps_one_pulse (
   localparam logic [`MW_PERIOD_MS_W-1:0] PeriodMs = 10'd10;
   localparam logic [25:0] HalfPeriod = 26'd409200;
 
-  logic                   started_reg = 1'b0;
-  logic [ `MW_TICK_W-1:0] tick_reg;
-  logic [`MW_WIDTH_W-1:0] width_reg;
+  logic                     started_reg = 1'b0;
+  logic [   `MW_TICK_W-1:0] tick_reg;
+  logic [  `MW_WIDTH_W-1:0] width_reg;
 
   logic                     pps;
   logic                     edge_stb;
@@ -132,7 +132,8 @@ module pps_one_pulse (
       assert (!(u_pps.busy_reg && u_pps.armed_reg));
       if (u_pps.busy_reg) assert (u_pps.count_reg >= 7'd1 && u_pps.count_reg <= 7'd63);
       if (u_pps.busy_reg && u_pps.count_reg >= 7'd3) assert (since_reset_reg == 2'd3);
-      if (u_pps.busy_reg && u_pps.count_reg < 7'd3) assert ({5'd0, since_reset_reg} >= u_pps.count_reg);
+      if (u_pps.busy_reg && u_pps.count_reg < 7'd3)
+        assert ({5'd0, since_reset_reg} >= u_pps.count_reg);
       if (u_pps.armed_reg || pps || edge_stb || corr_evt) assert (since_reset_reg == 2'd3);
       if (since_reset_reg == 2'd3) assert (u_pps.width_limit_reg == width_expected);
       if (since_reset_reg != 2'd0) assert (u_pps.half_period_reg == HalfPeriod);
@@ -148,7 +149,8 @@ module pps_one_pulse (
         assert (edge_pair == target_tick + {47'd0, round_up});
         assert (before_pair + 48'd1 == edge_pair);
       end
-      if (pps && !edge_stb) assert (high_count_reg + u_pps.width_count_reg + 24'd1 == width_expected);
+      if (pps && !edge_stb)
+        assert (high_count_reg + u_pps.width_count_reg + 24'd1 == width_expected);
       if (edge_stb) assert (u_pps.width_count_reg + 24'd1 == width_expected);
       if (!pps) assert (!edge_stb);
     end
