@@ -235,7 +235,7 @@ def scenario_random(out, seed):
     rng = bench.rng
     start(bench, mask(12))
     bias_ns = rng.uniform(-2000, 2000)
-    for k in range(400):
+    for k in range(1000):
         advance(bench)
         bias_ns += rng.gauss(0, 3)
         # host and channel events
@@ -603,11 +603,69 @@ def scenario_commit_epoch(out, seed):
     bench.close()
 
 
+def scenario_extremes(out, seed):
+    """Residuals, weights, thresholds, slews and predictions at the ends of their ranges."""
+    bench = open_bench(out, "sol_extremes", seed)
+    rng = bench.rng
+    start(bench, 0)
+    bench.channels(enable=mask(12), lock=mask(12))
+    for ch in range(NCH):
+        bench.weight(ch, 65535)
+    top = (1 << 63) - 1
+
+    def predict_extreme(ch):
+        pred = Prediction()
+        pred.c0 = rng.choice([rng.getrandbits(64), 1 << 63, top, 0])
+        pred.c1 = rng.choice([1 << 31, (1 << 31) - 1, rng.getrandbits(32), 0])
+        pred.c2 = rng.choice([1 << 31, (1 << 31) - 1, rng.getrandbits(32), 0])
+        pred.tref = wrap(bench.tick + rng.choice([1 << 47, (1 << 47) - 1, -(1 << 31), 1 << 31,
+                                                  (1 << 31) - 1, rng.getrandbits(48)]), 48)
+        bench.preds[ch] = pred
+        bench.predict(ch, pred.c0, pred.c1, pred.c2, pred.tref)
+        bench.commit(ch)
+
+    def measure(residuals):
+        for ch, residual in residuals.items():
+            rho = predicted_range(bench.tick, bench.preds[ch])
+            pr = signed(rho + residual, 64)
+            pr -= pr % 16
+            exact_latch(bench, ch, pr)
+
+    for ch in range(NCH):
+        predict_extreme(ch)
+    for epoch in range(120):
+        advance(bench)
+        if epoch % 10 == 0:
+            bench.config(thresh=rng.choice([0, 1, (1 << 32) - 1, rng.getrandbits(32)]),
+                         slew=rng.choice([0, 1, (1 << 32) - 1, rng.getrandbits(32)]))
+        if epoch % 7 == 0:
+            predict_extreme(rng.randrange(NCH))
+        if epoch % 5 == 0:
+            bench.weight(rng.randrange(NCH), rng.choice([0, 1, 65535]))
+        kind = epoch % 4
+        residuals = {}
+        for ch in range(NCH):
+            if kind == 0:
+                residuals[ch] = rng.choice([top - rng.randrange(1 << 20), -(1 << 63) + rng.randrange(1 << 20)])
+            elif kind == 1:
+                residuals[ch] = rng.randint(-(1 << 62), 1 << 62)
+            elif kind == 2:
+                residuals[ch] = rng.choice([1 << 62, -(1 << 62)]) + rng.randint(-(1 << 40), 1 << 40)
+            else:
+                residuals[ch] = rng.randint(-(1 << 50), 1 << 50)
+        measure(residuals)
+        if epoch % 13 == 0:
+            bench.epoch(step=rng.choice([(1 << 31) - 1, -(1 << 31)]))
+        else:
+            bench.epoch()
+    bench.close()
+
+
 SCENARIOS = dict(sol_random=scenario_random, sol_outliers=scenario_outliers,
                  sol_set_change=scenario_set_change, sol_first_epoch=scenario_first_epoch,
                  sol_channel_reuse=scenario_channel_reuse,
                  sol_step_in_solve=scenario_step_in_solve,
-                 sol_commit_epoch=scenario_commit_epoch)
+                 sol_commit_epoch=scenario_commit_epoch, sol_extremes=scenario_extremes)
 
 
 def main():
