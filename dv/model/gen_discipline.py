@@ -115,6 +115,15 @@ class Bench:
             self._disarm()
         return self._expect(out)
 
+    def solve_then_step(self, valid, bias, step):
+        """A solution, then an edge with a step in its disc_done clock."""
+        self.line("Y", int(valid), hex_word(bias, 64), hex_word(step, 32))
+        out = self.model.solve(valid, signed(bias, 64), self.period)
+        self.preset_events += int(self.model.edge(self.shadow, self.preset_arm, self.preset,
+                                                  step))
+        self._disarm()
+        return self._expect(out)
+
     def edge_and_solve(self, valid, bias, step=None):
         self.line("B", 1 if step is not None else 0, hex_word(step or 0, 32), int(valid),
                   hex_word(bias, 64))
@@ -492,7 +501,7 @@ def scenario_time_step(out, seed):
     def measure():
         return truth + rng.randint(-(1 << 31), 1 << 31)
 
-    for kind in ("edge", "done", "processing", "done_negative"):
+    for kind in ("edge", "done", "processing", "done_negative", "disc_done"):
         for _ in range(40):
             bench.edge()
             bench.solve(1, measure())
@@ -503,6 +512,9 @@ def scenario_time_step(out, seed):
             bench.solve(1, measure())
         elif kind.startswith("done"):
             bench.edge_and_solve(1, measure(), step=step)
+            truth += step << 32
+        elif kind == "disc_done":
+            bench.solve_then_step(1, measure(), step)
             truth += step << 32
         else:
             bench.solve(1, measure(), edge_delay=3, step=step)
@@ -592,8 +604,10 @@ def scenario_random(out, seed, name="disc_random"):
         elif kind < 0.72:
             bench.solve(valid, bias, edge_delay=rng.randint(1, 4),
                         step=rng.choice([None, rng.randint(-100000, 100000)]))
-        elif kind < 0.80:
+        elif kind < 0.78:
             bench.edge_and_solve(valid, bias, step=rng.choice([None, rng.randint(-100000, 100000)]))
+        elif kind < 0.80:
+            bench.solve_then_step(valid, bias, rng.randint(-100000, 100000))
         elif kind < 0.83:
             # reset in mid-processing; an edge or a solution in the first clock after it
             bench.cut(valid, bias, rng.randint(0, 30), rng.randint(1, 4))

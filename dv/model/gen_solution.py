@@ -288,10 +288,13 @@ def scenario_random(out, seed):
         elif kind < 0.15:
             bench.epoch(stb_step=rng.randint(-3000, 3000))
         elif kind < 0.20:
-            bench.epoch(mid_step=(rng.randint(1, 200), rng.randint(-3000, 3000)))
+            # the chapter sets no shortest solve, so a step meant for the solve comes
+            # while the twelve channels are still being read
+            bench.epoch(mid_step=(rng.randint(1, 11), rng.randint(-3000, 3000)))
         elif kind < 0.23:
             ch = rng.randrange(NCH)
             bench.epoch(commit_ch=ch)
+
         else:
             bench.epoch()
     bench.close()
@@ -521,8 +524,8 @@ def scenario_step_in_solve(out, seed):
     bench.channels(enable=0b111, lock=0b111)
     for ch in range(3):
         sky.predict(ch)
-    placements = [dict(stb_step=-100), dict(step=-100), dict(mid_step=(20, -100)),
-                  dict(mid_step=(400, -100)), dict(done_step=-100), dict(after=-100),
+    placements = [dict(stb_step=-100), dict(step=-100), dict(mid_step=(2, -100)),
+                  dict(mid_step=(11, -100)), dict(done_step=-100), dict(after=-100),
                   dict(step=55, mid_step=(3, 45)), dict(stb_step=-1, step=-2, mid_step=(9, -97))]
     for placement in placements:
         bias = 100 << 16
@@ -553,7 +556,7 @@ def scenario_step_in_solve(out, seed):
         bench.channels(enable=0b11, lock=0b11)
         advance(bench)
         sky.measure({ch: bias + ch * 500 for ch in range(2)})
-        bench.epoch(mid_step=(30, 100))
+        bench.epoch(mid_step=(6, 100))
         bias += 100 << 16
         bench.channels(enable=0b111, lock=0b111)
         advance(bench)

@@ -443,6 +443,32 @@ module tb_discipline;
           wait_done(seen);
           if (!seen) $fatal(1, "epoch %0d: no disc_done", epoch);
         end
+        "Y": begin
+          // solution, and an edge with a step in the disc_done clock
+          int count;
+          void'($sscanf(line, "Y %h %h %h", a, b, c));
+          sol_done  = 1'b1;
+          sol_valid = a;
+          sol_bias  = b;
+          @(negedge clk);
+          sol_done  = 1'b0;
+          sol_valid = 1'b0;
+          epoch++;
+          count = 0;
+          while (!disc_done && count < WATCHDOG_CLOCKS) begin
+            @(negedge clk);
+            count++;
+          end
+          if (!disc_done) $fatal(1, "epoch %0d: no disc_done", epoch);
+          edge_stb = 1'b1;
+          tstep_stb = 1'b1;
+          tstep_ticks = c;
+          @(negedge clk);
+          edge_stb  = 1'b0;
+          tstep_stb = 1'b0;
+          wait_done(seen);
+          if (!seen) $fatal(1, "epoch %0d: no disc_done", epoch);
+        end
         "S": begin
           // solution, with an optional edge during its processing
           void'($sscanf(line, "S %h %h %h %h %h", a, b, c, d, e));
