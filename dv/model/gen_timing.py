@@ -567,6 +567,22 @@ SCENARIOS = {
 }
 
 
+def listed_test(out):
+    """The +test= of the tests.list line named after the output folder, if any."""
+    name = os.path.basename(os.path.normpath(out))
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tb", "timing",
+                        "tests.list")
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if words and words[0] == name:
+                tests = [word[len("+test="):] for word in words[5:] if word.startswith("+test=")]
+                return tests[0] if tests else "fifo"
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -574,7 +590,9 @@ def main():
     parser.add_argument("--only", action="append", default=[])
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    wanted = lambda name: not args.only or name in args.only
+    # a test of the list gets only its own files
+    only = args.only or ([listed_test(args.out)] if listed_test(args.out) else [])
+    wanted = lambda name: not only or name in only
     if wanted("spi"):
         spi_trace(random.Random(args.seed), os.path.join(args.out, "spi.trace"), 200_000)
     if wanted("fifo"):
