@@ -107,9 +107,9 @@ bit set, looking from the search start upwards and wrapping after NCH - 1. The
 next clock is the selection clock. The search start then moves to the channel
 after the one taken, whether its dump is processed or dropped. The engine is
 idle from the first clock after reset, in the clock after a capture clock that
-drops its dump, in the clock after a commit clock that sends no record, in the
-second clock after the last word of a record, and in every clock after an idle
-clock in which no bit was set.
+drops its dump, in the clock after a commit clock that drops its result, in
+the 22nd clock after a commit clock that sends an update, and in every clock
+after an idle clock in which no bit was set.
 
 A service runs as follows:
 
@@ -120,22 +120,24 @@ A service runs as follows:
    ``m_dump_gen`` differs from ``ch_gen[c]`` in this clock, the dump is
    dropped. Nothing else of the service happens and the engine is idle in the
    next clock.
-3. Processing, with the steps of the next sections.
+3. Processing, with the steps of the next sections. The channel's stored state
+   is read first (not at all when the dump seeds it).
 4. Commit clock: if ``ch_gen[c]`` still equals the dump's generation, the
    engine writes channel c's new state and raises ``m_upd_valid`` for one
    clock with ``m_upd_ch`` = c, ``m_upd_gen`` = the dump's generation and the
    two words. ``lock_lost_evt[c]`` pulses in the same clock if lock was lost.
    If the generation has changed, the result is dropped: no state is written,
-   no update, event or record is sent.
+   no update, event or record is sent. After an update the new state is
+   written back in the 21 clocks that follow the commit clock.
 5. Record clocks: a record of this dump, if any, follows from the clock after
    the commit clock, one word a clock with no gap.
 
-The commit clock is the 193rd clock after the capture clock for every dump,
+The commit clock is the 215th clock after the capture clock for every dump,
 because every step of the processing runs for a fixed number of clocks. The
 last record word follows at most 8 clocks later, so a service stays well
 inside the budget of 400 clocks from the capture clock to its last record
 word, and twelve dumps that arrive together are all served within 4,800
-clocks.
+clocks (236 clocks a dump, write-back included).
 
 ``m_dump_sel`` resets to 0 and holds its value between services. Only channel
 c's state is read and written during c's service.
@@ -661,8 +663,12 @@ limbs, the 16-iteration CORDIC and one ``mw_div_iter`` (48-bit numerator,
 32-bit denominator). Every service runs the same steps: both FLL and C/N0
 operations run even where their result is not used, so the service length
 does not depend on the data. No path has more than one multiplier stage or one
-carry chain of 32 bits. The channel state (663 bits a channel) is held in
-flops, because no SRAM macro of the kit fits its shape.
+carry chain of 32 bits. The channel state (663 bits a channel, 7,956 bits in
+all) is held in a two-port RAM behind ``mw_ram_2p``, 256 words of 32 bits in
+the shipped build, 21 words a channel with the state in their upper 663 bits
+and channel c at words 21 c to 21 c + 20. The flags ``valid``, the
+generations and the values behind ``ch_lock``, ``ch_bitsync`` and ``ch_cn0``
+are kept in flops, so no RAM word is read before it has been written.
 
 .. list-table::
    :header-rows: 1
@@ -670,7 +676,7 @@ flops, because no SRAM macro of the kit fits its shape.
    * - Module
      - Contents
    * - ``mw_loop_engine``
-     - dump service, channel state, commit, outputs
+     - dump service, state RAM read and write-back, commit, outputs
    * - ``mw_loop_seq``
      - per-dump sequence, filters, detectors, the shared divider
    * - ``mw_loop_cordic``
@@ -704,5 +710,5 @@ depth). The task ``timing`` proves
 the 400-clock bound, together with the same properties, unbounded by
 k-induction at depth 4. Because the sequence is a fixed schedule, its
 harness adds the clock count since the capture clock in every step as
-invariants (the commit clock is the 193rd), and these invariants are proved
+invariants (the commit clock is the 215th), and these invariants are proved
 with the rest. Both tasks pass when sby runs them from the proof's folder.

@@ -67,51 +67,66 @@ module mw_loop_engine #(
   localparam [2:0] SV_IDLE = 3'd0;
   localparam [2:0] SV_SELECT = 3'd1;
   localparam [2:0] SV_CAPTURE = 3'd2;
-  localparam [2:0] SV_RUN = 3'd3;
-  localparam [2:0] SV_COMMIT = 3'd4;
-  localparam [2:0] SV_RECORD = 3'd5;
+  localparam [2:0] SV_READ = 3'd3;
+  localparam [2:0] SV_RUN = 3'd4;
+  localparam [2:0] SV_COMMIT = 3'd5;
+  localparam [2:0] SV_WRITE = 3'd6;
+  localparam [2:0] SV_RECORD = 3'd7;
 
-  reg     [           2:0] service_reg;
-  reg     [      CH_W-1:0] next_reg;
-  reg     [      CH_W-1:0] channel_reg;
-  reg                      start_reg;
-  reg                      seed_reg;
+  // state RAM, one block of words a channel, the state in the upper bits
+  localparam STATE_WORDS = (STATE_W + 31) / 32;
+  localparam PAD_W = STATE_WORDS * 32 - STATE_W;
+  localparam RAM_WORDS = NCH * STATE_WORDS;
+  localparam RAM_AW = $clog2(RAM_WORDS);
+  localparam RAM_DEPTH = 1 << RAM_AW;
+  localparam WORD_W = 5;
+  localparam LAST_WORD_INDEX = STATE_WORDS - 1;
+  localparam [WORD_W-1:0] LAST_WORD = LAST_WORD_INDEX[WORD_W-1:0];
+  localparam [WORD_W-1:0] READ_DONE = STATE_WORDS[WORD_W-1:0];
+
+  reg     [               2:0] service_reg;
+  reg     [          CH_W-1:0] next_reg;
+  reg     [          CH_W-1:0] channel_reg;
+  reg                          start_reg;
+  reg                          seed_reg;
 
   // captured dump and the register values of its capture clock
-  reg     [ GAIN_USED-1:0] pll_k1_reg;
-  reg     [ GAIN_USED-1:0] pll_k2_reg;
-  reg     [ GAIN_USED-1:0] pll_k3_reg;
-  reg     [ GAIN_USED-1:0] fll_k1_reg;
-  reg     [ GAIN_USED-1:0] fll_k2_reg;
-  reg     [ GAIN_USED-1:0] dll_k_reg;
-  reg     [          27:0] lock_cfg_reg;
-  reg     [           2:0] cn0_win_reg;
-  reg     [           7:0] bitsync_n_reg;
-  reg                      raw_mode;
-  reg     [     ACC_W-1:0] ie_reg;
-  reg     [     ACC_W-1:0] qe_reg;
-  reg     [     ACC_W-1:0] ip_reg;
-  reg     [     ACC_W-1:0] qp_reg;
-  reg     [     ACC_W-1:0] il_reg;
-  reg     [     ACC_W-1:0] ql_reg;
-  reg     [`MW_TICK_W-1:0] tx_reg;
-  reg     [     GEN_W-1:0] gen_reg;
-  reg     [ `MW_NCO_W-1:0] init_carr_reg;
-  reg     [ `MW_NCO_W-1:0] init_code_reg;
+  reg     [     GAIN_USED-1:0] pll_k1_reg;
+  reg     [     GAIN_USED-1:0] pll_k2_reg;
+  reg     [     GAIN_USED-1:0] pll_k3_reg;
+  reg     [     GAIN_USED-1:0] fll_k1_reg;
+  reg     [     GAIN_USED-1:0] fll_k2_reg;
+  reg     [     GAIN_USED-1:0] dll_k_reg;
+  reg     [              27:0] lock_cfg_reg;
+  reg     [               2:0] cn0_win_reg;
+  reg     [               7:0] bitsync_n_reg;
+  reg                          raw_mode;
+  reg     [         ACC_W-1:0] ie_reg;
+  reg     [         ACC_W-1:0] qe_reg;
+  reg     [         ACC_W-1:0] ip_reg;
+  reg     [         ACC_W-1:0] qp_reg;
+  reg     [         ACC_W-1:0] il_reg;
+  reg     [         ACC_W-1:0] ql_reg;
+  reg     [    `MW_TICK_W-1:0] tx_reg;
+  reg     [         GEN_W-1:0] gen_reg;
+  reg     [     `MW_NCO_W-1:0] init_carr_reg;
+  reg     [     `MW_NCO_W-1:0] init_code_reg;
 
   // per-channel state
-  reg     [   STATE_W-1:0] state_mem     [0:NCH-1];
-  reg     [       NCH-1:0] valid_reg;
-  reg     [     GEN_W-1:0] gen_mem       [0:NCH-1];
-  reg     [       NCH-1:0] locked_mem;
-  reg     [       NCH-1:0] bitsync_mem;
-  reg     [ `MW_CN0_W-1:0] cn0_mem       [0:NCH-1];
+  reg     [        RAM_AW-1:0] base_reg;
+  reg     [        WORD_W-1:0] word_reg;
+  reg     [STATE_WORDS*32-1:0] state_buf_reg;
+  reg     [           NCH-1:0] valid_reg;
+  reg     [         GEN_W-1:0] gen_mem       [0:NCH-1];
+  reg     [           NCH-1:0] locked_mem;
+  reg     [           NCH-1:0] bitsync_mem;
+  reg     [     `MW_CN0_W-1:0] cn0_mem       [0:NCH-1];
 
   // round-robin choice from the search start
-  reg     [      CH_W-1:0] pick;
-  reg                      pick_found;
-  integer                  offset;
-  integer                  candidate;
+  reg     [          CH_W-1:0] pick;
+  reg                          pick_found;
+  integer                      offset;
+  integer                      candidate;
   always @(*) begin
     pick = {CH_W{1'b0}};
     pick_found = 1'b0;
@@ -143,25 +158,23 @@ module mw_loop_engine #(
     end
   end
 
-  reg [STATE_W-1:0] state_read;
   reg stored_valid;
   reg [GEN_W-1:0] stored_gen;
   reg raw_now;
   integer read_index;
   always @(*) begin
-    state_read = {STATE_W{1'b0}};
     stored_valid = 1'b0;
     stored_gen = {GEN_W{1'b0}};
     raw_now = 1'b0;
     for (read_index = 0; read_index < NCH; read_index = read_index + 1) begin
       if (channel_onehot[read_index]) begin
-        state_read = state_mem[read_index];
         stored_valid = valid_reg[read_index];
         stored_gen = gen_mem[read_index];
         raw_now = cfg_nav_raw[read_index];
       end
     end
   end
+  wire [RAM_AW-1:0] channel_base = channel_reg * STATE_WORDS[RAM_AW-1:0];
   wire dump_fresh = (m_dump_gen == served_gen_now);
   wire result_fresh = (gen_reg == served_gen_now);
   wire stored_match = stored_valid && (stored_gen == m_dump_gen);
@@ -200,7 +213,7 @@ module mw_loop_engine #(
       .dump_ql      (ql_reg),
       .init_carr    (init_carr_reg),
       .init_code    (init_code_reg),
-      .state_in     (state_read),
+      .state_in     (state_buf_reg[STATE_WORDS*32-1:PAD_W]),
       .cfg_pll_k1   (pll_k1_reg),
       .cfg_pll_k2   (pll_k2_reg),
       .cfg_pll_k3   (pll_k3_reg),
@@ -267,6 +280,8 @@ module mw_loop_engine #(
       channel_reg <= {CH_W{1'b0}};
       start_reg <= 1'b0;
       seed_reg <= 1'b0;
+      base_reg <= {RAM_AW{1'b0}};
+      word_reg <= {WORD_W{1'b0}};
     end else begin
       start_reg <= 1'b0;
       case (service_reg)
@@ -277,18 +292,35 @@ module mw_loop_engine #(
             service_reg <= SV_SELECT;
           end
         end
-        SV_SELECT: service_reg <= SV_CAPTURE;
+        SV_SELECT: begin
+          base_reg <= channel_base;
+          service_reg <= SV_CAPTURE;
+        end
         SV_CAPTURE: begin
+          word_reg <= {WORD_W{1'b0}};
           if (dump_fresh) begin
-            start_reg <= 1'b1;
             seed_reg <= m_dump_first || !stored_match;
-            service_reg <= SV_RUN;
+            service_reg <= SV_READ;
           end else begin
             service_reg <= SV_IDLE;
           end
         end
+        SV_READ: begin
+          word_reg <= word_reg + 1'b1;
+          if (word_reg == READ_DONE) begin
+            start_reg   <= 1'b1;
+            service_reg <= SV_RUN;
+          end
+        end
         SV_RUN: if (seq_done) service_reg <= SV_COMMIT;
-        SV_COMMIT: service_reg <= record_start ? SV_RECORD : SV_IDLE;
+        SV_COMMIT: begin
+          word_reg <= {WORD_W{1'b0}};
+          service_reg <= result_fresh ? SV_WRITE : SV_IDLE;
+        end
+        SV_WRITE: begin
+          word_reg <= word_reg + 1'b1;
+          if (word_reg == LAST_WORD) service_reg <= record_busy ? SV_RECORD : SV_IDLE;
+        end
         SV_RECORD: if (!record_busy) service_reg <= SV_IDLE;
         default: service_reg <= SV_IDLE;
       endcase
@@ -320,6 +352,47 @@ module mw_loop_engine #(
     end
   end
 
+  // state words: read before the run unless the dump seeds, written after a commit
+  wire [STATE_WORDS*32-1:0] state_words = {seq_state, {PAD_W{1'b0}}};
+  wire ram_rd_en = (service_reg == SV_READ) && (word_reg < READ_DONE) && !seed_reg;
+  wire [WORD_W-1:0] read_word = LAST_WORD - word_reg;
+  wire [RAM_AW-1:0] ram_rd_addr = base_reg + {{(RAM_AW - WORD_W) {1'b0}}, read_word};
+  wire unused_pad = &{1'b0, state_buf_reg[PAD_W-1:0]};
+  wire ram_wr_en = (service_reg == SV_WRITE);
+  wire [RAM_AW-1:0] ram_wr_addr = base_reg + {{(RAM_AW - WORD_W) {1'b0}}, word_reg};
+  wire [31:0] ram_rd_data;
+  reg [31:0] ram_wr_data;
+  integer word_index;
+  always @(*) begin
+    ram_wr_data = state_words[31:0];
+    for (word_index = 0; word_index < STATE_WORDS; word_index = word_index + 1) begin
+      if (word_reg == word_index[WORD_W-1:0]) ram_wr_data = state_words[word_index*32+:32];
+    end
+  end
+
+  mw_ram_2p #(
+      .DEPTH     (RAM_DEPTH),
+      .WIDTH     (32),
+      .ADDR_WIDTH(RAM_AW)
+  ) u_state_ram (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  always @(posedge clk) begin
+    if ((service_reg == SV_READ) && (word_reg != {WORD_W{1'b0}})) begin
+      for (word_index = 0; word_index < STATE_WORDS; word_index = word_index + 1) begin
+        if (word_reg == READ_DONE - word_index[WORD_W-1:0])
+          state_buf_reg[word_index*32+:32] <= ram_rd_data;
+      end
+    end
+  end
+
   // channel state write at commit
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -333,7 +406,6 @@ module mw_loop_engine #(
   always @(posedge clk) begin
     for (channel = 0; channel < NCH; channel = channel + 1) begin
       if (commit && channel_onehot[channel]) begin
-        state_mem[channel]   <= seq_state;
         gen_mem[channel]     <= gen_reg;
         cn0_mem[channel]     <= seq_cn0;
         locked_mem[channel]  <= seq_locked;

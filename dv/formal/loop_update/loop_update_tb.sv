@@ -32,16 +32,18 @@ module loop_update_tb (
   localparam GEN_W = `MW_GEN_W;
   localparam CH_W = `MW_CH_W;
   localparam BUDGET = 400;
-  localparam INIT_MSB = 662;
-  localparam INIT_LSB = 631;
+  localparam STATE_WORDS = 21;
+  localparam TAG_WORD = STATE_WORDS - 1;
 
   // service states of the engine
   localparam [2:0] SV_IDLE = 3'd0;
   localparam [2:0] SV_SELECT = 3'd1;
   localparam [2:0] SV_CAPTURE = 3'd2;
-  localparam [2:0] SV_RUN = 3'd3;
-  localparam [2:0] SV_COMMIT = 3'd4;
-  localparam [2:0] SV_RECORD = 3'd5;
+  localparam [2:0] SV_READ = 3'd3;
+  localparam [2:0] SV_RUN = 3'd4;
+  localparam [2:0] SV_COMMIT = 3'd5;
+  localparam [2:0] SV_WRITE = 3'd6;
+  localparam [2:0] SV_RECORD = 3'd7;
 
   reg init_reg = 1'b1;
   always @(posedge clk) init_reg <= 1'b0;
@@ -176,8 +178,13 @@ module loop_update_tb (
   wire [3:0] cordic_iter = dut.u_seq.u_cordic.iter_reg;
   wire div_busy = dut.u_seq.u_div.busy_reg;
   wire [5:0] div_count = dut.u_seq.u_div.count_reg;
-  wire in_service = (dut.service_reg == SV_RUN) || (dut.service_reg == SV_COMMIT);
-  wire holds_dump = in_service || (dut.service_reg == SV_RECORD);
+  wire in_service = (dut.service_reg == SV_READ) || (dut.service_reg == SV_RUN)
+      || (dut.service_reg == SV_COMMIT);
+  wire writing = (dut.service_reg == SV_WRITE);
+  wire holds_dump = in_service || writing || (dut.service_reg == SV_RECORD);
+  wire after_run = (dut.service_reg == SV_RUN && !dut.start_reg) || (dut.service_reg == SV_COMMIT)
+      || writing;
+  wire [7:0] served_base = dut.channel_reg * STATE_WORDS;
   wire [`MW_NCO_W-1:0] served_tag = {{(`MW_NCO_W - CH_W) {1'b0}}, dut.channel_reg} + 1'b1;
 
   always @(posedge clk) begin
@@ -193,334 +200,335 @@ module loop_update_tb (
 `ifdef LOOP_UPDATE_TIMING
       assert (!(open_reg && !stale_reg) || age_reg < BUDGET);
       assert (!(open_reg && !stale_reg) || in_service);
-      assert ((dut.service_reg != SV_COMMIT) || age_reg == 10'd193);
       assert ((dut.service_reg == SV_RUN) || (!cordic_busy && !div_busy));
 
       // The sequence is a fixed schedule. These invariants give the clocks since the capture clock
       // in each step, so k-induction closes; they follow the step list and change with it.
+      if (dut.service_reg == SV_READ) assert (age_reg == 10'd1 + dut.word_reg);
+      assert ((dut.service_reg != SV_COMMIT) || age_reg == 10'd215);
       if (dut.service_reg == SV_RUN) begin
         case (dut.u_seq.step_reg)
           7'd0: begin
-            assert (dut.start_reg ? age_reg == 10'd1 : age_reg == 10'd192);
+            assert (dut.start_reg ? age_reg == 10'd23 : age_reg == 10'd214);
             assert (!cordic_busy);
             assert (!div_busy);
           end
           7'd1: begin
-            assert (age_reg == 10'd2);
+            assert (age_reg == 10'd24);
             assert (!cordic_busy);
             assert (!div_busy);
           end
           7'd2: begin
-            assert (cordic_busy ? age_reg == 10'd3 + cordic_iter : age_reg == 10'd19);
+            assert (cordic_busy ? age_reg == 10'd25 + cordic_iter : age_reg == 10'd41);
             assert (!div_busy);
           end
           7'd3: begin
-            assert (cordic_busy ? age_reg == 10'd20 + cordic_iter : age_reg == 10'd36);
+            assert (cordic_busy ? age_reg == 10'd42 + cordic_iter : age_reg == 10'd58);
             assert (!div_busy);
           end
           7'd4: begin
-            assert (age_reg == 10'd37);
-            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
+            assert (age_reg == 10'd59);
+            assert (cordic_busy && age_reg == 10'd59 + cordic_iter);
             assert (!div_busy);
           end
           7'd5: begin
-            assert (age_reg == 10'd38);
-            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
+            assert (age_reg == 10'd60);
+            assert (cordic_busy && age_reg == 10'd59 + cordic_iter);
             assert (!div_busy);
           end
           7'd6: begin
-            assert (age_reg == 10'd39);
-            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
+            assert (age_reg == 10'd61);
+            assert (cordic_busy && age_reg == 10'd59 + cordic_iter);
             assert (!div_busy);
           end
           7'd7: begin
-            assert (age_reg == 10'd40);
-            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd62);
+            assert (cordic_busy && age_reg == 10'd59 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd8: begin
-            assert (age_reg == 10'd41);
-            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd63);
+            assert (cordic_busy && age_reg == 10'd59 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd9: begin
-            assert (age_reg == 10'd42);
-            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd64);
+            assert (cordic_busy && age_reg == 10'd59 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd10: begin
-            assert (age_reg == 10'd43);
-            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd65);
+            assert (cordic_busy && age_reg == 10'd59 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd11: begin
-            assert (age_reg == 10'd44);
-            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd66);
+            assert (cordic_busy && age_reg == 10'd59 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd12: begin
-            assert (age_reg == 10'd45);
-            assert (cordic_busy && age_reg == 10'd37 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd67);
+            assert (cordic_busy && age_reg == 10'd59 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd13: begin
-            assert (cordic_busy ? age_reg == 10'd37 + cordic_iter : age_reg == 10'd53);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (cordic_busy ? age_reg == 10'd59 + cordic_iter : age_reg == 10'd75);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd14: begin
-            assert (age_reg == 10'd54);
-            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd76);
+            assert (cordic_busy && age_reg == 10'd76 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd15: begin
-            assert (age_reg == 10'd55);
-            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd77);
+            assert (cordic_busy && age_reg == 10'd76 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd16: begin
-            assert (age_reg == 10'd56);
-            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd78);
+            assert (cordic_busy && age_reg == 10'd76 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd17: begin
-            assert (age_reg == 10'd57);
-            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd79);
+            assert (cordic_busy && age_reg == 10'd76 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd18: begin
-            assert (age_reg == 10'd58);
-            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd80);
+            assert (cordic_busy && age_reg == 10'd76 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd19: begin
-            assert (age_reg == 10'd59);
-            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd81);
+            assert (cordic_busy && age_reg == 10'd76 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd20: begin
-            assert (age_reg == 10'd60);
-            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd82);
+            assert (cordic_busy && age_reg == 10'd76 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd21: begin
-            assert (age_reg == 10'd61);
-            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd83);
+            assert (cordic_busy && age_reg == 10'd76 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd22: begin
-            assert (age_reg == 10'd62);
-            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd84);
+            assert (cordic_busy && age_reg == 10'd76 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd23: begin
-            assert (age_reg == 10'd63);
-            assert (cordic_busy && age_reg == 10'd54 + cordic_iter);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (age_reg == 10'd85);
+            assert (cordic_busy && age_reg == 10'd76 + cordic_iter);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd24: begin
-            assert (cordic_busy ? age_reg == 10'd54 + cordic_iter : age_reg == 10'd70);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (cordic_busy ? age_reg == 10'd76 + cordic_iter : age_reg == 10'd92);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd25: begin
-            assert (age_reg == 10'd71);
+            assert (age_reg == 10'd93);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd26: begin
-            assert (age_reg == 10'd72);
+            assert (age_reg == 10'd94);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd27: begin
-            assert (age_reg == 10'd73);
+            assert (age_reg == 10'd95);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd28: begin
-            assert (age_reg == 10'd74);
+            assert (age_reg == 10'd96);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd29: begin
-            assert (age_reg == 10'd75);
+            assert (age_reg == 10'd97);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd30: begin
-            assert (age_reg == 10'd76);
+            assert (age_reg == 10'd98);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd31: begin
-            assert (age_reg == 10'd77);
+            assert (age_reg == 10'd99);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd32: begin
-            assert (age_reg == 10'd78);
+            assert (age_reg == 10'd100);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd33: begin
-            assert (age_reg == 10'd79);
+            assert (age_reg == 10'd101);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd34: begin
-            assert (age_reg == 10'd80);
+            assert (age_reg == 10'd102);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd35: begin
-            assert (age_reg == 10'd81);
+            assert (age_reg == 10'd103);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd36: begin
-            assert (age_reg == 10'd82);
+            assert (age_reg == 10'd104);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd37: begin
-            assert (age_reg == 10'd83);
+            assert (age_reg == 10'd105);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd38: begin
-            assert (age_reg == 10'd84);
+            assert (age_reg == 10'd106);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd39: begin
-            assert (age_reg == 10'd85);
+            assert (age_reg == 10'd107);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd40: begin
-            assert (age_reg == 10'd86);
+            assert (age_reg == 10'd108);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd41: begin
-            assert (age_reg == 10'd87);
+            assert (age_reg == 10'd109);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd88);
+            assert (div_busy && age_reg + div_count == 10'd110);
           end
           7'd42: begin
-            assert (age_reg == 10'd88);
+            assert (age_reg == 10'd110);
             assert (!cordic_busy);
             assert (!div_busy);
           end
           7'd43: begin
-            assert (age_reg == 10'd89);
+            assert (age_reg == 10'd111);
             assert (!cordic_busy);
             assert (!div_busy);
           end
           7'd44: begin
-            assert (age_reg == 10'd90);
+            assert (age_reg == 10'd112);
             assert (!cordic_busy);
             assert (!div_busy);
           end
           7'd45: begin
-            assert (age_reg == 10'd91);
+            assert (age_reg == 10'd113);
             assert (!cordic_busy);
             assert (!div_busy);
           end
           7'd46: begin
-            assert (age_reg == 10'd92);
+            assert (age_reg == 10'd114);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd140);
+            assert (div_busy && age_reg + div_count == 10'd162);
           end
           7'd47: begin
-            assert (age_reg == 10'd93);
+            assert (age_reg == 10'd115);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd140);
+            assert (div_busy && age_reg + div_count == 10'd162);
           end
           7'd48: begin
-            assert (age_reg == 10'd94);
+            assert (age_reg == 10'd116);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd140);
+            assert (div_busy && age_reg + div_count == 10'd162);
           end
           7'd49: begin
-            assert (age_reg == 10'd95);
+            assert (age_reg == 10'd117);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd140);
+            assert (div_busy && age_reg + div_count == 10'd162);
           end
           7'd50: begin
-            assert (age_reg == 10'd96);
+            assert (age_reg == 10'd118);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd140);
+            assert (div_busy && age_reg + div_count == 10'd162);
           end
           7'd51: begin
-            assert (age_reg == 10'd97);
+            assert (age_reg == 10'd119);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd140);
+            assert (div_busy && age_reg + div_count == 10'd162);
           end
           7'd52: begin
-            assert (age_reg == 10'd98);
+            assert (age_reg == 10'd120);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd140);
+            assert (div_busy && age_reg + div_count == 10'd162);
           end
           7'd53: begin
-            assert (age_reg == 10'd99);
+            assert (age_reg == 10'd121);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd140);
+            assert (div_busy && age_reg + div_count == 10'd162);
           end
           7'd54: begin
-            assert (age_reg == 10'd100);
+            assert (age_reg == 10'd122);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd140);
+            assert (div_busy && age_reg + div_count == 10'd162);
           end
           7'd55: begin
-            assert (age_reg == 10'd101);
+            assert (age_reg == 10'd123);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd140);
+            assert (div_busy && age_reg + div_count == 10'd162);
           end
           7'd56: begin
-            assert (age_reg == 10'd102);
+            assert (age_reg == 10'd124);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd140);
+            assert (div_busy && age_reg + div_count == 10'd162);
           end
           7'd57: begin
-            assert (age_reg == 10'd103);
+            assert (age_reg == 10'd125);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd140);
+            assert (div_busy && age_reg + div_count == 10'd162);
           end
           7'd58: begin
-            assert (age_reg == 10'd104);
+            assert (age_reg == 10'd126);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd140);
+            assert (div_busy && age_reg + div_count == 10'd162);
           end
           7'd59: begin
-            assert (age_reg == 10'd105);
+            assert (age_reg == 10'd127);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd140);
+            assert (div_busy && age_reg + div_count == 10'd162);
           end
           7'd60: begin
             assert (!cordic_busy);
-            assert (div_busy ? age_reg + div_count == 10'd140 : age_reg == 10'd140);
+            assert (div_busy ? age_reg + div_count == 10'd162 : age_reg == 10'd162);
           end
           7'd61: begin
-            assert (age_reg == 10'd141);
+            assert (age_reg == 10'd163);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd189);
+            assert (div_busy && age_reg + div_count == 10'd211);
           end
           7'd62: begin
-            assert (age_reg == 10'd142);
+            assert (age_reg == 10'd164);
             assert (!cordic_busy);
-            assert (div_busy && age_reg + div_count == 10'd189);
+            assert (div_busy && age_reg + div_count == 10'd211);
           end
           7'd63: begin
             assert (!cordic_busy);
-            assert (div_busy ? age_reg + div_count == 10'd189 : age_reg == 10'd189);
+            assert (div_busy ? age_reg + div_count == 10'd211 : age_reg == 10'd211);
           end
           7'd64: begin
-            assert (age_reg == 10'd190);
+            assert (age_reg == 10'd212);
             assert (!cordic_busy);
             assert (!div_busy);
           end
           7'd65: begin
-            assert (age_reg == 10'd191);
+            assert (age_reg == 10'd213);
             assert (!cordic_busy);
             assert (!div_busy);
           end
@@ -532,8 +540,8 @@ module loop_update_tb (
       // state written for the served channel only, and each channel's state stays its own
       for (channel = 0; channel < NCH; channel = channel + 1) begin
         assert (!(dut.commit && dut.channel_onehot[channel]) || (upd_valid && upd_ch == channel));
-        assert (!dut.valid_reg[channel]
-            || dut.state_mem[channel][INIT_MSB:INIT_LSB] == channel + 1);
+        assert (!dut.valid_reg[channel] || (writing && dut.channel_reg == channel)
+            || dut.u_state_ram.g_flops.mem[channel*STATE_WORDS+TAG_WORD] == channel + 1);
       end
 
       // service invariants
@@ -548,7 +556,19 @@ module loop_update_tb (
       assert (!dut.start_reg || (dut.service_reg == SV_RUN && dut.u_seq.step_reg == 7'd0));
       assert (!(dut.service_reg == SV_RUN && !dut.start_reg && dut.u_seq.step_reg == 7'd0)
           || dut.u_seq.done_reg);
-      assert (!(dut.service_reg == SV_RUN && !dut.start_reg) || dut.u_seq.init_carr_reg == served_tag);
+      assert (!after_run || dut.u_seq.init_carr_reg == served_tag);
+
+      // the state read back carries the served channel's tag
+      assert ((dut.service_reg == SV_IDLE) || (dut.service_reg == SV_SELECT)
+          || dut.base_reg == served_base[5:0]);
+      assert (!(in_service && !dut.seed_reg) || (dut.valid_reg[dut.channel_reg[1:0]]
+          && dut.channel_reg < NCH));
+      assert (!(dut.service_reg == SV_READ && dut.word_reg == 5'd1 && !dut.seed_reg)
+          || dut.u_state_ram.rd_data == served_tag);
+      assert (!((dut.service_reg == SV_READ && dut.word_reg >= 5'd2 || dut.service_reg == SV_RUN)
+          && !dut.seed_reg) || dut.state_buf_reg[STATE_WORDS*32-1-:32] == served_tag);
+      assert (!(dut.service_reg == SV_WRITE && dut.word_reg >= STATE_WORDS));
+      assert (!(dut.service_reg == SV_READ && dut.word_reg > STATE_WORDS));
     end
   end
 
