@@ -292,15 +292,14 @@ module tb_loop;
   end
 
   // service schedule of the chapter, clock by clock: idle clocks, selection, capture, commit at
-  // capture + 193, records, and the next idle clock
+  // capture + 215, records and state write-back, and the next idle clock
   localparam ST_IDLE = 0;
   localparam ST_SELECT = 1;
   localparam ST_CAPTURE = 2;
   localparam ST_PROCESS = 3;
-  localparam ST_FIRST_WORD = 4;
-  localparam ST_RECORD = 5;
-  localparam ST_AFTER_RECORD = 6;
-  localparam COMMIT_DELAY = 193;
+  localparam ST_WRITE_BACK = 4;
+  localparam COMMIT_DELAY = 215;
+  localparam WRITE_BACK = 21;
   int st = ST_IDLE;
   int st_ch = 0;
   int st_search = 0;
@@ -362,27 +361,22 @@ module tb_loop;
             if (m_upd_valid !== (ch_gen[st_ch*`MW_GEN_W+:`MW_GEN_W] == st_gen) ||
                 (m_upd_valid && m_upd_ch != st_ch))
               schedule_error("commit clock");
-            st = ST_FIRST_WORD;
+            st = m_upd_valid ? ST_WRITE_BACK : ST_IDLE;
+            st_left = 0;
           end
-        end
-        ST_FIRST_WORD: begin
-          if (m_rec_valid && m_rec_first) begin
-            st_left = m_rec_data[19:16] - 1;
-            st = st_left > 0 ? ST_RECORD : ST_AFTER_RECORD;
-            if (m_dump_ack || m_upd_valid) schedule_error("output beside a record word");
-          end else begin
-            st = ST_IDLE;
-            idle_clock();
-          end
-        end
-        ST_RECORD: begin
-          if (!m_rec_valid || m_rec_first || m_dump_ack || m_upd_valid) schedule_error("record word");
-          st_left--;
-          if (st_left == 0) st = ST_AFTER_RECORD;
         end
         default: begin
-          if (m_dump_ack || m_upd_valid || m_rec_valid) schedule_error("output after a record");
-          st = ST_IDLE;
+          // write-back clocks, with the record from the first of them
+          if (cycle == st_commit + 1 && m_rec_valid) begin
+            if (!m_rec_first) schedule_error("record without its header");
+            st_left = m_rec_data[19:16];
+          end
+          if (st_left > 0) begin
+            if (!m_rec_valid || (m_rec_first && cycle != st_commit + 1)) schedule_error("record word");
+            st_left--;
+          end else if (m_rec_valid) schedule_error("record word out of place");
+          if (m_dump_ack || m_upd_valid) schedule_error("capture or update during the write-back");
+          if (cycle == st_commit + WRITE_BACK) st = ST_IDLE;
         end
       endcase
     end
