@@ -188,7 +188,9 @@ def errors(script, rng):
     # out-of-range period, with an in-range value in place
     period = model.address_of("PERIOD")
     script.write(period, rng.randint(regs.PERIOD_MIN, regs.PERIOD_MAX))
-    for value in [0, 1, 9, 1001, 1023, rng.randint(0, 9), rng.randint(1001, 1023)]:
+    # the whole 32-bit value is checked, not only bits 9:0
+    for value in [0, 1, 9, 1001, 1023, rng.randint(0, 9), rng.randint(1001, 1023),
+                  (1 << 10) | 100, 0x8000_0064, 0xFFFF_FFFF, (rng.getrandbits(22) << 10) | 500]:
         script.write(period, value)
         script.read(period)
     for value in [10, 1000]:
