@@ -22,6 +22,9 @@ OP_SETUP_IN_RESET = 9
 OP_WRITE_START = 10
 OP_WAIT_IRQ = 11
 OP_ADD_STEP = 12
+OP_READ_SAVE = 13
+OP_READ_SAME = 14
+OP_READ_DIFFERENT = 15
 
 NO_WAIT = 1
 CODE_READ_WAIT = 16
@@ -75,6 +78,15 @@ class Script:
 
     def wait_irq(self, bits, clocks):
         self.add(OP_WAIT_IRQ, self.model.address_of("IRQ_STATUS"), bits, clocks, 0, NO_WAIT)
+
+    def read_save(self, address, slot):
+        self.add(OP_READ_SAVE, address, slot, 0, 0, NO_WAIT)
+
+    def read_same(self, address, slot):
+        self.add(OP_READ_SAME, address, slot, 0, 0, NO_WAIT)
+
+    def read_different(self, address, slot):
+        self.add(OP_READ_DIFFERENT, address, slot, 0, 0, NO_WAIT)
 
     def add_step(self, ticks):
         self.add(OP_ADD_STEP, data=ticks)
@@ -365,6 +377,16 @@ def live(script, rng):
         script.read_tick()
     script.wait_irq(status_bit("PPS_POSTED"), 2_000_000)
     script.read_expect(address("CTRL"), 1, 0x1)
+
+    # the edge snapshot holds across the next posting until EDGE_LO is read again
+    script.write(address("IRQ_STATUS"), status_bit("PPS_POSTED"))
+    script.read_save(address("EDGE_LO"), 0)
+    script.read_save(address("EDGE_HI"), 1)
+    script.read_save(address("CORR_PS"), 2)
+    script.wait_irq(status_bit("PPS_POSTED"), 2_000_000)
+    script.read_same(address("EDGE_HI"), 1)
+    script.read_same(address("CORR_PS"), 2)
+    script.read_different(address("EDGE_LO"), 0)
     script.samples(False)
 
 

@@ -18,6 +18,9 @@ module tb_top_regs;
   localparam int OP_WRITE_START = 10;
   localparam int OP_WAIT_IRQ = 11;
   localparam int OP_ADD_STEP = 12;
+  localparam int OP_READ_SAVE = 13;
+  localparam int OP_READ_SAME = 14;
+  localparam int OP_READ_DIFFERENT = 15;
 
   logic clk = 0;
   always #5 clk = ~clk;
@@ -130,6 +133,7 @@ module tb_top_regs;
   // T is zero in the first clock with rst_n high, and moves by every time step
   longint unsigned release_cycle = 0;
   logic [47:0] tick_offset = 0;
+  logic [31:0] saved[4];
 
   task automatic run_reset(input int clocks);
     rst_n = 0;
@@ -266,6 +270,21 @@ module tb_top_regs;
                  "IRQ_STATUS bits 0x%05h not set within %0d clocks", data, mask));
         end
         OP_ADD_STEP: tick_offset = tick_offset + {{16{data[31]}}, data};
+        OP_READ_SAVE, OP_READ_SAME, OP_READ_DIFFERENT: begin
+          u_apb.transfer(0, address[15:0], 0, max_wait, read_data, error, waits, timed_out);
+          `CHECK(!timed_out && error === 1'b0 && !$isunknown(read_data), $sformatf(
+                 "read 0x%04h failed", address));
+          if (op == OP_READ_SAVE) saved[data] = read_data;
+          if (op == OP_READ_SAME) begin
+            `CHECK(read_data === saved[data], $sformatf(
+                   "read 0x%04h: 0x%08h, expected the earlier 0x%08h", address, read_data,
+                   saved[data]));
+          end
+          if (op == OP_READ_DIFFERENT) begin
+            `CHECK(read_data !== saved[data], $sformatf(
+                   "read 0x%04h: 0x%08h, expected a new value", address, read_data));
+          end
+        end
         OP_SETUP_IN_RESET:
         setup_in_reset(address[15:0], data, mask[0], mask >> 1, max_wait, expect_error[0]);
         OP_IDLE: repeat (data) @(negedge clk);
