@@ -291,6 +291,17 @@ def scenario_restart(run):
     for index in range(10):
         run.batch()
 
+    # reset while the state of a committed dump is being written back
+    dump = run.make_dump(9)
+    run.post(run.cycle, 9, dump)
+    run.serve(9, dump)
+    run.cycle += 225
+    run.reset(3)
+    for ch in range(NCH):
+        run.restart(ch)
+    for index in range(4):
+        run.batch()
+
 
 def scenario_recommended(run):
     """The chapter's recommended settings: lock after 50 dumps, bit sync after 20 edges, 160 ms C/N0."""
