@@ -304,7 +304,7 @@ def scenario_restart(run):
 
 
 def scenario_recommended(run):
-    """The chapter's recommended settings: lock after 50 dumps, bit sync after 20 edges, 160 ms C/N0."""
+    """Recommended settings: lock after 50 dumps, bit sync after 20 edges, 160 ms C/N0."""
     run.set_config()
     for ch in range(NCH):
         run.restart(ch)

@@ -1,4 +1,4 @@
-"""Sample-level model of the tracking bank, from the Tracking bank chapter."""
+"""Sample-level model of the tracking bank."""
 
 NCH = 12
 CHIPS = 1023

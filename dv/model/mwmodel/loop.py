@@ -1,4 +1,4 @@
-"""Dump-level model of the loop engine, from the Loop engine chapter."""
+"""Dump-level model of the loop engine."""
 import math
 
 NCH = 12
