@@ -763,6 +763,7 @@ def main():
     name = name.split("_seed")[0]
     if name not in SCENARIOS:
         sys.exit(f"unknown scenario {name}")
+    signal.check_codes()
     builder, count = SCENARIOS[name]
     rng = np.random.default_rng(args.seed)
     tick0 = int(rng.integers(1 << 20, 1 << 47))

@@ -36,6 +36,18 @@ def ca_code(prn):
     return chips
 
 
+# first ten chips, in octal, of PRN 1 to 7
+FIRST_CHIPS = {1: 0o1440, 2: 0o1620, 3: 0o1710, 4: 0o1744, 5: 0o1133, 6: 0o1455, 7: 0o1131}
+
+
+def check_codes():
+    for prn, octal in FIRST_CHIPS.items():
+        chips = ca_code(prn)
+        value = int("".join(str(int(c)) for c in chips[:10]), 2)
+        if value != octal or int(chips.sum()) != 512:
+            raise AssertionError(f"C/A code of PRN {prn} is wrong")
+
+
 def code_words(chips):
     """32 code RAM words: bit i of word w is chip 32 w + i; bit 31 of word 31 is 0."""
     words = []
