@@ -350,6 +350,12 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
                          " ".join(f"{v:.17g}" for v in spec["signal"]) + " " +
                          " ".join(f"{v:x}" for v in (spec["carr"], spec["code"], spec["chip"], spec["frac"],
                                                      spec["tx"], spec["data"])) + "\n")
+    # the C code generator against the Python one
+    from mwmodel import signal
+    for spec in channels:
+        words = signal.code_words(signal.ca_code(spec["prn"]))
+        if [model.mw_ca_word(spec["prn"], w) & loop.M32 for w in range(32)] != words:
+            raise AssertionError(f"C and Python C/A codes of PRN {spec['prn']} differ")
     model.mw_bank_reset()
     model.mw_sig_clear()
     model.mw_sig_noise(run.noise_seed, 1.0, run.threshold)
