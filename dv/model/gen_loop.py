@@ -13,6 +13,7 @@ import sys
 import numpy as np
 
 from mwmodel import loop
+from mwmodel import signal
 
 NCH = loop.NCH
 EV_DUMP, EV_GEN, EV_RESET, EV_CONFIG, EV_END, EV_GEN_AT_ACK = 1, 2, 3, 4, 5, 6
@@ -351,7 +352,6 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
                          " ".join(f"{v:x}" for v in (spec["carr"], spec["code"], spec["chip"], spec["frac"],
                                                      spec["tx"], spec["data"])) + "\n")
     # the C code generator against the Python one
-    from mwmodel import signal
     for spec in channels:
         words = signal.code_words(signal.ca_code(spec["prn"]))
         if [model.mw_ca_word(spec["prn"], w) & loop.M32 for w in range(32)] != words:
