@@ -657,7 +657,7 @@ Mchip/s / 2^32. Other bandwidths scale M accordingly.
 Implementation
 --------------
 
-The sequencer steps through each service on one 22 x 18 signed multiplier
+The sequencer steps through each service on one 21 x 18 signed multiplier
 with registered operands and product, a 56-bit accumulator added in 28-bit
 limbs, the 16-iteration CORDIC and one ``mw_div_iter`` (48-bit numerator,
 32-bit denominator). Every service runs the same steps: both FLL and C/N0

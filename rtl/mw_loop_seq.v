@@ -67,7 +67,7 @@ module mw_loop_seq #(
   localparam ANGLE_W = 21;
   localparam MAG_W = 24;
   localparam CORDIC_IN_W = 22;
-  localparam MUL_A_W = 22;
+  localparam MUL_A_W = 21;
   localparam MUL_B_W = 18;
   localparam PROD_W = MUL_A_W + MUL_B_W;
   localparam XPROD_W = 38;
@@ -257,6 +257,7 @@ module mw_loop_seq #(
   reg nav_push_reg;
   reg block_end_reg;
   reg estimate_reg;
+  reg block_used_reg;
   reg pass_reg;
 
   // datapath registers
@@ -295,6 +296,10 @@ module mw_loop_seq #(
   reg [ACC_W-1:0] abs_q_reg;
   reg signed [LOCKF_W:0] li_delta_reg;
   reg signed [LOCKF_W:0] lq_delta_reg;
+  reg [LOCKF_W-1:0] li_step_reg;
+  reg [LOCKF_W-1:0] lq_step_reg;
+  reg [NB_W-1:0] square_shift_reg;
+  reg [WB_W-1:0] w_shift_reg;
   reg signed [CN0_IN_W-1:0] cn0_q_reg;
   reg [31:0] square_reg;
   reg signed [31:0] est_num_reg;
@@ -375,7 +380,9 @@ module mw_loop_seq #(
 
   // gain product, floor(e * M * 2^8 / 2^S)
   reg [`MW_SHIFT_W-1:0] gain_shift;
-  wire signed [FILT_W-1:0] gain_scaled = $signed({mul_product, 8'd0}) >>> gain_shift;
+  wire signed [FILT_W-1:0] gain_scaled = $signed(
+      {{(FILT_W - PROD_W - 8) {mul_product[PROD_W-1]}}, mul_product, 8'd0}
+  ) >>> gain_shift;
 
   // accumulator in two limbs
   reg signed [SUM_W-1:0] addend;
@@ -409,7 +416,6 @@ module mw_loop_seq #(
   // lock detector
   wire signed [LOCKF_W:0] li_step = li_delta_reg >>> lock_alpha;
   wire signed [LOCKF_W:0] lq_step = lq_delta_reg >>> lock_alpha;
-  wire unused_steps = &{1'b0, li_step[LOCKF_W], lq_step[LOCKF_W]};
   wire [COUNT_W:0] lcount_inc = {1'b0, lcount_reg} + 1'b1;
   wire [25:0] li_scaled = {4'd0, li_reg[LOCKF_W-1:8], 4'd0};
 
@@ -450,7 +456,9 @@ module mw_loop_seq #(
   wire [46:0] lead_aligned = div_quot[46:0] << (6'd46 - lead_pos);
   wire signed [12:0] cn0_sum = table_exponent + $signed({8'd0, table_mantissa});
   wire [31:0] square_shifted = square_reg >> cn0_win;
-  wire unused_cn0 = &{1'b0, lead_aligned[46], lead_aligned[40:0], square_shifted[31:NB_W]};
+  wire unused_cn0 = &{
+    1'b0, lead_aligned[46], lead_aligned[40:0], square_shifted[31:NB_W], li_step[LOCKF_W], lq_step[LOCKF_W]
+  };
   wire est_num_pos = !est_num_reg[31] && (est_num_reg != 32'sd0);
   wire est_den_pos = !est_den_reg[33] && (est_den_reg != 34'sd0);
 
@@ -459,7 +467,7 @@ module mw_loop_seq #(
     cordic_start = 1'b0;
     cordic_x = {dump_ie, 4'd0};
     cordic_y = {dump_qe, 4'd0};
-    mul_a = {ep_reg[ANGLE_W-1], ep_reg};
+    mul_a = ep_reg;
     mul_b = {2'b00, mant_k3};
     gain_shift = shift_k3;
     addend = {{(SUM_W - FILT_W) {p_k3_reg[FILT_W-1]}}, p_k3_reg};
@@ -479,34 +487,34 @@ module mw_loop_seq #(
         cordic_y = {dump_qp, 4'd0};
       end
       S_ENVELOPE: begin
-        mul_a = {{4{ip_prev_reg[ACC_W-1]}}, ip_prev_reg};
+        mul_a = {{(MUL_A_W - ACC_W) {ip_prev_reg[ACC_W-1]}}, ip_prev_reg};
         mul_b = dump_qp;
       end
       S_ABS: begin
-        mul_a = {{4{qp_prev_reg[ACC_W-1]}}, qp_prev_reg};
+        mul_a = {{(MUL_A_W - ACC_W) {qp_prev_reg[ACC_W-1]}}, qp_prev_reg};
         mul_b = dump_ip;
       end
       S_DIV_DLL: begin
         div_start = 1'b1;
-        mul_a = {{4{ip_prev_reg[ACC_W-1]}}, ip_prev_reg};
+        mul_a = {{(MUL_A_W - ACC_W) {ip_prev_reg[ACC_W-1]}}, ip_prev_reg};
         mul_b = dump_ip;
       end
       S_TAKE_B: begin
-        mul_a = {{4{qp_prev_reg[ACC_W-1]}}, qp_prev_reg};
+        mul_a = {{(MUL_A_W - ACC_W) {qp_prev_reg[ACC_W-1]}}, qp_prev_reg};
         mul_b = dump_qp;
       end
       S_WAIT_P: begin
         cordic_start = !cordic_busy;
         cordic_x = dot_norm_reg;
         cordic_y = cross_norm_reg;
-        mul_a = {cordic_angle[ANGLE_W-1], cordic_angle};
+        mul_a = cordic_angle;
       end
       S_GAIN_K2: mul_b = {2'b00, mant_k2};
       S_GAIN_K1: mul_b = {2'b00, mant_k1};
       S_TAKE_K2: gain_shift = shift_k2;
       S_TAKE_K1: gain_shift = shift_k1;
       S_LOCK_MUL: begin
-        mul_a = {4'd0, lq_reg[LOCKF_W-1:8]};
+        mul_a = {3'd0, lq_reg[LOCKF_W-1:8]};
         mul_b = {10'd0, lock_ratio};
       end
       S_CN0_IN: begin
@@ -518,11 +526,11 @@ module mw_loop_seq #(
         mul_b = {{(MUL_B_W - CN0_IN_W) {cn0_q_reg[CN0_IN_W-1]}}, cn0_q_reg};
       end
       S_WAIT_F: begin
-        mul_a = {cordic_angle[ANGLE_W-1], cordic_angle};
+        mul_a = cordic_angle;
         mul_b = {2'b00, mant_f1};
       end
       S_GAIN_F2: begin
-        mul_a = {ef_reg[ANGLE_W-1], ef_reg};
+        mul_a = ef_reg;
         mul_b = {2'b00, mant_f2};
       end
       S_TAKE_F1: gain_shift = shift_f1;
@@ -662,21 +670,25 @@ module mw_loop_seq #(
       // phase error and its gain products
       S_WAIT_P:  if (!cordic_busy) ep_reg <= cordic_angle;
       S_GAIN_K1: p_k3_reg <= gain_scaled;
-      S_TAKE_K2: begin
-        p_k2_reg  <= gain_scaled;
+      S_GAIN_K2: begin
         abs_i_reg <= dump_ip[ACC_W-1] ? -dump_ip : dump_ip;
         abs_q_reg <= dump_qp[ACC_W-1] ? -dump_qp : dump_qp;
       end
-      S_TAKE_K1: begin
-        p_k1_reg <= gain_scaled;
+      S_TAKE_K2: begin
+        p_k2_reg <= gain_scaled;
         li_delta_reg <= $signed({1'b0, abs_i_reg, 8'd0}) - $signed({1'b0, li_reg});
         lq_delta_reg <= $signed({1'b0, abs_q_reg, 8'd0}) - $signed({1'b0, lq_reg});
+      end
+      S_TAKE_K1: begin
+        p_k1_reg <= gain_scaled;
+        li_step_reg <= li_step[LOCKF_W-1:0];
+        lq_step_reg <= lq_step[LOCKF_W-1:0];
       end
 
       // lock detector and C/N0 inputs
       S_LOCK_FILT: begin
-        li_reg <= li_reg + li_step[LOCKF_W-1:0];
-        lq_reg <= lq_reg + lq_step[LOCKF_W-1:0];
+        li_reg <= li_reg + li_step_reg;
+        lq_reg <= lq_reg + lq_step_reg;
       end
       S_CN0_IN: begin
         cn0_q_reg <= cn0_q;
@@ -783,11 +795,9 @@ module mw_loop_seq #(
       S_BLOCK_TAKE: square_reg <= mul_product[31:0];
       S_BLOCK_SUM:  square_reg <= square_reg + mul_product[31:0];
       S_BLOCK_END: begin
-        if (block_end_reg && blk_ok_reg) begin
-          nb_reg   <= nb_reg + square_shifted[NB_W-1:0];
-          wb_reg   <= wb_reg + (w_reg[WB_W-1:0] >> cn0_win);
-          nblk_reg <= nblk_reg + 1'b1;
-        end
+        block_used_reg <= block_end_reg && blk_ok_reg;
+        square_shift_reg <= square_shifted[NB_W-1:0];
+        w_shift_reg <= w_reg[WB_W-1:0] >> cn0_win;
         estimate_reg <= block_end_reg && blk_ok_reg && ((nblk_reg + 1'b1) >= (8'd1 << cn0_win));
         if (block_end_reg || declared_reg) begin
           si_reg <= {BLK_W{1'b0}};
@@ -798,26 +808,33 @@ module mw_loop_seq #(
         else if (block_end_reg) blk_ok_reg <= 1'b1;
       end
       S_EST_NUM: begin
+        if (block_used_reg) begin
+          nb_reg   <= nb_reg + square_shift_reg;
+          wb_reg   <= wb_reg + w_shift_reg;
+          nblk_reg <= nblk_reg + 1'b1;
+        end
+      end
+      S_EST_DEN: begin
         est_num_reg <= $signed({1'b0, nb_reg}) - $signed({5'd0, wb_reg});
         wb20_reg <= {1'b0, wb_reg, 4'd0} + {3'd0, wb_reg, 2'd0};
       end
-      S_EST_DEN: begin
-        est_den_reg <= $signed({2'b00, wb20_reg}) - $signed({3'd0, nb_reg});
-        if (estimate_reg) begin
-          nb_reg   <= {NB_W{1'b0}};
-          wb_reg   <= {WB_W{1'b0}};
-          nblk_reg <= {COUNT_W{1'b0}};
-        end
-      end
 
       // aiding quotient and the words
+      // the aiding division runs for many clocks here, so the denominator is ready before the
+      // C/N0 division takes it
       S_WAIT_AID: begin
+        est_den_reg <= $signed({2'b00, wb20_reg}) - $signed({3'd0, nb_reg});
         if (!div_busy) begin
           q_reg   <= div_quot[Q_W-1:0] - AID_BIAS;
           rem_reg <= div_rem[REM_W-1:0];
         end
       end
       S_WORD_SUM: begin
+        if (estimate_reg) begin
+          nb_reg   <= {NB_W{1'b0}};
+          wb_reg   <= {WB_W{1'b0}};
+          nblk_reg <= {COUNT_W{1'b0}};
+        end
         carr_word_reg <= init_carr_reg + {{(`MW_NCO_W - CW_W) {cw_reg[CW_W-1]}}, cw_reg};
         code_word_reg <= init_code_reg + {{(`MW_NCO_W - Q_W) {q_reg[Q_W-1]}}, q_reg};
       end

@@ -22,7 +22,9 @@ module mw_loop_engine_chk #(
 
     input logic [NCH-1:0] lock_lost_evt,
     input logic           commit,
-    input logic [NCH-1:0] channel_onehot
+    input logic [NCH-1:0] channel_onehot,
+    input logic           ram_rd_en,
+    input logic           stored_valid
 );
 
   localparam int GenW = `MW_GEN_W;
@@ -101,6 +103,10 @@ module mw_loop_engine_chk #(
         commit && channel_onehot[channel] |-> m_upd_valid && m_upd_ch == channel);
   end
 
+  // a state word is read only after its channel's state was written
+  a_ram_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_rd_en |-> stored_valid);
+
   // records
   a_record_after_update :
   assert property (@(posedge clk) disable iff (!rst_n) m_rec_first |-> m_rec_valid && $past(
@@ -142,5 +148,7 @@ bind mw_loop_engine mw_loop_engine_chk #(
     .m_rec_data    (m_rec_data),
     .lock_lost_evt (lock_lost_evt),
     .commit        (commit),
-    .channel_onehot(channel_onehot)
+    .channel_onehot(channel_onehot),
+    .ram_rd_en     (ram_rd_en),
+    .stored_valid  (stored_valid)
 );
