@@ -696,9 +696,10 @@ that an acknowledge goes only to a pending channel and only when no fresh
 service is open, that every update carries the served channel and the
 dump's generation and that generation is still current, that an open fresh
 service is updated within 400 clocks of its capture clock, that channel
-state is written only for the channel of the update, and that records follow
-their update with contiguous words of the length in their header, within the
-400-clock budget.
+state is written only for the channel of the update, that the state RAM is
+read only for a channel whose state was written since reset, and that records
+follow their update with contiguous words of the length in their header,
+within the 400-clock budget.
 
 The SymbiYosys proof ``loop_update`` runs the engine with three channels
 against a model of the bank in which every channel's init carrier word is
