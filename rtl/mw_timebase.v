@@ -129,9 +129,11 @@ module mw_timebase (
 
   wire              step_now = edge_stb && shd_step_arm && running_reg;
 
-  // tick counter; the high part of a stepped tick is picked from registers
-  // that already hold its neighbours, so a step never chains the 32-bit low
-  // sum into a high-part adder
+  // tick counter; the high part keeps a window of its neighbours from -2 to
+  // +2, which shifts up on a carry and up or down on a step, so a step never
+  // chains the 32-bit low sum into a high-part adder. keep holds the wrap
+  // detect and the window ends apart from the low incrementer, whose carry
+  // chain synthesis would otherwise share.
   reg  [      31:0] tick_lo_reg;
   reg  [      15:0] tick_hi_reg;
   reg  [      15:0] hi_plus_reg;
@@ -139,9 +141,20 @@ module mw_timebase (
   reg  [      15:0] hi_plus2_reg;
   reg  [      15:0] hi_minus2_reg;
 
+  (* keep *)
   wire              lo_carry = &tick_lo_reg;
+  (* keep *)
+  wire [      15:0] hi_plus3 = hi_plus2_reg + 16'd1;
+  (* keep *)
+  wire [      15:0] hi_minus3 = hi_minus2_reg - 16'd1;
+  (* keep *)
   wire [      32:0] step_sum = {1'b0, tick_lo_reg} + {1'b0, shd_step} + 33'd1;
-  wire [      15:0] hi_count_next = lo_carry ? hi_plus_reg : tick_hi_reg;
+  (* keep *)
+  wire [      31:0] lo_inc = tick_lo_reg + 32'd1;
+  wire              step_up = !shd_step[`MW_STEP_W-1] && step_sum[32];
+  wire              step_down = shd_step[`MW_STEP_W-1] && !step_sum[32];
+  wire              shift_up = step_now ? step_up : lo_carry;
+  wire              shift_down = step_now && step_down;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -151,34 +164,21 @@ module mw_timebase (
       hi_minus_reg  <= 16'hffff;
       hi_plus2_reg  <= 16'd2;
       hi_minus2_reg <= 16'hfffe;
-    end else if (step_now) begin
-      tick_lo_reg <= step_sum[31:0];
-      case ({
-        shd_step[`MW_STEP_W-1], step_sum[32]
-      })
-        2'b01: begin
-          tick_hi_reg  <= hi_plus_reg;
-          hi_plus_reg  <= hi_plus2_reg;
-          hi_minus_reg <= tick_hi_reg;
-        end
-        2'b10: begin
-          tick_hi_reg  <= hi_minus_reg;
-          hi_plus_reg  <= tick_hi_reg;
-          hi_minus_reg <= hi_minus2_reg;
-        end
-        default: begin
-        end
-      endcase
     end else begin
-      tick_lo_reg <= tick_lo_reg + 32'd1;
-      if (lo_carry) begin
-        tick_hi_reg  <= hi_plus_reg;
-        hi_plus_reg  <= hi_plus_reg + 16'd1;
-        hi_minus_reg <= tick_hi_reg;
+      tick_lo_reg <= step_now ? step_sum[31:0] : lo_inc;
+      if (shift_up) begin
+        tick_hi_reg   <= hi_plus_reg;
+        hi_plus_reg   <= hi_plus2_reg;
+        hi_plus2_reg  <= hi_plus3;
+        hi_minus_reg  <= tick_hi_reg;
+        hi_minus2_reg <= hi_minus_reg;
+      end else if (shift_down) begin
+        tick_hi_reg   <= hi_minus_reg;
+        hi_plus_reg   <= tick_hi_reg;
+        hi_plus2_reg  <= hi_plus_reg;
+        hi_minus_reg  <= hi_minus2_reg;
+        hi_minus2_reg <= hi_minus3;
       end
-      // the plus-two and minus-two copies trail by a clock; steps are far apart
-      hi_plus2_reg  <= hi_count_next + 16'd2;
-      hi_minus2_reg <= hi_count_next - 16'd2;
     end
   end
 
