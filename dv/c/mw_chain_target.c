@@ -1,0 +1,98 @@
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+typedef __int128 wide_t;
+
+#define TARGET_FRAC 48
+#define TICK_MASK ((((uint64_t)1) << 48) - 1)
+#define QUARTER_PER_MS 20460
+#define K_T ((wide_t)1509681534992390ll)
+#define K_PS ((wide_t)3203128055ll)
+
+double chain_delay(long long tick);
+
+static wide_t floor_shift(wide_t value, int shift) {
+  wide_t unit = (wide_t)1 << shift;
+  wide_t quotient = value / unit;
+  if (value % unit != 0 && value < 0) quotient -= 1;
+  return quotient;
+}
+
+/* v / 2^n rounded half away from zero */
+static wide_t round_shift(wide_t value, int shift) {
+  wide_t half;
+  if (shift == 0) return value;
+  half = (wide_t)1 << (shift - 1);
+  if (value >= 0) return (value + half) >> shift;
+  return -((-value + half) >> shift);
+}
+
+static int64_t signed48(uint64_t value) {
+  value &= TICK_MASK;
+  return (value >> 47) ? (int64_t)value - ((int64_t)1 << 48) : (int64_t)value;
+}
+
+/* ps to 2^-48 tick, as the time base converts cable delay and user offset */
+static wide_t ps_to_ticks48(int32_t ps) { return floor_shift((wide_t)ps * K_T, 16); }
+
+/* predicted range at the epoch tick, 32.32, by the time solution's Horner form */
+long long chain_rho(long long c0, int c1, int c2, long long t_ref, long long ts) {
+  int64_t dt = signed48((uint64_t)ts - (uint64_t)t_ref);
+  wide_t m2, c1e, m1;
+  if (dt > 2147483647ll) dt = 2147483647ll;
+  if (dt < -2147483648ll) dt = -2147483648ll;
+  m2 = (wide_t)c2 * dt;
+  c1e = (wide_t)c1 + round_shift(m2, 32);
+  m1 = c1e * dt;
+  return (long long)(uint64_t)((uint64_t)c0 + (uint64_t)(int64_t)round_shift(m1, 16));
+}
+
+/* true residual at the epoch tick, ticks: true pseudorange minus the quantized prediction */
+double chain_true_residual(long long c0, int c1, int c2, long long t_ref, long long ts) {
+  long long rho = chain_rho(c0, c1, c2, t_ref, ts);
+  double whole = (double)(rho >> 32);
+  double part = (double)(rho & 0xffffffffll) / 4294967296.0;
+  return chain_delay(ts) - (whole + part);
+}
+
+/* target of the next pulse, its edge and the correction, from the values the target is formed from */
+void chain_target(long long boundary, long long bias, long long rate, int holdover, int period_ms,
+                  int cable_ps, int user_ps, long long *edge, long long *correction, int *correction_ps,
+                  double *exact_ps, int *clamped) {
+  wide_t offset = (wide_t)bias * ((wide_t)1 << 16);
+  wide_t limit = ((wide_t)QUARTER_PER_MS * period_ms) << TARGET_FRAC;
+  wide_t target, numer, denom;
+  uint64_t tick, fraction;
+  int64_t corr;
+  if (!holdover) offset += (wide_t)rate * period_ms;
+  offset += ps_to_ticks48(user_ps) - ps_to_ticks48(cable_ps);
+  *clamped = 0;
+  if (offset > limit) {
+    offset = limit;
+    *clamped = 1;
+  }
+  if (offset < -limit) {
+    offset = -limit;
+    *clamped = 1;
+  }
+  target = (((wide_t)((uint64_t)boundary & TICK_MASK)) << TARGET_FRAC) + offset;
+  tick = (uint64_t)(target >> TARGET_FRAC) & TICK_MASK;
+  fraction = (uint64_t)target & TICK_MASK;
+  if (fraction >= ((uint64_t)1 << 47)) tick = (tick + 1) & TICK_MASK;
+  corr = signed48(fraction);
+  *edge = (long long)tick;
+  *correction = corr;
+  *correction_ps = (int)round_shift((wide_t)corr * K_PS, 66);
+
+  /* exact picoseconds: one tick is 12,500,000 / 1,023 ps */
+  numer = (wide_t)corr * 12500000;
+  denom = (wide_t)1023 << TARGET_FRAC;
+  *exact_ps = (double)(numer / denom) + (double)(numer % denom) / (double)denom;
+}
+
+#ifdef __cplusplus
+}
+#endif

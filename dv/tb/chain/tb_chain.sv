@@ -1,0 +1,719 @@
+module tb_chain;
+
+  import "DPI-C" function int chain_load(input string path);
+  import "DPI-C" function longint chain_param(input string key);
+  import "DPI-C" function real chain_real(input string key);
+  import "DPI-C" function int chain_sample(input longint tick);
+  import "DPI-C" function void chain_dac(input longint tick, input int word);
+  import "DPI-C" function real chain_bias(input longint tick);
+  import "DPI-C" function real chain_freq_max();
+  import "DPI-C" function void chain_init(
+    input longint tick, output int chip, output int fraction, output longint transmit_epoch,
+    output int carrier_word, output int code_word);
+  import "DPI-C" function void chain_prediction(
+    input longint t_ref, output longint c0, output int c1, output int c2);
+  import "DPI-C" function real chain_true_residual(
+    input longint c0, input int c1, input int c2, input longint t_ref, input longint ts);
+  import "DPI-C" function void chain_target(
+    input longint boundary, input longint bias, input longint rate, input int holdover,
+    input int period_ms, input int cable_ps, input int user_ps, output longint edge_tick,
+    output longint correction, output int correction_ps, output real exact_ps, output int clamped);
+  import "DPI-C" function int mw_ca_word(input int prn, input int word);
+
+  localparam longint WATCHDOG = 64'd40_000_000;
+  localparam int TICKS_PER_MS = 81840;
+  localparam int CLOCKS_PER_SAMPLE = 5;
+  localparam real TICK_NS = 1e3 / 81.84;
+  localparam real TICK_PS = 1e6 / 81.84;
+  localparam longint MASK48 = (64'd1 << 48) - 1;
+
+  // register map
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_CTRL = 16'h0004;
+  localparam logic [15:0] A_STATUS = 16'h0008;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h000C;
+  localparam logic [15:0] A_IRQ_ENABLE = 16'h0010;
+  localparam logic [15:0] A_TICK_LO = 16'h0018;
+  localparam logic [15:0] A_TICK_HI = 16'h001C;
+  localparam logic [15:0] A_PERIOD = 16'h0100;
+  localparam logic [15:0] A_CABLE_PS = 16'h0104;
+  localparam logic [15:0] A_USER_PS = 16'h0108;
+  localparam logic [15:0] A_WIDTH = 16'h010C;
+  localparam logic [15:0] A_START_LO = 16'h0118;
+  localparam logic [15:0] A_START_HI = 16'h011C;
+  localparam logic [15:0] A_CORR_PS = 16'h0120;
+  localparam logic [15:0] A_EDGE_LO = 16'h0124;
+  localparam logic [15:0] A_EDGE_HI = 16'h0128;
+  localparam logic [15:0] A_PPS_COUNT = 16'h012C;
+  localparam logic [15:0] A_TB_STATUS = 16'h0134;
+  localparam logic [15:0] A_MODE = 16'h0200;
+  localparam logic [15:0] A_KP = 16'h0204;
+  localparam logic [15:0] A_KI = 16'h0208;
+  localparam logic [15:0] A_FILTER = 16'h020C;
+  localparam logic [15:0] A_AID_GAIN = 16'h0228;
+  localparam logic [15:0] A_AID_REF = 16'h022C;
+  localparam logic [15:0] A_SPI_CFG = 16'h0234;
+  localparam logic [15:0] A_DAC_WORD = 16'h0238;
+  localparam logic [15:0] A_DISC_STATUS = 16'h023C;
+  localparam logic [15:0] A_RATE_LO = 16'h0258;
+  localparam logic [15:0] A_RATE_HI = 16'h025C;
+  localparam logic [15:0] A_CARR_AID = 16'h0260;
+  localparam logic [15:0] A_CODE_AID = 16'h0264;
+  localparam logic [15:0] A_RAW_BIAS_LO = 16'h0308;
+  localparam logic [15:0] A_RAW_BIAS_HI = 16'h030C;
+  localparam logic [15:0] A_BIAS_LO = 16'h0310;
+  localparam logic [15:0] A_BIAS_HI = 16'h0314;
+  localparam logic [15:0] A_TOFFS_LO = 16'h0318;
+  localparam logic [15:0] A_TOFFS_HI = 16'h031C;
+  localparam logic [15:0] A_SOL_STATUS = 16'h0320;
+  localparam logic [15:0] A_SOL_TICK_LO = 16'h0324;
+  localparam logic [15:0] A_SOL_TICK_HI = 16'h0328;
+  localparam logic [15:0] A_SOL_COUNT = 16'h032C;
+  localparam logic [15:0] A_PLL_K1 = 16'h0400;
+  localparam logic [15:0] A_PLL_K2 = 16'h0404;
+  localparam logic [15:0] A_PLL_K3 = 16'h0408;
+  localparam logic [15:0] A_FLL_K1 = 16'h040C;
+  localparam logic [15:0] A_FLL_K2 = 16'h0410;
+  localparam logic [15:0] A_DLL_K = 16'h0414;
+  localparam logic [15:0] A_LOCK_CFG = 16'h0418;
+  localparam logic [15:0] A_CN0_CFG = 16'h041C;
+  localparam logic [15:0] A_CODE_RAM = 16'h4000;
+
+  // channel window offsets
+  localparam logic [15:0] W_CTRL = 16'h00;
+  localparam logic [15:0] W_CMD = 16'h04;
+  localparam logic [15:0] W_INIT_CARR = 16'h08;
+  localparam logic [15:0] W_INIT_CODE = 16'h0C;
+  localparam logic [15:0] W_INIT_CHIP = 16'h10;
+  localparam logic [15:0] W_INIT_FRAC = 16'h14;
+  localparam logic [15:0] W_INIT_TX_LO = 16'h18;
+  localparam logic [15:0] W_INIT_TX_HI = 16'h1C;
+  localparam logic [15:0] W_INIT_START_LO = 16'h20;
+  localparam logic [15:0] W_INIT_START_HI = 16'h24;
+  localparam logic [15:0] W_STATUS = 16'h28;
+  localparam logic [15:0] W_CN0 = 16'h2C;
+  localparam logic [15:0] W_PRED_C0_LO = 16'h30;
+  localparam logic [15:0] W_PRED_C0_HI = 16'h34;
+  localparam logic [15:0] W_PRED_C1 = 16'h38;
+  localparam logic [15:0] W_PRED_C2 = 16'h3C;
+  localparam logic [15:0] W_PRED_TREF_LO = 16'h40;
+  localparam logic [15:0] W_PRED_TREF_HI = 16'h44;
+  localparam logic [15:0] W_RESID_LO = 16'h4C;
+  localparam logic [15:0] W_RESID_HI = 16'h50;
+  localparam logic [15:0] W_RESID_STATUS = 16'h54;
+
+  // interrupt bits
+  localparam int IRQ_CADENCE = 0;
+  localparam int IRQ_PPS_POSTED = 1;
+  localparam int IRQ_PPS_CLAMP = 2;
+  localparam int IRQ_PPS_LATE = 3;
+  localparam int IRQ_EPOCH = 4;
+  localparam int IRQ_HOLDOVER = 5;
+  localparam int IRQ_DAC_SAT = 6;
+  localparam int IRQ_START_ERR = 9;
+  localparam int IRQ_DEADLINE = 10;
+  localparam int IRQ_LOCK_LOST = 11;
+  localparam int IRQ_OVERRUN = 12;
+  localparam int IRQ_RUN_ERR = 16;
+  localparam logic [31:0] IRQ_FAULTS = (32'd1 << IRQ_CADENCE) | (32'd1 << IRQ_PPS_CLAMP) |
+      (32'd1 << IRQ_PPS_LATE) | (32'd1 << IRQ_HOLDOVER) | (32'd1 << IRQ_DAC_SAT) |
+      (32'd1 << IRQ_START_ERR) | (32'd1 << IRQ_DEADLINE) | (32'd1 << IRQ_LOCK_LOST) |
+      (32'd1 << IRQ_OVERRUN) | (32'd1 << IRQ_RUN_ERR);
+
+  logic clk = 0;
+  always #5 clk = ~clk;
+
+  logic        rst_n = 0;
+  logic        sample_valid = 0;
+  logic [ 1:0] sample_data = 0;
+  wire         psel;
+  wire         penable;
+  wire         pwrite;
+  wire  [15:0] paddr;
+  wire  [31:0] pwdata;
+  wire  [31:0] prdata;
+  wire         pready;
+  wire         pslverr;
+  wire         irq;
+  wire         spi_sclk;
+  wire         spi_mosi;
+  wire         spi_cs_n;
+  wire         pps;
+
+  mw_gpsdo_top u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_sample_valid(sample_valid),
+      .s_sample_data (sample_data),
+      .s_apb_psel    (psel),
+      .s_apb_penable (penable),
+      .s_apb_pwrite  (pwrite),
+      .s_apb_paddr   (paddr),
+      .s_apb_pwdata  (pwdata),
+      .s_apb_prdata  (prdata),
+      .s_apb_pready  (pready),
+      .s_apb_pslverr (pslverr),
+      .irq           (irq),
+      .m_spi_sclk    (spi_sclk),
+      .m_spi_mosi    (spi_mosi),
+      .m_spi_cs_n    (spi_cs_n),
+      .pps           (pps)
+  );
+
+  apb_master u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  string scenario_name;
+  string out_dir;
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+  longint tick_offset = 0;
+  bit ticking = 0;
+
+  // scenario
+  int channel;
+  int prn;
+  int mode;
+  int period_ms;
+  int cable_ps;
+  int user_ps;
+  int width;
+  int aid_gain;
+  int aid_ref;
+  int spi_cmd;
+  int valid_epochs;
+  real bias_tol_ns;
+  real pulse_tol_ns;
+  longint period_ticks;
+  logic [15:0] window;
+
+  // results
+  longint start_tick;
+  longint t_ref;
+  longint pred_c0;
+  int pred_c1;
+  int pred_c2;
+  bit pred_committed = 0;
+  int first_valid_epoch = -1;
+  bit epoch_valid[int];
+  longint posted_edge[int];
+  int posted_corr_ps[int];
+  int postings = 0;
+  int pulses = 0;
+  int pulses_truth = 0;
+  int epochs_checked = 0;
+  real bias_err_max = 0.0;
+  real bias_err_sum2 = 0.0;
+  real pulse_err_max = 0.0;
+  real corr_err_max = 0.0;
+  real lock_ms = 0.0;
+  longint start_cycle;
+  real bias_err_sum = 0.0;
+  int aid_changes = 0;
+  int frames_checked = 0;
+
+  function automatic longint tick_now();
+    return cycle + tick_offset;
+  endfunction
+
+  function automatic longint boundary(input int k);
+    return (start_tick + longint'(k) * period_ticks) & MASK48;
+  endfunction
+
+  task automatic fail(input string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  task automatic expect_that(input bit condition, input string what);
+    checks++;
+    if (!condition) fail(what);
+  endtask
+
+  // bus access; called just after a falling edge
+  task automatic reg_write(input logic [15:0] address, input logic [31:0] data);
+    logic [31:0] read_data;
+    logic error;
+    int waits;
+    bit timed_out;
+    u_apb.transfer(1, address, data, 16, read_data, error, waits, timed_out);
+    if (timed_out || error !== 1'b0)
+      $fatal(1, "write 0x%04h: pslverr %b, timed out %0d", address, error, timed_out);
+  endtask
+
+  task automatic reg_read(input logic [15:0] address, output logic [31:0] data);
+    logic error;
+    int waits;
+    bit timed_out;
+    u_apb.transfer(0, address, 0, 16, data, error, waits, timed_out);
+    if (timed_out || error !== 1'b0)
+      $fatal(1, "read 0x%04h: pslverr %b, timed out %0d", address, error, timed_out);
+  endtask
+
+  task automatic reg_read64(input logic [15:0] address, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    reg_read(address, low);
+    reg_read(address + 16'd4, high);
+    value = {high, low};
+  endtask
+
+  task automatic wait_clocks(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // clock count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d clocks", cycle);
+  end
+
+  // samples on ticks that are multiples of five, from the signal and oscillator model
+  always @(negedge clk) begin
+    longint next_tick;
+    if (ticking) begin
+      next_tick = cycle + 1 + tick_offset;
+      if (next_tick % CLOCKS_PER_SAMPLE == 0) begin
+        sample_valid = 1;
+        sample_data = chain_sample(next_tick)[1:0];
+      end else begin
+        sample_valid = 0;
+      end
+    end
+  end
+
+  // DAC port: mode 0, 24 bits MSB first, output changes when chip select rises
+  int frame_bits = 0;
+  logic [23:0] frame_shift = 0;
+  int frames = 0;
+  int frame_word[$];
+  longint frame_tick[$];
+  logic prev_sclk = 0;
+  logic prev_cs_n = 1;
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (!spi_cs_n && spi_sclk && !prev_sclk) begin
+        frame_shift = {frame_shift[22:0], spi_mosi};
+        frame_bits++;
+      end
+      if (spi_cs_n && !prev_cs_n) begin
+        frames++;
+        if (frame_bits != 24) fail($sformatf("SPI frame of %0d bits", frame_bits));
+        if (frame_shift[23:20] != spi_cmd[3:0])
+          fail($sformatf("SPI command %0h, expected %0h", frame_shift[23:20], spi_cmd[3:0]));
+        if (mode == 2) fail("SPI frame in measure-only mode");
+        chain_dac(tick_now(), int'(frame_shift[19:0]));
+        frame_word.push_back(int'(frame_shift[19:0]));
+        frame_tick.push_back(tick_now());
+        frame_bits = 0;
+      end
+    end
+    prev_sclk = spi_sclk;
+    prev_cs_n = spi_cs_n;
+  end
+
+  // pulse pin: rises only at the posted edge tick and stays high for the active width
+  logic prev_pps = 0;
+  longint pps_rise_tick;
+  int pps_high = 0;
+  int width_expected;
+  always @(negedge clk) begin
+    if (rst_n && ticking) begin
+      if (pps && !prev_pps) begin
+        pulses++;
+        pps_rise_tick = tick_now();
+        pps_high = 0;
+        checks++;
+        if (!posted_edge.exists(pulses))
+          fail($sformatf("pulse %0d at tick %0d without a posted edge", pulses, pps_rise_tick));
+        else if (posted_edge[pulses] != pps_rise_tick)
+          fail($sformatf("pulse %0d at tick %0d, posted edge %0d", pulses, pps_rise_tick,
+                         posted_edge[pulses]));
+        else check_pulse_truth(pulses);
+      end
+      if (pps) pps_high++;
+      if (!pps && prev_pps) begin
+        checks++;
+        if (pps_high != width_expected)
+          fail($sformatf("pulse %0d high for %0d clocks, expected %0d", pulses, pps_high,
+                         width_expected));
+      end
+    end
+    prev_pps = pps;
+  end
+
+  // pulse time against the true boundary with the user offset; the cable delay is in the bias
+  task automatic check_pulse_truth(input int k);
+    real true_time;
+    real error_ns;
+    if (!epoch_valid.exists(k - 1) || !epoch_valid[k-1]) return;
+
+    // the bias tolerance, plus the bias rate over a period taken as wrong by up to twice the
+    // largest true rate, plus 1 ns for the noise of the filtered rate
+    pulse_tol_ns = bias_tol_ns + 1.0 + 2.0 * chain_freq_max() * real'(period_ticks) * TICK_NS;
+    true_time = real'(posted_edge[k]) + real'(posted_corr_ps[k]) / TICK_PS -
+        chain_bias(posted_edge[k]);
+    error_ns = (true_time - real'(boundary(k)) - real'(user_ps) / TICK_PS) * TICK_NS;
+    pulses_truth++;
+    if ((error_ns < 0 ? -error_ns : error_ns) > pulse_err_max)
+      pulse_err_max = error_ns < 0 ? -error_ns : error_ns;
+    $display("pulse %0d: edge %0d corr %0d ps, error against truth %.3f ns", k, posted_edge[k],
+             posted_corr_ps[k], error_ns);
+    checks++;
+    if ((error_ns < 0 ? -error_ns : error_ns) > pulse_tol_ns)
+      fail($sformatf("pulse %0d off truth by %.3f ns, tolerance %.3f ns", k, error_ns,
+                     pulse_tol_ns));
+  endtask
+
+  task automatic load_scenario();
+    if (!$value$plusargs("scenario=%s", scenario_name)) $fatal(1, "no +scenario= given");
+    if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "no +out= given");
+    if (chain_load($sformatf("%s/chain_%s.txt", out_dir, scenario_name)) != 0)
+      $fatal(1, "cannot read %s/chain_%s.txt", out_dir, scenario_name);
+    channel = int'(chain_param("channel"));
+    prn = int'(chain_param("prn"));
+    mode = int'(chain_param("mode"));
+    period_ms = int'(chain_param("period_ms"));
+    cable_ps = int'(chain_param("cable_ps"));
+    user_ps = int'(chain_param("user_ps"));
+    width = int'(chain_param("width"));
+    aid_gain = int'(chain_param("aid_gain"));
+    aid_ref = int'(chain_param("aid_ref"));
+    spi_cmd = int'(chain_param("spi_cfg")) >> 8;
+    valid_epochs = int'(chain_param("valid_epochs"));
+    bias_tol_ns = chain_real("bias_tol_ns");
+    period_ticks = longint'(period_ms) * TICKS_PER_MS;
+    window = 16'h1000 + 16'(channel) * 16'h0100;
+    width_expected = width == 0 ? 1 : width;
+    if (width_expected > 40920 * period_ms) width_expected = 40920 * period_ms;
+  endtask
+
+  task automatic configure();
+    reg_write(A_PLL_K1, 32'(chain_param("pll_k1")));
+    reg_write(A_PLL_K2, 32'(chain_param("pll_k2")));
+    reg_write(A_PLL_K3, 32'(chain_param("pll_k3")));
+    reg_write(A_FLL_K1, 32'(chain_param("fll_k1")));
+    reg_write(A_FLL_K2, 32'(chain_param("fll_k2")));
+    reg_write(A_DLL_K, 32'(chain_param("dll_k")));
+    reg_write(A_LOCK_CFG, 32'(chain_param("lock_cfg")));
+    reg_write(A_CN0_CFG, 32'(chain_param("cn0_cfg")));
+    reg_write(A_PERIOD, 32'(period_ms));
+    reg_write(A_CABLE_PS, 32'(cable_ps));
+    reg_write(A_USER_PS, 32'(user_ps));
+    reg_write(A_WIDTH, 32'(width));
+    reg_write(A_MODE, 32'(mode));
+    reg_write(A_KP, 32'(chain_param("kp")));
+    reg_write(A_KI, 32'(chain_param("ki")));
+    reg_write(A_FILTER, 32'(chain_param("filter")));
+    reg_write(A_AID_GAIN, 32'(aid_gain));
+    reg_write(A_AID_REF, 32'(aid_ref));
+    reg_write(A_SPI_CFG, 32'(chain_param("spi_cfg")));
+    reg_write(A_IRQ_ENABLE, (32'd1 << IRQ_PPS_POSTED) | (32'd1 << IRQ_EPOCH));
+    for (int word = 0; word < 32; word++)
+      reg_write(A_CODE_RAM + 16'(4 * (32 * channel + word)), 32'(mw_ca_word(prn, word)));
+    reg_write(window + W_CTRL, 32'd1);
+  endtask
+
+  // warm start from the truth at a sample tick a little ahead
+  task automatic warm_start();
+    longint at;
+    int chip;
+    int fraction;
+    longint transmit_epoch;
+    int carrier_word;
+    int code_word;
+    at = ((tick_now() + 2000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+    chain_init(at, chip, fraction, transmit_epoch, carrier_word, code_word);
+    $display("warm start at tick %0d: chip %0d fraction 0x%08h tx %0d carrier 0x%08h code 0x%08h",
+             at, chip, fraction, transmit_epoch, carrier_word, code_word);
+    reg_write(window + W_INIT_CARR, carrier_word);
+    reg_write(window + W_INIT_CODE, code_word);
+    reg_write(window + W_INIT_CHIP, chip);
+    reg_write(window + W_INIT_FRAC, fraction);
+    reg_write(window + W_INIT_TX_LO, transmit_epoch[31:0]);
+    reg_write(window + W_INIT_TX_HI, 32'(transmit_epoch[47:32]));
+    reg_write(window + W_INIT_START_LO, at[31:0]);
+    reg_write(window + W_INIT_START_HI, 32'(at[47:32]));
+    reg_write(window + W_CMD, 32'd1);
+    start_cycle = cycle;
+  endtask
+
+  task automatic wait_lock();
+    logic [31:0] status;
+    longint started = start_cycle;
+    longint limit = longint'(chain_param("lock_timeout_ms")) * TICKS_PER_MS;
+    forever begin
+      wait_clocks(TICKS_PER_MS / 10);
+      reg_read(window + W_STATUS, status);
+      if (status[1]) break;
+      if (cycle - started > limit) begin
+        expect_that(0, $sformatf("no phase lock within %0d ms (status 0x%08h)",
+                                 chain_param("lock_timeout_ms"), status));
+        $fatal(1, "no lock");
+      end
+    end
+    lock_ms = real'(cycle - started) / TICKS_PER_MS;
+    expect_that(status[0], "channel not running at lock");
+    $display("phase lock after %.1f ms, channel status 0x%08h", lock_ms, status);
+
+    // the code loop starts exactly on the signal and needs a few tenths of a second to settle
+    while (cycle - started < longint'(chain_param("settle_ms")) * TICKS_PER_MS) wait_clocks(1000);
+  endtask
+
+  task automatic commit_prediction();
+    t_ref = boundary(1);
+    chain_prediction(t_ref, pred_c0, pred_c1, pred_c2);
+    reg_write(window + W_PRED_C0_LO, pred_c0[31:0]);
+    reg_write(window + W_PRED_C0_HI, pred_c0[63:32]);
+    reg_write(window + W_PRED_C1, pred_c1);
+    reg_write(window + W_PRED_C2, pred_c2);
+    reg_write(window + W_PRED_TREF_LO, t_ref[31:0]);
+    reg_write(window + W_PRED_TREF_HI, 32'(t_ref[47:32]));
+    reg_write(window + W_CMD, 32'd2);
+    pred_committed = 1;
+  endtask
+
+  // one solved epoch: validity, epoch tick, and the bias against the oscillator's true bias
+  task automatic handle_epoch();
+    logic [31:0] count;
+    logic [31:0] status;
+    logic [31:0] resid_status;
+    longint sol_tick;
+    longint bias;
+    longint raw_bias;
+    longint toffs;
+    longint resid;
+    longint expected_tick;
+    int k;
+    real truth;
+    real error_ns;
+    reg_read(A_SOL_COUNT, count);
+    k = int'(count) - 1;
+    reg_read(A_SOL_STATUS, status);
+    reg_read64(A_SOL_TICK_LO, sol_tick);
+    reg_read64(A_BIAS_LO, bias);
+    reg_read64(A_RAW_BIAS_LO, raw_bias);
+    reg_read64(A_TOFFS_LO, toffs);
+    reg_read64(window + W_RESID_LO, resid);
+    reg_read(window + W_RESID_STATUS, resid_status);
+    expected_tick = ((boundary(k) + CLOCKS_PER_SAMPLE - 1) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+    expect_that(sol_tick == expected_tick,
+                $sformatf("epoch %0d tick %0d, expected %0d", k, sol_tick, expected_tick));
+    epoch_valid[k] = status[24];
+    if (k == 0) begin
+      expect_that(!status[24], "epoch 0 valid without a committed prediction");
+      return;
+    end
+    expect_that(status[24], $sformatf("epoch %0d not valid (SOL_STATUS 0x%08h)", k, status));
+    expect_that(status[19:16] == 1 && status[11:0] == 12'(1 << channel),
+                $sformatf("epoch %0d used set 0x%08h", k, status));
+    expect_that(resid_status[1:0] == 2'b11,
+                $sformatf("epoch %0d residual status 0x%08h", k, resid_status));
+    expect_that(toffs == 0 && raw_bias == bias && resid == bias,
+                $sformatf("epoch %0d: one satellite gives bias %0h raw %0h residual %0h offset %0h",
+                          k, bias, raw_bias, resid, toffs));
+    truth = chain_true_residual(pred_c0, pred_c1, pred_c2, t_ref, sol_tick);
+    error_ns = (real'(bias) / 4294967296.0 - truth) * TICK_NS;
+    epochs_checked++;
+    bias_err_sum += error_ns;
+    bias_err_sum2 += error_ns * error_ns;
+    if ((error_ns < 0 ? -error_ns : error_ns) > bias_err_max)
+      bias_err_max = error_ns < 0 ? -error_ns : error_ns;
+    $display("epoch %0d: tick %0d bias %.4f ticks, true %.4f ticks (clock %.3f ns), error %.3f ns",
+             k, sol_tick, real'(bias) / 4294967296.0, truth, chain_bias(sol_tick) * TICK_NS,
+             error_ns);
+    expect_that((error_ns < 0 ? -error_ns : error_ns) <= bias_tol_ns,
+                $sformatf("epoch %0d bias off truth by %.3f ns, tolerance %.3f ns", k, error_ns,
+                          bias_tol_ns));
+  endtask
+
+  // one posting: edge and correction against the target recomputed from the read-back values
+  task automatic handle_posting();
+    logic [31:0] edge_low;
+    logic [31:0] edge_high;
+    logic [31:0] corr;
+    logic [31:0] status;
+    logic [31:0] disc_status;
+    longint bias;
+    longint rate;
+    longint edge_read;
+    longint edge_expected;
+    longint correction;
+    int corr_expected;
+    int clamped;
+    int active_period;
+    real exact_ps;
+    real difference;
+    int k;
+    reg_read(A_EDGE_LO, edge_low);
+    reg_read(A_EDGE_HI, edge_high);
+    reg_read(A_CORR_PS, corr);
+    reg_read64(A_BIAS_LO, bias);
+    reg_read64(A_RATE_LO, rate);
+    reg_read(A_STATUS, status);
+    reg_read(A_DISC_STATUS, disc_status);
+    postings++;
+    k = postings;
+    active_period = int'(status[17:8]);
+    expect_that(active_period == period_ms,
+                $sformatf("active period %0d ms, expected %0d", active_period, period_ms));
+    edge_read = {16'd0, edge_high[15:0], edge_low};
+    chain_target(boundary(k), bias, rate, int'(disc_status[0]), active_period, cable_ps, user_ps,
+                 edge_expected, correction, corr_expected, exact_ps, clamped);
+    posted_edge[k] = edge_read;
+    posted_corr_ps[k] = int'($signed(corr));
+    difference = real'(posted_corr_ps[k]) - exact_ps;
+    if ((difference < 0 ? -difference : difference) > corr_err_max)
+      corr_err_max = difference < 0 ? -difference : difference;
+    $display("posting %0d: edge %0d corr %0d ps (exact %.4f ps), bias 0x%016h rate 0x%016h", k,
+             edge_read, posted_corr_ps[k], exact_ps, bias, rate);
+    expect_that(edge_read == edge_expected,
+                $sformatf("posting %0d edge %0d, expected %0d", k, edge_read, edge_expected));
+    expect_that(posted_corr_ps[k] == corr_expected,
+                $sformatf("posting %0d correction %0d ps, expected %0d ps", k, posted_corr_ps[k],
+                          corr_expected));
+    expect_that((difference < 0 ? -difference : difference) < 1.0,
+                $sformatf("posting %0d correction %0d ps against the exact %.4f ps", k,
+                          posted_corr_ps[k], exact_ps));
+    expect_that(clamped == 0, $sformatf("posting %0d target clamped", k));
+    expect_that(edge_read - tick_now() > 0,
+                $sformatf("posting %0d read after its edge %0d", k, edge_read));
+  endtask
+
+  // every DAC word sent: register read-back and the aid words it gives
+  task automatic check_frames();
+    logic [31:0] dac_word;
+    logic [31:0] carr_aid;
+    logic [31:0] code_aid;
+    longint product;
+    longint rounded;
+    longint carr;
+    longint code;
+    int word;
+    while (frames_checked < frame_word.size()) begin
+      word = frame_word[frames_checked];
+      frames_checked++;
+      if (frames_checked < frame_word.size()) continue;
+      reg_read(A_DAC_WORD, dac_word);
+      reg_read(A_CARR_AID, carr_aid);
+      reg_read(A_CODE_AID, code_aid);
+      product = longint'(aid_gain) * longint'(word - aid_ref);
+      rounded = product >= 0 ? (product + 32768) >>> 16 : -((-product + 32768) >>> 16);
+      carr = rounded > 64'sh7FFF_FFFF ? 64'sh7FFF_FFFF :
+             rounded < -64'sh8000_0000 ? -64'sh8000_0000 : rounded;
+      code = carr >= 0 ? carr / 1540 : -((-carr + 1539) / 1540);
+      $display("frame %0d: DAC word 0x%05h at tick %0d, carrier aid %0d, code aid %0d",
+               frames_checked, word, frame_tick[frames_checked-1], $signed(carr_aid),
+               $signed(code_aid));
+      expect_that(dac_word == 32'(word),
+                  $sformatf("DAC_WORD 0x%05h, frame sent 0x%05h", dac_word, word));
+      expect_that(carr_aid == 32'(carr) && code_aid == 32'(code),
+                  $sformatf("aid %0d/%0d for word 0x%05h, expected %0d/%0d", $signed(carr_aid),
+                            $signed(code_aid), word, carr, code));
+      if (carr != 0) aid_changes++;
+    end
+  endtask
+
+  task automatic check_faults(input logic [31:0] irq_status);
+    checks++;
+    if ((irq_status & IRQ_FAULTS) != 0)
+      fail($sformatf("fault interrupt status 0x%08h", irq_status & IRQ_FAULTS));
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    logic [31:0] irq_status;
+    longint tick_read;
+    longint read_cycle;
+    real rate_allowance_ns;
+
+    load_scenario();
+    repeat (20) @(negedge clk);
+    rst_n = 1;
+    @(negedge clk);
+
+    // tick of each clock from one read of the counter
+    reg_read(A_ID, value);
+    expect_that(value == 32'h4D57_0100, $sformatf("ID 0x%08h", value));
+    read_cycle = cycle;
+    reg_read(A_TICK_LO, value);
+    tick_read = value;
+    reg_read(A_TICK_HI, value);
+    tick_offset = {value[15:0], 32'(tick_read)} - read_cycle;
+    ticking = 1;
+
+    configure();
+    warm_start();
+    wait_lock();
+
+    // schedule, then the prediction once epoch 0 has been solved without one
+    start_tick = (tick_now() + 2 * TICKS_PER_MS) & MASK48;
+    reg_write(A_START_LO, start_tick[31:0]);
+    reg_write(A_START_HI, 32'(start_tick[47:32]));
+    reg_write(A_CTRL, 32'd1);
+
+    forever begin
+      while (irq !== 1'b1) begin
+        @(negedge clk);
+        if (frames_checked < frame_word.size()) check_frames();
+      end
+      reg_read(A_IRQ_STATUS, irq_status);
+      reg_write(A_IRQ_STATUS, irq_status);
+      check_faults(irq_status);
+      if (irq_status[IRQ_EPOCH]) begin
+        handle_epoch();
+        if (!pred_committed) commit_prediction();
+      end
+      if (irq_status[IRQ_PPS_POSTED]) handle_posting();
+      if (epochs_checked >= valid_epochs && postings >= epochs_checked + 1) break;
+    end
+    while (pulses < postings && cycle < WATCHDOG) @(negedge clk);
+
+    // last pulse's width, the counters and the aid
+    wait_clocks(width_expected + 2);
+    check_frames();
+    reg_read(A_PPS_COUNT, value);
+    expect_that(value == 32'(pulses), $sformatf("PPS_COUNT %0d, pulses seen %0d", value, pulses));
+    expect_that(pulses == postings,
+                $sformatf("%0d pulses for %0d postings", pulses, postings));
+    reg_read(A_IRQ_STATUS, irq_status);
+    check_faults(irq_status);
+    reg_read(A_DISC_STATUS, value);
+    reg_read(A_CARR_AID, irq_status);
+    if (mode == 2) begin
+      expect_that(frames == 0, $sformatf("%0d DAC frames in measure-only mode", frames));
+      expect_that(value[4], $sformatf("DISC_STATUS 0x%08h without measure-only", value));
+      expect_that(irq_status == 0, $sformatf("carrier aid %0d in measure-only mode", irq_status));
+    end else begin
+      expect_that(frames > 0, "no DAC frame in steering mode");
+      expect_that(aid_changes > 0, "the aid never changed");
+      expect_that(value[4:0] == 0, $sformatf("DISC_STATUS 0x%08h in steering", value));
+    end
+    expect_that(pulses_truth >= valid_epochs,
+                $sformatf("%0d pulses checked against truth", pulses_truth));
+
+    $display("scenario %s: lock %.1f ms, %0d valid epochs, bias error mean %.3f ns max %.3f ns rms %.3f ns (tolerance %.3f ns)",
+             scenario_name, lock_ms, epochs_checked,
+             bias_err_sum / (epochs_checked > 0 ? epochs_checked : 1), bias_err_max,
+             $sqrt(bias_err_sum2 / (epochs_checked > 0 ? epochs_checked : 1)), bias_tol_ns);
+    $display("scenario %s: %0d postings, %0d pulses, correction against exact max %.4f ps, pulse against truth max %.3f ns (tolerance %.3f ns)",
+             scenario_name, postings, pulses, corr_err_max, pulse_err_max, pulse_tol_ns);
+    $display("scenario %s: %0d DAC frames, %0d with a nonzero aid, largest clock frequency error %.3g",
+             scenario_name, frames, aid_changes, chain_freq_max());
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $fatal(1, "%0d of %0d checks failed", errors, checks);
+    $finish;
+  end
+
+endmodule
