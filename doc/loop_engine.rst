@@ -705,11 +705,11 @@ The SymbiYosys proof ``loop_update`` runs the engine with three channels
 against a model of the bank in which every channel's init carrier word is
 its own tag. It writes the same properties as immediate assertions and adds
 that a channel's stored state always carries its own tag, so a channel is
-never updated with another's state. The task ``identity`` proves the channel
+never updated with another's state. The proof ``identity`` shows the channel
 and generation properties unbounded (property-directed reachability, no
-depth). The task ``timing`` proves
+depth). The proof ``timing`` shows
 the 400-clock bound, together with the same properties, unbounded by
 k-induction at depth 4. Because the sequence is a fixed schedule, its
 harness adds the clock count since the capture clock in every step as
 invariants (the commit clock is the 215th), and these invariants are proved
-with the rest. Both tasks pass when sby runs them from the proof's folder.
+with the rest. Both pass when sby runs them from the repository root.
