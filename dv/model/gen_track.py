@@ -63,7 +63,9 @@ class Run:
         self.add(n, offset, EV_TICK_STEP, ticks & M48)
 
     def busy(self, n, offset, kind):
-        return any(k == kind for table in (self.events, self.dynamic)
+        # code writes and host reads share the address
+        port = (EV_CODE_WR, EV_CODE_RD) if kind in (EV_CODE_WR, EV_CODE_RD) else (kind,)
+        return any(k in port for table in (self.events, self.dynamic)
                    for k, _ in table.get((n, offset), []))
 
     def add(self, n, offset, kind, *args, dynamic=False, slide=False):
@@ -564,7 +566,9 @@ def scenario_reset(run):
     run.start(n_reset + 20, 2, 2, 0x40000000, 0x10000000, 1000, 0x12345678, 777, run.tick_of(n_reset + 90))
     run.add(n_reset + 25, 1, EV_CODE_RD, 32 * 2 + 5, 0)
     run.add(n_reset + 25, 1, EV_ACQ_RD, 32 * 3 + 31, 0)
-    run.add(n_reset + 26, 1, EV_CODE_RD, 32 * 1 + 3, 0)
+    # a host read held high until its data, then one in the clock after
+    run.add(n_reset + 26, 1, EV_CODE_RD, 32 * 1 + 3, 0, 1)
+    run.add(n_reset + 40, 2, EV_CODE_RD, 32 * 1 + 4, 0, 1)
     d = truth_start(run, 1, 10, n_reset + 400, 1000.0, -700.0)
     launch(run, d, n_reset + 30, 1)
     run.synthesize(list(run.trajectories.values()))

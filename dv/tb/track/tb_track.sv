@@ -347,6 +347,7 @@ module tb_track;
   bit in_reset;
   longint unsigned tick_offset = 0;
   bit extra_now;
+  bit code_rd_hold = 0;
   logic [1:0] extra_data;
 
   function automatic void clear_strobes();
@@ -425,6 +426,7 @@ module tb_track;
       EV_CODE_RD: begin
         s_code_rd <= 1;
         s_code_addr <= a[0];
+        code_rd_hold = a[2][0];
         code_read_addr.push_back(a[0]);
         if (use_c) a[1] = mw_bank_code_word(a[0]);
         code_read_clock.push_back(cycle + 1);
@@ -506,6 +508,12 @@ module tb_track;
     clear_strobes();
     epoch_now = 0;
     extra_now = 0;
+
+    // a host read held high as an APB access would, up to its data clock
+    if (code_rd_hold) begin
+      if (s_code_rvalid) code_rd_hold = 0;
+      else s_code_rd <= 1;
+    end
     if (cycle + 1 >= frame_base && !stimulus_done) begin
       while (next_event < event_count && ev_sample[next_event] == sample_index &&
              ev_offset[next_event] == frame_phase) begin
