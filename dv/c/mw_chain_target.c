@@ -93,6 +93,47 @@ void chain_target(long long boundary, long long bias, long long rate, int holdov
   *exact_ps = (double)(numer / denom) + (double)(numer % denom) / (double)denom;
 }
 
+/* steering step of the disciplining loop, with constant gains and no preset, drift or holdover */
+static wide_t integrator;
+
+void chain_disc_reset(void) { integrator = 0; }
+
+long long chain_disc_integrator(void) { return (long long)integrator; }
+
+static wide_t saturate64(wide_t value) {
+  wide_t high = ((wide_t)1 << 63) - 1;
+  if (value > high) return high;
+  if (value < -high - 1) return -high - 1;
+  return value;
+}
+
+static wide_t gain_product(int word, long long value) {
+  uint32_t bits = (uint32_t)word;
+  int exponent = (int)(bits >> 27);
+  int32_t mantissa = (int32_t)(bits << 5) >> 5;
+  return saturate64(round_shift((wide_t)mantissa * value, exponent + 8));
+}
+
+int chain_disc_step(long long bias, int kp, int ki, int center, int low, int high) {
+  wide_t upper = (wide_t)(high - center) << 32;
+  wide_t lower = (wide_t)(low - center) << 32;
+  wide_t increment = gain_product(ki, bias);
+  wide_t proportional = gain_product(kp, bias);
+  wide_t next = integrator + increment;
+  wide_t word;
+  if (next > upper) next = upper;
+  if (next < lower) next = lower;
+  word = center + round_shift(saturate64(proportional + next), 32);
+  if ((word > high && increment > 0) || (word < low && increment < 0)) {
+    next = integrator;
+    word = center + round_shift(saturate64(proportional + next), 32);
+  }
+  integrator = next;
+  if (word > high) return high;
+  if (word < low) return low;
+  return (int)word;
+}
+
 #ifdef __cplusplus
 }
 #endif

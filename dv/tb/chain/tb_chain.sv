@@ -18,6 +18,10 @@ module tb_chain;
     input longint boundary, input longint bias, input longint rate, input int holdover,
     input int period_ms, input int cable_ps, input int user_ps, output longint edge_tick,
     output longint correction, output int correction_ps, output real exact_ps, output int clamped);
+  import "DPI-C" function void chain_disc_reset();
+  import "DPI-C" function longint chain_disc_integrator();
+  import "DPI-C" function int chain_disc_step(
+    input longint bias, input int kp, input int ki, input int center, input int low, input int high);
   import "DPI-C" function int mw_ca_word(input int prn, input int word);
 
   localparam longint WATCHDOG = 64'd40_000_000;
@@ -55,6 +59,7 @@ module tb_chain;
   localparam logic [15:0] A_SPI_CFG = 16'h0234;
   localparam logic [15:0] A_DAC_WORD = 16'h0238;
   localparam logic [15:0] A_DISC_STATUS = 16'h023C;
+  localparam logic [15:0] A_INTEG_LO = 16'h0240;
   localparam logic [15:0] A_RATE_LO = 16'h0258;
   localparam logic [15:0] A_RATE_HI = 16'h025C;
   localparam logic [15:0] A_CARR_AID = 16'h0260;
@@ -222,6 +227,8 @@ module tb_chain;
   real bias_err_sum = 0.0;
   int aid_changes = 0;
   int frames_checked = 0;
+  int frames_compared = 0;
+  int expected_word[$];
 
   function automatic longint tick_now();
     return cycle + tick_offset;
@@ -536,6 +543,22 @@ module tb_chain;
     expect_that((error_ns < 0 ? -error_ns : error_ns) <= bias_tol_ns,
                 $sformatf("epoch %0d bias off truth by %.3f ns, tolerance %.3f ns", k, error_ns,
                           bias_tol_ns));
+
+    // DAC word of this epoch from the read-back bias and the reference integrator
+    if (mode == 0) begin
+      expected_word.push_back(chain_disc_step(bias, int'(chain_param("kp")),
+                                              int'(chain_param("ki")), 'h80000, 0, 'hFFFFF));
+      compare_frames();
+    end
+  endtask
+
+  task automatic compare_frames();
+    while (frames_compared < frame_word.size() && frames_compared < expected_word.size()) begin
+      expect_that(frame_word[frames_compared] == expected_word[frames_compared],
+                  $sformatf("frame %0d DAC word 0x%05h, expected 0x%05h", frames_compared + 1,
+                            frame_word[frames_compared], expected_word[frames_compared]));
+      frames_compared++;
+    end
   endtask
 
   // one posting: edge and correction against the target recomputed from the read-back values
@@ -547,6 +570,7 @@ module tb_chain;
     logic [31:0] disc_status;
     longint bias;
     longint rate;
+    longint integ;
     longint edge_read;
     longint edge_expected;
     longint correction;
@@ -563,7 +587,12 @@ module tb_chain;
     reg_read64(A_RATE_LO, rate);
     reg_read(A_STATUS, status);
     reg_read(A_DISC_STATUS, disc_status);
+    reg_read64(A_INTEG_LO, integ);
     postings++;
+    if (mode == 0)
+      expect_that(integ == chain_disc_integrator(),
+                  $sformatf("posting %0d: integrator 0x%016h, expected 0x%016h", postings, integ,
+                            chain_disc_integrator()));
     k = postings;
     active_period = int'(status[17:8]);
     expect_that(active_period == period_ms,
@@ -601,6 +630,7 @@ module tb_chain;
     longint carr;
     longint code;
     int word;
+    compare_frames();
     while (frames_checked < frame_word.size()) begin
       word = frame_word[frames_checked];
       frames_checked++;
@@ -639,6 +669,7 @@ module tb_chain;
     real rate_allowance_ns;
 
     load_scenario();
+    chain_disc_reset();
     repeat (20) @(negedge clk);
     rst_n = 1;
     @(negedge clk);
@@ -697,6 +728,10 @@ module tb_chain;
       expect_that(irq_status == 0, $sformatf("carrier aid %0d in measure-only mode", irq_status));
     end else begin
       expect_that(frames > 0, "no DAC frame in steering mode");
+      // the epoch after the last one handled may have sent its word by now
+      expect_that(frames_compared == expected_word.size() && frames <= frames_compared + 1,
+                  $sformatf("%0d DAC frames for %0d valid steering epochs", frames,
+                            expected_word.size()));
       expect_that(aid_changes > 0, "the aid never changed");
       expect_that(value[4:0] == 0, $sformatf("DISC_STATUS 0x%08h in steering", value));
     end
