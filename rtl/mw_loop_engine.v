@@ -100,7 +100,7 @@ module mw_loop_engine #(
   reg     [              27:0] lock_cfg_reg;
   reg     [               2:0] cn0_win_reg;
   reg     [               7:0] bitsync_n_reg;
-  reg                          raw_mode;
+  reg                          raw_mode_reg;
   reg     [         ACC_W-1:0] ie_reg;
   reg     [         ACC_W-1:0] qe_reg;
   reg     [         ACC_W-1:0] ip_reg;
@@ -238,13 +238,13 @@ module mw_loop_engine #(
 
   // record of the committed dump
   wire commit = (service_reg == SV_COMMIT) && result_fresh;
-  wire record_start = commit && (raw_mode || seq_nav_push);
-  wire [3:0] record_type = raw_mode ? REC_RAW : REC_NAV;
-  wire [3:0] record_length = raw_mode ? RAW_WORDS : NAV_WORDS;
+  wire record_start = commit && (raw_mode_reg || seq_nav_push);
+  wire [3:0] record_type = raw_mode_reg ? REC_RAW : REC_NAV;
+  wire [3:0] record_length = raw_mode_reg ? RAW_WORDS : NAV_WORDS;
   wire [31:0] record_header = {record_type, channel_reg, gen_reg, record_length, tx_reg[47:32]};
-  wire [31:0] record_word2 = raw_mode ? {{(32 - ACC_W) {ie_reg[ACC_W-1]}}, ie_reg}
+  wire [31:0] record_word2 = raw_mode_reg ? {{(32 - ACC_W) {ie_reg[ACC_W-1]}}, ie_reg}
       : {{9{seq_nav_i[22]}}, seq_nav_i};
-  wire [31:0] record_word3 = raw_mode ? {{(32 - ACC_W) {qe_reg[ACC_W-1]}}, qe_reg}
+  wire [31:0] record_word3 = raw_mode_reg ? {{(32 - ACC_W) {qe_reg[ACC_W-1]}}, qe_reg}
       : {{9{seq_nav_q[22]}}, seq_nav_q};
   wire [REC_WORDS*32-1:0] record_words = {
     {{(32 - ACC_W) {ql_reg[ACC_W-1]}}, ql_reg},
@@ -348,7 +348,7 @@ module mw_loop_engine #(
       lock_cfg_reg <= cfg_lock[27:0];
       cn0_win_reg <= cfg_cn0[2:0];
       bitsync_n_reg <= cfg_cn0[15:8];
-      raw_mode <= raw_now;
+      raw_mode_reg <= raw_now;
     end
   end
 
