@@ -1,6 +1,6 @@
 # Channel and generation properties of the engine with three channels,
-# unbounded by property-directed reachability (no depth). Paths are from the
-# repository root, where the proofs are run.
+# unbounded by property-directed reachability (no depth). Paths are relative to this folder,
+# where the proofs are run.
 
 [options]
 mode prove
@@ -13,13 +13,13 @@ read_slang --top loop_update_tb loop_update_tb.sv mw_div_iter.v mw_ram_2p.v mw_c
 prep -top loop_update_tb
 
 [files]
-dv/formal/loop_update/loop_update_tb.sv
-rtl/mw_defs.vh
-rtl/mw_div_iter.v
-rtl/mw_ram_2p.v
-rtl/mw_cn0_table.v
-rtl/mw_loop_mul.v
-rtl/mw_loop_cordic.v
-rtl/mw_loop_record.v
-rtl/mw_loop_seq.v
-rtl/mw_loop_engine.v
+loop_update_tb.sv
+../../../rtl/mw_defs.vh
+../../../rtl/mw_div_iter.v
+../../../rtl/mw_ram_2p.v
+../../../rtl/mw_cn0_table.v
+../../../rtl/mw_loop_mul.v
+../../../rtl/mw_loop_cordic.v
+../../../rtl/mw_loop_record.v
+../../../rtl/mw_loop_seq.v
+../../../rtl/mw_loop_engine.v

@@ -1,7 +1,7 @@
 # The 400-clock service bound and the channel and generation properties,
 # unbounded by k-induction: the base case and the induction step both run to
-# the depth below. Paths are from the repository root, where the proofs are
-# run.
+# the depth below. Paths are relative to this folder, where the proofs
+# are run.
 
 [options]
 mode prove
@@ -15,13 +15,13 @@ read_slang -D LOOP_UPDATE_TIMING --top loop_update_tb loop_update_tb.sv mw_div_i
 prep -top loop_update_tb
 
 [files]
-dv/formal/loop_update/loop_update_tb.sv
-rtl/mw_defs.vh
-rtl/mw_div_iter.v
-rtl/mw_ram_2p.v
-rtl/mw_cn0_table.v
-rtl/mw_loop_mul.v
-rtl/mw_loop_cordic.v
-rtl/mw_loop_record.v
-rtl/mw_loop_seq.v
-rtl/mw_loop_engine.v
+loop_update_tb.sv
+../../../rtl/mw_defs.vh
+../../../rtl/mw_div_iter.v
+../../../rtl/mw_ram_2p.v
+../../../rtl/mw_cn0_table.v
+../../../rtl/mw_loop_mul.v
+../../../rtl/mw_loop_cordic.v
+../../../rtl/mw_loop_record.v
+../../../rtl/mw_loop_seq.v
+../../../rtl/mw_loop_engine.v
