@@ -410,7 +410,7 @@ def steps_1s(rng):
 
 def periods(rng):
     sc = Scenario(rng)
-    plan = [25, 100, 10, 37, 10, 64, 10, 10, 13, 10]
+    plan = [25, 40, 10, 37, 10, 23, 10, 10, 13, 10]
     sc.disc_delay = lambda epoch: rng.randint(20, 5_000)
 
     def disc_value(epoch):
