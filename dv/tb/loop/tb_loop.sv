@@ -128,7 +128,9 @@ module tb_loop;
     fd = $fopen({out_dir, "/events.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/events.txt", out_dir);
     event_count = 0;
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       code = $fscanf(fd, "%d %d", ev_cycle[event_count], ev_kind[event_count]);
       if (code <= 0) break;
       if (code != 2) $fatal(1, "events.txt: unparsed line after event %0d", event_count);
@@ -145,7 +147,9 @@ module tb_loop;
 
     fd = $fopen({out_dir, "/expected.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/expected.txt", out_dir);
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       code = $fscanf(fd, "%d %d", entry.kind, entry.ch);
       if (code <= 0) break;
       if (code != 2) $fatal(1, "expected.txt: unparsed line");
@@ -211,13 +215,13 @@ module tb_loop;
           reg_init_carr[a[0]] <= a[10];
           reg_init_code[a[0]] <= a[11];
         end
-        EV_GEN: ch_gen[a[0]*`MW_GEN_W+:`MW_GEN_W] <= a[1];
+        EV_GEN:  ch_gen[a[0]*`MW_GEN_W+:`MW_GEN_W] <= a[1];
         EV_GEN_AT_ACK: begin
           gen_at_ack_armed[a[0]] = 1;
           gen_at_ack_value[a[0]] = a[1];
         end
         EV_RESET: begin
-          reset_left = a[0];
+          reset_left   = a[0];
           pending_next = 0;
           ch_gen <= 0;
           gen_at_ack_armed = 0;
@@ -233,7 +237,7 @@ module tb_loop;
           cfg_cn0 <= a[7];
           cfg_nav_raw <= a[8];
         end
-        EV_END: stimulus_done = 1;
+        EV_END:  stimulus_done = 1;
         default: $fatal(1, "unknown event kind %0d", ev_kind[next_event]);
       endcase
       next_event++;
@@ -274,8 +278,11 @@ module tb_loop;
           if (ch_lock[c] || ch_fll[c] || ch_bitsync[c] || ch_cn0[c*`MW_CN0_W+:`MW_CN0_W] != 0) begin
             errors++;
             if (errors < 40)
-              $display("ERROR: cycle %0d channel %0d status not zero with a stale or unseeded state",
-                       cycle, c);
+              $display(
+                  "ERROR: cycle %0d channel %0d status not zero with a stale or unseeded state",
+                  cycle,
+                  c
+              );
           end
         end
       end
@@ -341,7 +348,8 @@ module tb_loop;
         ST_IDLE: idle_clock();
         ST_SELECT: begin
           if (m_dump_sel != st_ch || m_dump_ack || m_upd_valid || m_rec_valid)
-            schedule_error($sformatf("selection of channel %0d expected, m_dump_sel %0d", st_ch, m_dump_sel));
+            schedule_error($sformatf(
+                           "selection of channel %0d expected, m_dump_sel %0d", st_ch, m_dump_sel));
           st = ST_CAPTURE;
         end
         ST_CAPTURE: begin
@@ -372,7 +380,8 @@ module tb_loop;
             st_left = m_rec_data[19:16];
           end
           if (st_left > 0) begin
-            if (!m_rec_valid || (m_rec_first && cycle != st_commit + 1)) schedule_error("record word");
+            if (!m_rec_valid || (m_rec_first && cycle != st_commit + 1))
+              schedule_error("record word");
             st_left--;
           end else if (m_rec_valid) schedule_error("record word out of place");
           if (m_dump_ack || m_upd_valid) schedule_error("capture or update during the write-back");
@@ -434,11 +443,11 @@ module tb_loop;
         end
         if (m_upd_ch != last_ack_ch) begin
           errors++;
-          $display("ERROR: cycle %0d update of channel %0d during the service of channel %0d", cycle,
-                   m_upd_ch, last_ack_ch);
+          $display("ERROR: cycle %0d update of channel %0d during the service of channel %0d",
+                   cycle, m_upd_ch, last_ack_ch);
         end
         status_entry = entry;
-        status_due = 1;
+        status_due   = 1;
       end else if (lock_lost_evt != 0) begin
         errors++;
         $display("ERROR: cycle %0d lock_lost_evt without an update", cycle);
@@ -485,7 +494,7 @@ module tb_loop;
       end
     end else begin
       record_words = 0;
-      record_left = 0;
+      record_left  = 0;
     end
     pending_2 <= pending_1;
     pending_1 <= dump_pending;
@@ -500,16 +509,16 @@ module tb_loop;
 
   task automatic compare_all();
     record_t want_list[$];
-    record_t got_list[$];
+    record_t got_list [$];
     if (record_words > 0) observed.push_back(record_open);
     for (int kind = 0; kind <= OUT_RECORD; kind++) begin
       for (int c = 0; c < NCH; c++) begin
         want_list = expected.find(x) with (x.kind == kind && x.ch == c);
-        got_list = observed.find(x) with (x.kind == kind && x.ch == c);
+        got_list  = observed.find(x) with (x.kind == kind && x.ch == c);
         if (want_list.size() != got_list.size()) begin
           errors++;
-          $display("ERROR: kind %0d ch %0d: %0d records, expected %0d", kind, c,
-                   got_list.size(), want_list.size());
+          $display("ERROR: kind %0d ch %0d: %0d records, expected %0d", kind, c, got_list.size(),
+                   want_list.size());
         end
         for (int i = 0; i < want_list.size() && i < got_list.size(); i++) begin
           checks++;

@@ -6,34 +6,92 @@ module tb_loop_closed;
   localparam SERVICE_LIMIT = 2000;
 
   import "DPI-C" function void mw_bank_reset();
-  import "DPI-C" function void mw_bank_code_write(input int address, input int data);
+  import "DPI-C" function void mw_bank_code_write(
+    input int address,
+    input int data
+  );
   import "DPI-C" function void mw_bank_enable(input int mask);
-  import "DPI-C" function void mw_bank_update(input int ch, input int gen, input int carr, input int code);
-  import "DPI-C" function void mw_bank_start(input int ch, input int carr, input int code, input int chip,
-                                             input int frac, input longint tx, input longint start_tick,
-                                             input int handover);
+  import "DPI-C" function void mw_bank_update(
+    input int ch,
+    input int gen,
+    input int carr,
+    input int code
+  );
+  import "DPI-C" function void mw_bank_start(
+    input int ch,
+    input int carr,
+    input int code,
+    input int chip,
+    input int frac,
+    input longint tx,
+    input longint start_tick,
+    input int handover
+  );
   import "DPI-C" function void mw_bank_ack(input int ch);
-  import "DPI-C" function int mw_bank_clock(input int valid, input int data, input longint tick, input int epoch);
-  import "DPI-C" function int mw_bank_run(input longint first_sample, input int max_samples,
-                                          input longint first_tick);
+  import "DPI-C" function int mw_bank_clock(
+    input int valid,
+    input int data,
+    input longint tick,
+    input int epoch
+  );
+  import "DPI-C" function int mw_bank_run(
+    input longint first_sample,
+    input int max_samples,
+    input longint first_tick
+  );
   import "DPI-C" function int mw_bank_event_count();
-  import "DPI-C" function void mw_bank_event(input int index, output int kind, output int ch,
-                                             output longint v0, output longint v1, output longint v2,
-                                             output longint v3, output longint v4, output longint v5,
-                                             output longint v6, output longint v7);
-  import "DPI-C" function void mw_bank_dump(input int ch, output longint gen, output longint first,
-                                            output longint ie, output longint qe, output longint ip,
-                                            output longint qp, output longint il, output longint ql,
-                                            output longint tx, output longint init_carr,
-                                            output longint init_code);
+  import "DPI-C" function void mw_bank_event(
+    input int index,
+    output int kind,
+    output int ch,
+    output longint v0,
+    output longint v1,
+    output longint v2,
+    output longint v3,
+    output longint v4,
+    output longint v5,
+    output longint v6,
+    output longint v7
+  );
+  import "DPI-C" function void mw_bank_dump(
+    input int ch,
+    output longint gen,
+    output longint first,
+    output longint ie,
+    output longint qe,
+    output longint ip,
+    output longint qp,
+    output longint il,
+    output longint ql,
+    output longint tx,
+    output longint init_carr,
+    output longint init_code
+  );
   import "DPI-C" function void mw_sig_clear();
-  import "DPI-C" function void mw_sig_noise(input longint seed, input real sigma, input real threshold);
-  import "DPI-C" function void mw_sig_config(input int index, input int prn, input real chip0,
-                                             input real chip_rate, input real chip_accel,
-                                             input real carrier0, input real carrier_freq,
-                                             input real carrier_accel, input real cn0_dbhz);
-  import "DPI-C" function int mw_ca_word(input int prn, input int word);
-  import "DPI-C" function void mw_sig_data(input int index, input longint seed);
+  import "DPI-C" function void mw_sig_noise(
+    input longint seed,
+    input real sigma,
+    input real threshold
+  );
+  import "DPI-C" function void mw_sig_config(
+    input int  index,
+    input int  prn,
+    input real chip0,
+    input real chip_rate,
+    input real chip_accel,
+    input real carrier0,
+    input real carrier_freq,
+    input real carrier_accel,
+    input real cn0_dbhz
+  );
+  import "DPI-C" function int mw_ca_word(
+    input int prn,
+    input int word
+  );
+  import "DPI-C" function void mw_sig_data(
+    input int index,
+    input longint seed
+  );
 
   logic clk = 0;
   always #5 clk = ~clk;
@@ -158,7 +216,9 @@ module tb_loop_closed;
     entry_t entry;
     fd = $fopen({out_dir, "/expected.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/expected.txt", out_dir);
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       code = $fscanf(fd, "%d %d", entry.kind, entry.ch);
       if (code <= 0) break;
       if (code != 2) $fatal(1, "expected.txt: unparsed line");
@@ -188,7 +248,7 @@ module tb_loop_closed;
   function automatic int rows_left(int kind, int ch);
     int count = 0;
     for (int i = cursor[kind][ch]; i < rows.size(); i++)
-      if (rows[i].kind == kind && rows[i].ch == ch) count++;
+    if (rows[i].kind == kind && rows[i].ch == ch) count++;
     return count;
   endfunction
 
@@ -261,7 +321,7 @@ module tb_loop_closed;
     mask = 0;
     for (int c = 0; c < NCH; c++) begin
       served[c] = 0;
-      used[c] = 0;
+      used[c]   = 0;
     end
     begin
       int ch[NCH];
@@ -269,9 +329,25 @@ module tb_loop_closed;
       real s[NCH][7];
       logic [63:0] start[NCH][6];
       for (int k = 0; k < nch; k++) begin
-        code = $fscanf(fd, " %d %d %f %f %f %f %f %f %f %h %h %h %h %h %h", ch[k], prn[k], s[k][0],
-                       s[k][1], s[k][2], s[k][3], s[k][4], s[k][5], s[k][6], start[k][0],
-                       start[k][1], start[k][2], start[k][3], start[k][4], start[k][5]);
+        code = $fscanf(
+            fd,
+            " %d %d %f %f %f %f %f %f %f %h %h %h %h %h %h",
+            ch[k],
+            prn[k],
+            s[k][0],
+            s[k][1],
+            s[k][2],
+            s[k][3],
+            s[k][4],
+            s[k][5],
+            s[k][6],
+            start[k][0],
+            start[k][1],
+            start[k][2],
+            start[k][3],
+            start[k][4],
+            start[k][5]
+        );
         if (code != 15) $fatal(1, "closed.txt: bad channel line %0d", k);
         mw_sig_config(ch[k], prn[k], s[k][0], s[k][1], s[k][2], s[k][3], s[k][4], s[k][5], s[k][6]);
         mw_sig_data(ch[k], start[k][5]);
@@ -327,7 +403,7 @@ module tb_loop_closed;
 
         // present the dump and wait for the engine's words
         @(posedge clk);
-        reg_gen[ch] <= d[0];
+        reg_gen[ch]   <= d[0];
         reg_first[ch] <= d[1];
         for (int i = 0; i < 6; i++) reg_sums[ch][i] <= d[2+i];
         reg_tx[ch] <= d[8];
@@ -364,8 +440,9 @@ module tb_loop_closed;
             if (got != want) begin
               errors++;
               if (errors < 20)
-                $display("ERROR: channel %0d dump %0d: update %p, expected %p", ch, served[ch], got,
-                         want);
+                $display(
+                    "ERROR: channel %0d dump %0d: update %p, expected %p", ch, served[ch], got, want
+                );
             end
           end
         end

@@ -36,31 +36,88 @@ module tb_track;
 
   // channel-and-signal model in C
   import "DPI-C" function void mw_bank_reset();
-  import "DPI-C" function void mw_bank_code_write(input int address, input int data);
+  import "DPI-C" function void mw_bank_code_write(
+    input int address,
+    input int data
+  );
   import "DPI-C" function int mw_bank_code_word(input int address);
   import "DPI-C" function void mw_bank_enable(input int mask);
-  import "DPI-C" function void mw_bank_update(input int ch, input int gen, input int carr, input int code);
-  import "DPI-C" function void mw_bank_txc(input int ch, input int gen, input int ticks);
-  import "DPI-C" function void mw_bank_start(input int ch, input int carr, input int code, input int chip,
-                                             input int frac, input longint tx, input longint start_tick,
-                                             input int handover);
-  import "DPI-C" function void mw_bank_aid(input int carr, input int code, input int rem);
+  import "DPI-C" function void mw_bank_update(
+    input int ch,
+    input int gen,
+    input int carr,
+    input int code
+  );
+  import "DPI-C" function void mw_bank_txc(
+    input int ch,
+    input int gen,
+    input int ticks
+  );
+  import "DPI-C" function void mw_bank_start(
+    input int ch,
+    input int carr,
+    input int code,
+    input int chip,
+    input int frac,
+    input longint tx,
+    input longint start_tick,
+    input int handover
+  );
+  import "DPI-C" function void mw_bank_aid(
+    input int carr,
+    input int code,
+    input int rem
+  );
   import "DPI-C" function void mw_bank_ack(input int ch);
-  import "DPI-C" function int mw_bank_clock(input int valid, input int data, input longint tick, input int epoch);
-  import "DPI-C" function void mw_bank_event(input int index, output int kind, output int ch,
-                                             output longint v0, output longint v1, output longint v2,
-                                             output longint v3, output longint v4, output longint v5,
-                                             output longint v6, output longint v7);
-  import "DPI-C" function void mw_bank_dump(input int ch, output longint gen, output longint first,
-                                            output longint ie, output longint qe, output longint ip,
-                                            output longint qp, output longint il, output longint ql,
-                                            output longint tx, output longint init_carr,
-                                            output longint init_code);
-  import "DPI-C" function void mw_sig_noise(input longint seed, input real sigma, input real threshold);
-  import "DPI-C" function void mw_sig_config(input int index, input int prn, input real chip0,
-                                             input real chip_rate, input real chip_accel,
-                                             input real carrier0, input real carrier_freq,
-                                             input real carrier_accel, input real cn0_dbhz);
+  import "DPI-C" function int mw_bank_clock(
+    input int valid,
+    input int data,
+    input longint tick,
+    input int epoch
+  );
+  import "DPI-C" function void mw_bank_event(
+    input int index,
+    output int kind,
+    output int ch,
+    output longint v0,
+    output longint v1,
+    output longint v2,
+    output longint v3,
+    output longint v4,
+    output longint v5,
+    output longint v6,
+    output longint v7
+  );
+  import "DPI-C" function void mw_bank_dump(
+    input int ch,
+    output longint gen,
+    output longint first,
+    output longint ie,
+    output longint qe,
+    output longint ip,
+    output longint qp,
+    output longint il,
+    output longint ql,
+    output longint tx,
+    output longint init_carr,
+    output longint init_code
+  );
+  import "DPI-C" function void mw_sig_noise(
+    input longint seed,
+    input real sigma,
+    input real threshold
+  );
+  import "DPI-C" function void mw_sig_config(
+    input int  index,
+    input int  prn,
+    input real chip0,
+    input real chip_rate,
+    input real chip_accel,
+    input real carrier0,
+    input real carrier_freq,
+    input real carrier_accel,
+    input real cn0_dbhz
+  );
   import "DPI-C" function int mw_sig_sample(input longint n);
 
   // +cmodel: expected values from the C model in lockstep; +csignal: samples from its synthesizer
@@ -267,9 +324,22 @@ module tb_track;
     code = $fscanf(fd, "%d %f %f\n", seed, sigma, threshold);
     if (code != 3) $fatal(1, "signal.txt: bad noise line");
     mw_sig_noise(seed, sigma, threshold);
-    while (!$feof(fd)) begin
-      code = $fscanf(fd, "%d %d %f %f %f %f %f %f %f\n", index, prn, values[0], values[1], values[2],
-                     values[3], values[4], values[5], values[6]);
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(
+          fd,
+          "%d %d %f %f %f %f %f %f %f\n",
+          index,
+          prn,
+          values[0],
+          values[1],
+          values[2],
+          values[3],
+          values[4],
+          values[5],
+          values[6]
+      );
       if (code <= 0) break;
       if (code != 9) $fatal(1, "signal.txt: unparsed line");
       mw_sig_config(index, prn, values[0], values[1], values[2], values[3], values[4], values[5],
@@ -299,11 +369,23 @@ module tb_track;
     fd = $fopen({out_dir, "/events.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/events.txt", out_dir);
     event_count = 0;
-    while (!$feof(fd)) begin
-      code = $fscanf(fd, "%d %d %d %h %h %h %h %h %h %h\n", ev_sample[event_count],
-                     ev_offset[event_count], ev_kind[event_count], ev_arg[event_count][0],
-                     ev_arg[event_count][1], ev_arg[event_count][2], ev_arg[event_count][3],
-                     ev_arg[event_count][4], ev_arg[event_count][5], ev_arg[event_count][6]);
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(
+          fd,
+          "%d %d %d %h %h %h %h %h %h %h\n",
+          ev_sample[event_count],
+          ev_offset[event_count],
+          ev_kind[event_count],
+          ev_arg[event_count][0],
+          ev_arg[event_count][1],
+          ev_arg[event_count][2],
+          ev_arg[event_count][3],
+          ev_arg[event_count][4],
+          ev_arg[event_count][5],
+          ev_arg[event_count][6]
+      );
       if (code == 10) event_count++;
       else if (code > 0) $fatal(1, "events.txt: unparsed line after event %0d", event_count);
       else break;
@@ -323,7 +405,9 @@ module tb_track;
 
     fd = $fopen({out_dir, "/expected.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/expected.txt", out_dir);
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       code = $fscanf(fd, "%d %d %d %d", entry.sample, entry.offset, entry.kind, entry.ch);
       if (code <= 0) break;
       if (code != 4) $fatal(1, "expected.txt: unparsed line");
@@ -424,7 +508,7 @@ module tb_track;
         s_code_wdata <= a[1];
       end
       EV_CODE_RD: begin
-        s_code_rd <= 1;
+        s_code_rd   <= 1;
         s_code_addr <= a[0];
         code_rd_hold = a[2][0];
         code_read_addr.push_back(a[0]);
@@ -444,11 +528,11 @@ module tb_track;
       EV_TICK_STEP: tick_offset += a[0];
       EV_FORCE_ACK: ;
       EV_EXTRA: begin
-        extra_now = 1;
+        extra_now  = 1;
         extra_data = a[0];
       end
       EV_ACQ_RD: begin
-        s_acq_rd <= 1;
+        s_acq_rd   <= 1;
         s_acq_addr <= a[0];
         if (use_c) a[1] = mw_bank_code_word(a[0]);
         acq_read_expect.push_back(a[1]);
@@ -467,7 +551,8 @@ module tb_track;
   endtask
 
   // one clock of the C model; its events become expected records
-  task automatic c_step(bit valid, logic [1:0] data, longint unsigned tick_now, bit epoch, int clock);
+  task automatic c_step(bit valid, logic [1:0] data, longint unsigned tick_now, bit epoch,
+                        int clock);
     int count;
     int kind;
     int ch;
@@ -493,7 +578,8 @@ module tb_track;
         c_pending[ch] = 1;
       end else begin
         // a sample's dump events show two clocks after it, the others in the next clock
-        entry.sample = position(clock + ((kind == OUT_DEADLINE || kind == OUT_OVERRUN) ? 2 : 1), offset);
+        entry.sample =
+            position(clock + ((kind == OUT_DEADLINE || kind == OUT_OVERRUN) ? 2 : 1), offset);
         entry.offset = offset;
         expected.push_back(entry);
       end
@@ -503,7 +589,7 @@ module tb_track;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     sample_index = (cycle + 1 - frame_base) / 5;
-    frame_phase = (cycle + 1 - frame_base) % 5;
+    frame_phase  = (cycle + 1 - frame_base) % 5;
     tick <= tick0 + cycle + 1;
     clear_strobes();
     epoch_now = 0;
@@ -532,11 +618,11 @@ module tb_track;
       if (frame_phase == 0 && sample_index < sample_count) begin
         if (use_c_signal) samples[sample_index] = mw_sig_sample(sample_index);
         smp_valid <= !in_reset;
-        smp_data <= samples[sample_index];
+        smp_data  <= samples[sample_index];
       end else if (extra_now) begin
         // an extra sample off the five-clock cadence
         smp_valid <= !in_reset;
-        smp_data <= extra_data;
+        smp_data  <= extra_data;
       end else smp_valid <= 0;
       if (use_c && !in_reset) begin
         if (frame_phase != 0 && extra_now)
@@ -606,11 +692,12 @@ module tb_track;
               break;
             end
           end
-          dump_wait <= $urandom_range(3, 0);
+          dump_wait  <= $urandom_range(3, 0);
           dump_state <= 1;
         end
-        1: if (dump_wait == 0) dump_state <= 2;
- else dump_wait <= dump_wait - 1;
+        1:
+        if (dump_wait == 0) dump_state <= 2;
+        else dump_wait <= dump_wait - 1;
         2: begin
           record_t entry;
           entry.sample = pend_sample[dump_ch];
@@ -636,7 +723,8 @@ module tb_track;
               errors++;
               $display("ERROR: channel %0d dump captured while the model holds none", dump_ch);
             end
-            mw_bank_dump(dump_ch, d[0], d[1], d[2], d[3], d[4], d[5], d[6], d[7], d[8], d[9], d[10]);
+            mw_bank_dump(dump_ch, d[0], d[1], d[2], d[3], d[4], d[5], d[6], d[7], d[8], d[9],
+                         d[10]);
             entry.sample = c_rise_sample[dump_ch];
             entry.offset = c_rise_offset[dump_ch];
             for (int k = 0; k < 11; k++) entry.value[k] = d[k];
@@ -764,7 +852,7 @@ module tb_track;
           if (latch_ch == NCH - 1) latch_state <= 0;
           else begin
             s_meas_sel <= latch_ch + 2;
-            latch_ch <= latch_ch + 1;
+            latch_ch   <= latch_ch + 1;
           end
         end
       endcase
@@ -784,7 +872,7 @@ module tb_track;
       end
     end
     epoch_1 <= epoch_stb && rst_n;
-    rst_1 <= rst_n;
+    rst_1   <= rst_n;
   end
 
   // code RAM reads of the acquisition port
@@ -843,15 +931,15 @@ module tb_track;
 
   task automatic compare_all();
     record_t want_list[$];
-    record_t got_list[$];
+    record_t got_list [$];
     for (int kind = 0; kind <= OUT_RUNNING; kind++) begin
       for (int c = 0; c < NCH; c++) begin
         want_list = expected.find(x) with (x.kind == kind && x.ch == c);
-        got_list = observed.find(x) with (x.kind == kind && x.ch == c);
+        got_list  = observed.find(x) with (x.kind == kind && x.ch == c);
         if (want_list.size() != got_list.size()) begin
           errors++;
-          $display("ERROR: kind %0d ch %0d: %0d records, expected %0d", kind, c,
-                   got_list.size(), want_list.size());
+          $display("ERROR: kind %0d ch %0d: %0d records, expected %0d", kind, c, got_list.size(),
+                   want_list.size());
         end
         for (int i = 0; i < want_list.size() && i < got_list.size(); i++) begin
           checks++;
