@@ -134,14 +134,22 @@ x^31 + x^28 + 1. One step computes b = R[30] xor R[27] and sets R to
 {R[29:0], b}. A start sets R to the channel's seed, 0x4D57_0000 + 0x1111
 (c + 1) for channel c (channel 0 is 0x4D57_1111, channel 11 is 0x4D57_CCCC).
 R steps once per processed sample, after the replica has used it. The carrier
-dither is DC = R[7:0] and the code dither is DK = R[23:16].
+dither is DC = R[7:0] and the code dither is DK = R[23:16]. Each is applied as
+the odd value 2 DC - 255 (or 2 DK - 255), from -255 to +255, so that the
+dither is centred on zero and the replica has no mean lead or lag on the NCO.
+The dither values are whole units of the phase bits they are added to, so
+comparing the truncated phase plus the dither with a boundary gives the same
+result as comparing the full phase plus the dither, and truncation adds no
+offset either. Over the LFSR period every value of DC and DK occurs 2^23
+times except zero, which occurs once less, so the remaining mean offset is
+below 2^-22 of a dither unit.
 
 The carrier table index is
 
-    j = ((P[31:21] + DC) >> 8) mod 8
+    j = ((P[31:20] + 2 DC - 255) mod 4096) >> 9
 
-so the dither is added in units of 2^21 and stays below one table step
-(2^29). The table is
+so the dither is added in units of 2^20 and spans one table step (2^29),
+half a step either side. The table is
 
 .. list-table::
    :header-rows: 1
@@ -176,11 +184,11 @@ so the dither is added in units of 2^21 and stays below one table step
 
 The code position of the prompt replica is dithered the same way:
 
-    v = F[31:20] + DK (13 bits), h = v >> 11
+    v = F[31:19] + 2 DK - 255 (a signed value), h = floor(v / 4096)
 
-so the dither is added in units of 2^20 of the chip fraction, stays below
-2^28 (one sample at the nominal code rate), and h is 0, 1 or 2. The
-replica chips, as offsets from K, are:
+so the dither is added in units of 2^19 of the chip fraction and spans 2^28
+(one sample at the nominal code rate), half a sample either side. h is -1, 0,
+1 or 2. The replica chips, as offsets from K, are:
 
 .. list-table::
    :header-rows: 1
@@ -189,6 +197,10 @@ replica chips, as offsets from K, are:
      - early
      - prompt
      - late
+   * - -1
+     - K
+     - K - 1
+     - K - 1
    * - 0
      - K
      - K
@@ -432,7 +444,7 @@ widths, so that a formal harness can reduce them. The shipped values are:
      - Meaning
    * - ``NCO_W``
      - 32
-     - phase fraction, chip fraction and word width (at least 12)
+     - phase fraction, chip fraction and word width (at least 13)
    * - ``CYC_W``
      - 32
      - carrier cycle count
@@ -496,7 +508,7 @@ Proof and assertions
 --------------------
 
 The proof in ``dv/formal/nco_integral`` takes one channel at reduced widths
-(12-bit phase fraction and chip fraction, 4-bit cycle count, 63 chips a code
+(14-bit phase fraction and chip fraction, 4-bit cycle count, 63 chips a code
 period, 16-bit ticks, 8-bit correction) with every input free, except that a
 start comes only while the channel is enabled, a start chip is a valid chip,
 a code word is granted only when requested and samples are at least two

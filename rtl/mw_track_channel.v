@@ -79,6 +79,7 @@ module mw_track_channel #(
 );
 
   localparam WORD_AW = CHIP_W - 5;
+  localparam [13:0] DITHER_CENTRE = 14'h3f01;
   localparam LO_W = NCO_W / 2;
   localparam HI_W = NCO_W - LO_W;
   localparam [CHIP_W-1:0] LAST_CHIP = {{(CHIP_W - 1) {1'b1}}, 1'b0};
@@ -230,15 +231,18 @@ module mw_track_channel #(
   wire chip_move = stage2_reg && chip_step;
   wire code_epoch = chip_move && at_last_chip;
 
-  // dither and carrier table index
+  // dither and carrier table index; the dither is odd and centred on zero
+  // (2 d - 255), so the replica has no mean lead on the nco
   wire [7:0] carr_dither = lfsr_reg[7:0];
   wire [7:0] code_dither = lfsr_reg[23:16];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [10:0] carr_index_sum = carr_phase_reg[NCO_W-1:NCO_W-11] + {3'b000, carr_dither};
-  wire [12:0] code_pos = {1'b0, code_frac_reg[NCO_W-1:NCO_W-12]} + {5'b00000, code_dither};
+  wire [11:0] carr_index_sum = carr_phase_reg[NCO_W-1:NCO_W-12] + {3'b000, carr_dither, 1'b0} +
+      DITHER_CENTRE[11:0];
+  wire [13:0] code_pos = {1'b0, code_frac_reg[NCO_W-1:NCO_W-13]} + {5'b00000, code_dither, 1'b0} +
+      DITHER_CENTRE;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [2:0] carr_index = carr_index_sum[10:8];
-  wire [1:0] half_chip = code_pos[12:11];
+  wire [2:0] carr_index = carr_index_sum[11:9];
+  wire [1:0] half_chip = code_pos[13:12];
 
   // chip window
   wire [4:0] bit_index = chip_reg[4:0];
@@ -254,6 +258,11 @@ module mw_track_channel #(
   reg chip_late;
   always @(*) begin
     case (half_chip)
+      2'd3: begin
+        chip_early  = chip_cur;
+        chip_prompt = chip_prev;
+        chip_late   = chip_prev;
+      end
       2'd0: begin
         chip_early  = chip_cur;
         chip_prompt = chip_cur;

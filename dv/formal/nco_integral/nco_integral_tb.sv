@@ -9,22 +9,22 @@ module nco_integral_tb (
     input wire        epoch_stb,
     input wire        enable,
 
-    input wire [11:0] carr_aid,
-    input wire [11:0] code_aid,
+    input wire [13:0] carr_aid,
+    input wire [13:0] code_aid,
     input wire        code_carry,
 
     input wire        start_load,
     input wire        start_host,
-    input wire [11:0] start_carr,
-    input wire [11:0] start_code,
+    input wire [13:0] start_carr,
+    input wire [13:0] start_code,
     input wire [ 5:0] start_chip,
-    input wire [11:0] start_frac,
+    input wire [13:0] start_frac,
     input wire [15:0] start_tx_tick,
     input wire [15:0] start_tick,
 
     input wire        upd_we,
-    input wire [11:0] upd_carr,
-    input wire [11:0] upd_code,
+    input wire [13:0] upd_carr,
+    input wire [13:0] upd_code,
     input wire        txc_we,
     input wire [ 7:0] txc_ticks,
 
@@ -33,7 +33,7 @@ module nco_integral_tb (
     input wire        dump_ack
 );
 
-  localparam NCO_W = 12;
+  localparam NCO_W = 14;
   localparam CYC_W = 4;
   localparam CHIP_W = 6;
   localparam TICK_W = 16;
