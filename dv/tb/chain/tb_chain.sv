@@ -738,6 +738,10 @@ module tb_chain;
     expect_that(pulses_truth >= valid_epochs,
                 $sformatf("%0d pulses checked against truth", pulses_truth));
 
+    reg_read(window + W_CN0, value);
+    reg_read(window + W_STATUS, irq_status);
+    $display("scenario %s: C/N0 %.1f dB-Hz reported (%.1f dB-Hz synthesized), channel status 0x%08h",
+             scenario_name, real'(value[15:0]) / 10.0, chain_real("cn0_dbhz"), irq_status);
     $display("scenario %s: lock %.1f ms, %0d valid epochs, bias error mean %.3f ns max %.3f ns rms %.3f ns (tolerance %.3f ns)",
              scenario_name, lock_ms, epochs_checked,
              bias_err_sum / (epochs_checked > 0 ? epochs_checked : 1), bias_err_max,
