@@ -19,26 +19,36 @@ module mw_sol_alu (
   localparam ST_MUL = 2'd2;
   localparam ST_SHIFT = 2'd3;
 
-  reg  [ 1:0] state_reg;
-  reg  [ 1:0] limb_reg;
-  reg         done_reg;
-  reg         carry_reg;
-  reg  [95:0] a_reg;
-  reg  [95:0] b_reg;
-  reg  [ 6:0] shift_reg;
-  reg  [95:0] result_reg;
-  reg  [65:0] product_reg;
+  reg [1:0] state_reg;
+  reg [1:0] limb_reg;
+  reg done_reg;
+  reg carry_reg;
+  reg [95:0] a_reg;
+  reg [95:0] b_reg;
+  reg [6:0] shift_reg;
+  reg [95:0] result_reg;
+  reg [50:0] part_lo_reg;
+  reg [48:0] part_hi_reg;
 
   // one limb per clock
   wire [32:0] limb_sum = {1'b0, a_reg[31:0]} + {1'b0, b_reg[31:0]} + {32'd0, carry_reg};
+
+  // product halves: a times the low 17 bits of b, and a times its signed high 16 bits
+  wire [50:0] part_lo = $signed(a_reg[32:0]) * $signed({1'b0, b_reg[16:0]});
+  wire [48:0] part_hi = $signed(a_reg[32:0]) * $signed(b_reg[32:17]);
+
+  // the halves overlap from bit 17, so they are summed in a low and a high limb
+  wire [32:0] mul_lo = {1'b0, part_lo_reg[31:0]} + {1'b0, part_hi_reg[14:0], 17'd0};
+  wire [33:0] mul_hi = {{15{part_lo_reg[50]}}, part_lo_reg[50:32]} + part_hi_reg[48:15] +
+      {33'd0, carry_reg};
 
   // rounding shift
   wire [95:0] shifted = $signed(a_reg) >>> shift_reg;
   wire [95:0] below_mask = ({96{1'b1}} << shift_reg);
   wire [95:0] half_bit = {95'd0, 1'b1} << (shift_reg - 7'd1);
-  wire        round_bit = |(a_reg & half_bit);
-  wire        sticky = |(a_reg & ~below_mask & ~half_bit);
-  wire        round_up = (shift_reg != 7'd0) && round_bit && (!a_reg[95] || sticky);
+  wire round_bit = |(a_reg & half_bit);
+  wire sticky = |(a_reg & ~below_mask & ~half_bit);
+  wire round_up = (shift_reg != 7'd0) && round_bit && (!a_reg[95] || sticky);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -50,7 +60,8 @@ module mw_sol_alu (
       b_reg       <= 96'd0;
       shift_reg   <= 7'd0;
       result_reg  <= 96'd0;
-      product_reg <= 66'd0;
+      part_lo_reg <= 51'd0;
+      part_hi_reg <= 49'd0;
     end else begin
       done_reg <= 1'b0;
       case (state_reg)
@@ -90,13 +101,22 @@ module mw_sol_alu (
         end
 
         ST_MUL: begin
-          product_reg <= $signed(a_reg[32:0]) * $signed(b_reg[32:0]);
-          limb_reg    <= limb_reg + 2'd1;
-          if (limb_reg == 2'd1) begin
-            result_reg <= {{30{product_reg[65]}}, product_reg};
-            done_reg   <= 1'b1;
-            state_reg  <= ST_IDLE;
-          end
+          limb_reg <= limb_reg + 2'd1;
+          case (limb_reg)
+            2'd0: begin
+              part_lo_reg <= part_lo;
+              part_hi_reg <= part_hi;
+            end
+            2'd1: begin
+              result_reg[31:0] <= mul_lo[31:0];
+              carry_reg        <= mul_lo[32];
+            end
+            default: begin
+              result_reg[95:32] <= {{30{mul_hi[33]}}, mul_hi};
+              done_reg          <= 1'b1;
+              state_reg         <= ST_IDLE;
+            end
+          endcase
         end
 
         default: begin
