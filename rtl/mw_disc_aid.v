@@ -37,7 +37,9 @@ module mw_disc_aid (
   reg  [   `MW_GAIN_W-1:0] gain_reg;
   reg  [    `MW_DAC_W-1:0] word_reg;
   reg  [      `MW_DAC_W:0] diff_reg;
-  reg  [       PROD_W-1:0] prod_reg;
+  reg  [             37:0] part_lo_reg;
+  reg  [             36:0] part_hi_reg;
+  reg                      prod_neg_reg;
   reg                      carry_reg;
   reg  [             15:0] frac_reg;
   reg  [    `MW_NCO_W-1:0] carr_next_reg;
@@ -74,15 +76,21 @@ module mw_disc_aid (
       .rem  (div_rem)
   );
 
-  // rounding: add one half, less one for a negative product
-  wire prod_neg = prod_reg[PROD_W-1];
-  // the low half of the rounded sum drops below the result
+  // product halves: the gain's low 16 bits unsigned and its high 16 bits signed
+  wire [37:0] part_lo = $signed({1'b0, gain_reg[15:0]}) * $signed(diff_reg);
+  wire [36:0] part_hi = $signed(gain_reg[31:16]) * $signed(diff_reg);
+  wire prod_neg = (gain_reg[31] ^ diff_reg[`MW_DAC_W]) && (gain_reg != {`MW_GAIN_W{1'b0}}) &&
+      (diff_reg != {(`MW_DAC_W + 1) {1'b0}});
+
+  // rounding: add one half, less one for a negative product; the high half has no bits below 16,
+  // so the half goes in its place
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [32:0] round_lo = {1'b0, prod_reg[31:0]} + (prod_neg ? 33'h0_0000_7fff : 33'h0_0000_8000);
+  wire [32:0] round_lo = {1'b0, part_lo_reg[31:0]} +
+      {1'b0, part_hi_reg[15:0], (prod_neg_reg ? 16'h7fff : 16'h8000)};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ROUND_W-1:0] rounded = {
-    prod_reg[PROD_W-1:32] + {{(PROD_W - 33) {1'b0}}, carry_reg}, frac_reg
-  };
+  wire [PROD_W-33:0] round_hi = {{(PROD_W - 38) {part_lo_reg[37]}}, part_lo_reg[37:32]} +
+      part_hi_reg[36:16] + {{(PROD_W - 33) {1'b0}}, carry_reg};
+  wire [ROUND_W-1:0] rounded = {round_hi, frac_reg};
   wire round_fits = (rounded[ROUND_W-1:31] == {(ROUND_W - 31) {rounded[31]}});
   wire [`MW_NCO_W-1:0] carr_clamped = round_fits ? rounded[31:0] :
       (rounded[ROUND_W-1] ? 32'h8000_0000 : 32'h7fff_ffff);
@@ -93,7 +101,9 @@ module mw_disc_aid (
       gain_reg      <= {`MW_GAIN_W{1'b0}};
       word_reg      <= {`MW_DAC_W{1'b0}};
       diff_reg      <= {(`MW_DAC_W + 1) {1'b0}};
-      prod_reg      <= {PROD_W{1'b0}};
+      part_lo_reg   <= 38'd0;
+      part_hi_reg   <= 37'd0;
+      prod_neg_reg  <= 1'b0;
       carry_reg     <= 1'b0;
       frac_reg      <= 16'd0;
       carr_next_reg <= {`MW_NCO_W{1'b0}};
@@ -118,8 +128,10 @@ module mw_disc_aid (
           end
 
           ST_MUL: begin
-            prod_reg  <= $signed(gain_reg) * $signed(diff_reg);
-            state_reg <= ST_ROUND_LO;
+            part_lo_reg  <= part_lo;
+            part_hi_reg  <= part_hi;
+            prod_neg_reg <= prod_neg;
+            state_reg    <= ST_ROUND_LO;
           end
 
           ST_ROUND_LO: begin
