@@ -118,6 +118,7 @@ module mw_discipline (
   localparam PC_DP_LO = 6'd44;
   localparam PC_DP_HI = 6'd45;
   localparam PC_DP_ADD = 6'd46;
+  localparam PC_LP_WORD_HI = 6'd47;
   localparam PC_RA_ABS = 6'd48;
   localparam PC_RA_DIV = 6'd49;
   localparam PC_RA_INC = 6'd50;
@@ -170,6 +171,8 @@ module mw_discipline (
 
   // control
   reg  [                5:0] pc_reg;
+  reg                        early_reg;
+  reg                        word_carry_reg;
   reg  [                5:0] ret_reg;
   reg                        issued_reg;
   reg  [     `MW_GAIN_W-1:0] gm_gain_reg;
@@ -559,6 +562,8 @@ module mw_discipline (
       word_reg             <= {WORD_W{1'b0}};
       dac_word_reg         <= {`MW_DAC_W{1'b0}};
       pc_reg               <= PC_IDLE;
+      early_reg            <= 1'b1;
+      word_carry_reg       <= 1'b0;
       ret_reg              <= PC_IDLE;
       issued_reg           <= 1'b0;
       gm_gain_reg          <= {`MW_GAIN_W{1'b0}};
@@ -629,7 +634,7 @@ module mw_discipline (
       // time steps are registered first; applied directly up to the decision step, then summed
       step_d1_reg       <= tstep_stb;
       step_d1_ticks_reg <= tstep_ticks;
-      if ((pc_reg == PC_IDLE) || (pc_reg == PC_DECIDE)) begin
+      if (early_reg) begin
         step_acc_reg <= {`MW_STEP_W{1'b0}};
         if (step_d1_reg) begin
           blast_reg[63:32] <= blast_reg[63:32] + step_d1_ticks_reg;
@@ -692,6 +697,7 @@ module mw_discipline (
           ki_mag_reg    <= ki_mant[MANT_W-1] ? (~ki_mant + 1'b1) : ki_mant;
           refused_reg   <= 1'b0;
           word_run_reg  <= 1'b0;
+          early_reg     <= 1'b0;
           pc_reg        <= PC_TRANS;
         end
 
@@ -913,9 +919,17 @@ module mw_discipline (
           end
         end
 
+        // word in two limbs: the centre, then the carry into the upper bits
         PC_LP_WORD: begin
-          word_reg <= {{(WORD_W - `MW_DAC_W) {1'b0}}, center_reg} + tmp_reg[WORD_W-1:0];
-          pc_reg   <= PC_LP_CHECK;
+          {word_carry_reg, word_reg[`MW_DAC_W-1:0]} <= {1'b0, center_reg} +
+              {1'b0, tmp_reg[`MW_DAC_W-1:0]};
+          pc_reg <= PC_LP_WORD_HI;
+        end
+
+        PC_LP_WORD_HI: begin
+          word_reg[WORD_W-1:`MW_DAC_W] <= tmp_reg[WORD_W-1:`MW_DAC_W] +
+              {{(WORD_W - `MW_DAC_W - 1) {1'b0}}, word_carry_reg};
+          pc_reg <= PC_LP_CHECK;
         end
 
         PC_LP_CHECK: begin
@@ -1020,6 +1034,7 @@ module mw_discipline (
             dac_valid_reg <= word_run_reg;
             hold_evt_reg  <= auto_evt_reg;
             sat_evt_reg   <= word_run_reg && clamp_reg;
+            early_reg     <= 1'b1;
             pc_reg        <= PC_IDLE;
           end
         end
@@ -1131,7 +1146,8 @@ module mw_discipline (
         end
 
         default: begin
-          pc_reg <= PC_IDLE;
+          early_reg <= 1'b1;
+          pc_reg    <= PC_IDLE;
         end
       endcase
     end
