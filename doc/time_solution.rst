@@ -136,8 +136,8 @@ weighted mean is
 * ``q = floor(|A| / W)`` and ``e = |A| - q W``,
 * ``mean(S)`` is q, plus one when ``2 e >= W``, with the sign of A applied.
 
-The quotient comes from ``mw_div_iter`` with a 96-bit numerator and a 32-bit
-denominator, so the magnitude is rounded half up and the result is rounded half
+The quotient comes from ``mw_div_iter`` with an 84-bit numerator and a 20-bit
+denominator, which the bounds on A and W allow, so the magnitude is rounded half up and the result is rounded half
 away from zero. The raw bias of the epoch is ``raw = mean(U)`` with the
 current weights.
 

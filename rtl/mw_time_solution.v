@@ -56,6 +56,9 @@ module mw_time_solution (
 );
 
   localparam W = 96;
+  // |A| stays below 2^84 and the weight sum below 2^20, so the divider is cut to those widths
+  localparam DIV_NUM_W = 84;
+  localparam DIV_DEN_W = 20;
   localparam NCH = `MW_NCH;
   localparam [`MW_CH_W-1:0] LAST_CH = NCH - 1;
 
@@ -84,6 +87,7 @@ module mw_time_solution (
   localparam PC_RS_NEXT = 6'd16;
   localparam PC_MED = 6'd17;
   localparam PC_RANK = 6'd18;
+  localparam PC_RANK_LAST = 6'd38;
   localparam PC_MED_ADD = 6'd19;
   localparam PC_MED_RND = 6'd20;
   localparam PC_REJ = 6'd21;
@@ -158,8 +162,9 @@ module mw_time_solution (
   reg     [              5:0] ret_reg;
   reg                         issued_reg;
   reg     [     `MW_CH_W-1:0] ch_reg;
-  reg     [     `MW_CH_W-1:0] other_reg;
-  reg     [     `MW_CH_W-1:0] rank_reg;
+  reg     [          NCH-1:0] before_reg;
+  reg     [   `MW_BIAS_W-1:0] cand_reg;
+  reg                         cand_elig_reg;
   reg     [   `MW_TICK_W-1:0] ts_reg;
   reg     [   `MW_CHIP_W-1:0] chip_reg;
   reg     [    `MW_NCO_W-1:0] frac_reg;
@@ -188,6 +193,9 @@ module mw_time_solution (
   reg     [   `MW_BIAS_W-1:0] bias_new_reg;
   reg     [          NCH-1:0] common_reg;
   reg                         slew_sub_reg;
+  reg     [   `MW_STEP_W-1:0] raw_fix_reg;
+  reg     [   `MW_STEP_W-1:0] bias_fix_reg;
+  reg                         fix_ok_reg;
 
   // outputs
   reg                         done_reg;
@@ -233,22 +241,22 @@ module mw_time_solution (
   );
 
   // shared arithmetic
-  reg          alu_start;
-  reg  [  1:0] alu_op;
-  reg  [W-1:0] alu_a;
-  reg  [W-1:0] alu_b;
-  reg  [  6:0] alu_shift;
-  wire         alu_done;
-  wire [W-1:0] alu_result;
+  reg                  alu_start;
+  reg  [          1:0] alu_op;
+  reg  [        W-1:0] alu_a;
+  reg  [        W-1:0] alu_b;
+  reg  [          6:0] alu_shift;
+  wire                 alu_done;
+  wire [        W-1:0] alu_result;
 
-  reg          div_start;
-  wire         div_done;
-  wire [W-1:0] div_quot;
-  wire [ 31:0] div_rem;
+  reg                  div_start;
+  wire                 div_done;
+  wire [DIV_NUM_W-1:0] div_quot;
+  wire [DIV_DEN_W-1:0] div_rem;
 
   // the divider is only started from an idle step, so its busy flag is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire         div_busy;
+  wire                 div_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mw_sol_alu u_alu (
@@ -264,14 +272,14 @@ module mw_time_solution (
   );
 
   mw_div_iter #(
-      .NUM_W(W),
-      .DEN_W(32)
+      .NUM_W(DIV_NUM_W),
+      .DEN_W(DIV_DEN_W)
   ) u_div (
       .clk  (clk),
       .rst_n(rst_n),
       .start(div_start),
-      .numer(acc_reg),
-      .denom(wsum_reg),
+      .numer(acc_reg[DIV_NUM_W-1:0]),
+      .denom(wsum_reg[DIV_DEN_W-1:0]),
       .busy (div_busy),
       .done (div_done),
       .quot (div_quot),
@@ -330,14 +338,17 @@ module mw_time_solution (
 
   // ranking compare
   wire [`MW_BIAS_W-1:0] res_this = res_reg[ch_reg];
-  wire [`MW_BIAS_W-1:0] res_other = res_reg[other_reg];
-  wire other_less = ($signed(
-      res_other[63:32]
-  ) < $signed(
-      res_this[63:32]
-  )) || ((res_other[63:32] == res_this[63:32]) && (res_other[31:0] < res_this[31:0]));
-  wire other_equal = (res_other == res_this);
-  wire other_before = elig_reg[other_reg] && (other_less || (other_equal && (other_reg < ch_reg)));
+  // channels ranked below the one being ranked, all compared at once
+  reg [NCH-1:0] before_now;
+  always @* begin
+    for (i = 0; i < NCH; i = i + 1) begin
+      before_now[i] = elig_reg[i] &&
+          (($signed(res_reg[i][63:32]) < $signed(res_this[63:32])) ||
+           ((res_reg[i][63:32] == res_this[63:32]) && (res_reg[i][31:0] < res_this[31:0])) ||
+           ((res_reg[i] == res_this) && (i < ch_reg)));
+    end
+  end
+  wire [3:0] rank_count = popcount(before_reg);
   wire [3:0] elig_count = popcount(elig_reg);
   wire [3:0] used_count = popcount(elig_reg & ~rej_reg);
   wire [3:0] rank_low = (elig_count - 4'd1) >> 1;
@@ -357,8 +368,8 @@ module mw_time_solution (
 
   wire [`MW_BIAS_W-1:0] prev_this = prev_res_reg[ch_reg];
   wire [`MW_STEP_W-1:0] step_d1 = step_d1_reg ? step_d1_ticks_reg : {`MW_STEP_W{1'b0}};
-  wire final_now = (pc_reg == PC_FINAL) && !tstep_stb && !step_d1_reg;
-  wire round_up = ({div_rem, 1'b0} >= {1'b0, wsum_reg});
+  wire final_now = (pc_reg == PC_FINAL) && fix_ok_reg && !tstep_stb && !step_d1_reg;
+  wire round_up = ({{(32 - DIV_DEN_W) {1'b0}}, div_rem, 1'b0} >= {1'b0, wsum_reg});
 
   // arithmetic requests of each step
   always @* begin
@@ -513,7 +524,7 @@ module mw_time_solution (
       end
       PC_WM_RND: begin
         alu_start = !issued_reg;
-        alu_a     = div_quot;
+        alu_a     = {{(W - DIV_NUM_W) {1'b0}}, div_quot};
         alu_b     = {{(W - 1) {1'b0}}, round_up};
       end
       default: begin
@@ -556,8 +567,9 @@ module mw_time_solution (
       ret_reg             <= PC_IDLE;
       issued_reg          <= 1'b0;
       ch_reg              <= {`MW_CH_W{1'b0}};
-      other_reg           <= {`MW_CH_W{1'b0}};
-      rank_reg            <= {`MW_CH_W{1'b0}};
+      before_reg          <= {NCH{1'b0}};
+      cand_reg            <= {`MW_BIAS_W{1'b0}};
+      cand_elig_reg       <= 1'b0;
       ts_reg              <= {`MW_TICK_W{1'b0}};
       chip_reg            <= {`MW_CHIP_W{1'b0}};
       frac_reg            <= {`MW_NCO_W{1'b0}};
@@ -586,6 +598,9 @@ module mw_time_solution (
       bias_new_reg        <= {`MW_BIAS_W{1'b0}};
       common_reg          <= {NCH{1'b0}};
       slew_sub_reg        <= 1'b0;
+      raw_fix_reg         <= {`MW_STEP_W{1'b0}};
+      bias_fix_reg        <= {`MW_STEP_W{1'b0}};
+      fix_ok_reg          <= 1'b0;
       done_reg            <= 1'b0;
       valid_out_reg       <= 1'b0;
       bias_out_reg        <= {`MW_BIAS_W{1'b0}};
@@ -616,6 +631,11 @@ module mw_time_solution (
       if (holdover && !hold_d1_reg) begin
         mark_reg <= 1'b1;
       end
+
+      // output biases corrected ahead of the final step, valid once the window has held a clock
+      raw_fix_reg  <= raw_reg[63:32] + win_reg;
+      bias_fix_reg <= bias_new_reg[63:32] + win_reg;
+      fix_ok_reg   <= (pc_reg == PC_FINAL) && !step_d1_reg;
 
       if (step_done) begin
         issued_reg <= 1'b0;
@@ -727,9 +747,8 @@ module mw_time_solution (
 
         // median test
         PC_MED: begin
-          ch_reg    <= {`MW_CH_W{1'b0}};
-          other_reg <= {`MW_CH_W{1'b0}};
-          rank_reg  <= {`MW_CH_W{1'b0}};
+          ch_reg        <= {`MW_CH_W{1'b0}};
+          cand_elig_reg <= 1'b0;
           if ((elig_count >= 4'd3) && (cfg_median_thresh != {`MW_THRESH_W{1'b0}})) begin
             pc_reg <= PC_RANK;
           end else begin
@@ -737,26 +756,23 @@ module mw_time_solution (
           end
         end
 
-        PC_RANK: begin
-          if (other_reg == LAST_CH) begin
-            if (elig_reg[ch_reg]) begin
-              if ((rank_reg + {3'd0, other_before}) == rank_low) begin
-                med_lo_reg <= res_this;
-              end
-              if ((rank_reg + {3'd0, other_before}) == rank_high) begin
-                med_hi_reg <= res_this;
-              end
-            end
-            rank_reg  <= {`MW_CH_W{1'b0}};
-            other_reg <= {`MW_CH_W{1'b0}};
-            if (ch_reg == LAST_CH) begin
-              pc_reg <= PC_MED_ADD;
-            end else begin
-              ch_reg <= ch_reg + 1'b1;
-            end
+        // one channel a clock, its rank counted in the clock after
+        PC_RANK, PC_RANK_LAST: begin
+          if (cand_elig_reg && (rank_count == rank_low)) begin
+            med_lo_reg <= cand_reg;
+          end
+          if (cand_elig_reg && (rank_count == rank_high)) begin
+            med_hi_reg <= cand_reg;
+          end
+          before_reg    <= before_now;
+          cand_reg      <= res_this;
+          cand_elig_reg <= elig_reg[ch_reg] && (pc_reg == PC_RANK);
+          if (pc_reg == PC_RANK_LAST) begin
+            pc_reg <= PC_MED_ADD;
+          end else if (ch_reg == LAST_CH) begin
+            pc_reg <= PC_RANK_LAST;
           end else begin
-            rank_reg  <= rank_reg + {3'd0, other_before};
-            other_reg <= other_reg + 1'b1;
+            ch_reg <= ch_reg + 1'b1;
           end
         end
 
@@ -922,8 +938,8 @@ module mw_time_solution (
             end
             if (used_reg != {NCH{1'b0}}) begin
               valid_out_reg <= 1'b1;
-              raw_out_reg   <= {raw_reg[63:32] + win_reg, raw_reg[31:0]};
-              bias_out_reg  <= {bias_new_reg[63:32] + win_reg, bias_new_reg[31:0]};
+              raw_out_reg   <= {raw_fix_reg, raw_reg[31:0]};
+              bias_out_reg  <= {bias_fix_reg, bias_new_reg[31:0]};
               toffs_reg     <= toffs_new_reg;
               used_out_reg  <= used_reg;
               count_out_reg <= used_count;
