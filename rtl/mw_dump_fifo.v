@@ -35,6 +35,7 @@ module mw_dump_fifo (
   reg  [  31:0] out1_reg;
   reg           rec_ok_reg;
   reg  [  31:0] drop_count_reg;
+  reg           drop_full_reg;
   reg           drop_evt_reg;
   reg           above_reg;
   reg           avail_evt_reg;
@@ -108,6 +109,7 @@ module mw_dump_fifo (
       out1_reg       <= 32'd0;
       rec_ok_reg     <= 1'b0;
       drop_count_reg <= 32'd0;
+      drop_full_reg  <= 1'b0;
       drop_evt_reg   <= 1'b0;
       above_reg      <= 1'b0;
       avail_evt_reg  <= 1'b0;
@@ -129,8 +131,14 @@ module mw_dump_fifo (
         rec_ok_reg <= first_ok;
       end
       drop_evt_reg <= drop_now;
-      if (drop_now && (drop_count_reg != 32'hffff_ffff)) begin
-        drop_count_reg <= drop_count_reg + 32'd1;
+      // count in 16-bit halves, the high half stepping when the low one wraps;
+      // the saturation flag is set one count ahead so no compare follows the sum
+      if (drop_now && !drop_full_reg) begin
+        drop_count_reg[15:0] <= drop_count_reg[15:0] + 16'd1;
+        if (&drop_count_reg[15:0]) begin
+          drop_count_reg[31:16] <= drop_count_reg[31:16] + 16'd1;
+        end
+        drop_full_reg <= (drop_count_reg == 32'hffff_fffe);
       end
 
       above_reg     <= at_thresh;
