@@ -37,7 +37,7 @@ set_design_rules -same_polarity
 read_rtl -top $top {*}$options $sources
 link_design $top
 read_sdc $sdc
-synthesize -stages $out/stages
+synthesize -stages $out/stages -goal speed
 
 # results
 report_cell_usage
