@@ -240,7 +240,7 @@ module tb_chain;
 
   task automatic fail(input string what);
     errors++;
-    $error("%s", what);
+    if (errors <= 40) $display("ERROR: cycle %0d: %s", cycle, what);
   endtask
 
   task automatic expect_that(input bit condition, input string what);
