@@ -112,60 +112,79 @@ module mw_timebase (
   assign cadence_evt = smp_valid_reg && !first_reg && !run_req && (gap_reg != 3'd5);
 
   // state shared below
-  reg               running_reg;
-  reg               due_reg;
-  reg               init_wait_reg;
-  reg               edge_seen_reg;
-  reg               settled_reg;
-  reg               solved_reg;
-  reg               recheck_reg;
-  reg               forming_reg;
-  reg  [FORM_W-1:0] form_count_reg;
-  reg               drop_reg;
-  reg  [      31:0] bnd_lo_reg;
-  reg  [      15:0] bnd_hi_reg;
-  reg               bnd_carry_reg;
-  reg  [DIST_W-1:0] dist_reg;
+  reg running_reg;
+  reg due_reg;
+  reg init_wait_reg;
+  reg edge_seen_reg;
+  reg settled_reg;
+  reg solved_reg;
+  reg recheck_reg;
+  reg forming_reg;
+  reg [FORM_W-1:0] form_count_reg;
+  reg drop_reg;
+  reg [31:0] bnd_lo_reg;
+  reg [15:0] bnd_hi_reg;
+  reg bnd_carry_reg;
+  reg [DIST_W-1:0] dist_reg;
 
-  wire              step_now = edge_stb && shd_step_arm && running_reg;
+  wire step_now = edge_stb && shd_step_arm && running_reg;
 
   // tick counter; the high part keeps a window of its neighbours from -2 to
   // +2, which shifts up on a carry and up or down on a step, so a step never
-  // chains the 32-bit low sum into a high-part adder. keep holds the wrap
-  // detect and the window ends apart from the low incrementer, whose carry
-  // chain synthesis would otherwise share.
-  reg  [      31:0] tick_lo_reg;
-  reg  [      15:0] tick_hi_reg;
-  reg  [      15:0] hi_plus_reg;
-  reg  [      15:0] hi_minus_reg;
-  reg  [      15:0] hi_plus2_reg;
-  reg  [      15:0] hi_minus2_reg;
+  // chains the low sum into a high-part adder. The low part keeps its next
+  // value, and a step adds D to it with a 16-bit carry-select adder that also
+  // gives the value after that. keep holds the pieces apart, because synthesis
+  // would otherwise merge them into one slow chain.
+  reg [31:0] tick_lo_reg;
+  reg [31:0] lo_next_reg;
+  reg [15:0] tick_hi_reg;
+  reg [15:0] hi_plus_reg;
+  reg [15:0] hi_minus_reg;
+  reg [15:0] hi_plus2_reg;
+  reg [15:0] hi_minus2_reg;
 
   (* keep *)
-  wire              lo_carry = &tick_lo_reg;
+  wire lo_carry = &tick_lo_reg;
   (* keep *)
-  wire [      15:0] hi_plus3 = hi_plus2_reg + 16'd1;
+  wire [31:0] lo_inc = lo_next_reg + 32'd1;
   (* keep *)
-  wire [      15:0] hi_minus3 = hi_minus2_reg - 16'd1;
+  wire [15:0] hi_plus3 = hi_plus2_reg + 16'd1;
   (* keep *)
-  wire [      32:0] step_sum = {1'b0, tick_lo_reg} + {1'b0, shd_step} + 33'd1;
+  wire [15:0] hi_minus3 = hi_minus2_reg - 16'd1;
+
+  // step sums lo_next + D and lo_next + D + 1
   (* keep *)
-  wire [      31:0] lo_inc = tick_lo_reg + 32'd1;
-  wire              step_up = !shd_step[`MW_STEP_W-1] && step_sum[32];
-  wire              step_down = shd_step[`MW_STEP_W-1] && !step_sum[32];
-  wire              shift_up = step_now ? step_up : lo_carry;
-  wire              shift_down = step_now && step_down;
+  wire [16:0] step_low0 = {1'b0, lo_next_reg[15:0]} + {1'b0, shd_step[15:0]};
+  (* keep *)
+  wire [16:0] step_low1 = {1'b0, lo_next_reg[15:0]} + {1'b0, shd_step[15:0]} + 17'd1;
+  (* keep *)
+  wire [16:0] step_high0 = {1'b0, lo_next_reg[31:16]} + {1'b0, shd_step[31:16]};
+  (* keep *)
+  wire [16:0] step_high1 = {1'b0, lo_next_reg[31:16]} + {1'b0, shd_step[31:16]} + 17'd1;
+  wire [16:0] step_high = step_low0[16] ? step_high1 : step_high0;
+  wire [31:0] step_lo = {step_high[15:0], step_low0[15:0]};
+  wire [31:0] step_lo_next = {step_low1[16] ? step_high1[15:0] : step_high0[15:0], step_low1[15:0]};
+  wire step_negative = shd_step[`MW_STEP_W-1];
+
+  // high-part move of T + 1 + D: when T + 1 wraps the low part, lo_next is 0
+  // and the low sum cannot carry
+  wire step_up = lo_carry ? !step_negative : (!step_negative && step_high[16]);
+  wire step_down = !lo_carry && step_negative && !step_high[16];
+  wire shift_up = step_now ? step_up : lo_carry;
+  wire shift_down = step_now && step_down;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tick_lo_reg   <= 32'd0;
+      lo_next_reg   <= 32'd1;
       tick_hi_reg   <= 16'd0;
       hi_plus_reg   <= 16'd1;
       hi_minus_reg  <= 16'hffff;
       hi_plus2_reg  <= 16'd2;
       hi_minus2_reg <= 16'hfffe;
     end else begin
-      tick_lo_reg <= step_now ? step_sum[31:0] : lo_inc;
+      tick_lo_reg <= step_now ? step_lo : lo_next_reg;
+      lo_next_reg <= step_now ? step_lo_next : lo_inc;
       if (shift_up) begin
         tick_hi_reg   <= hi_plus_reg;
         hi_plus_reg   <= hi_plus2_reg;
@@ -290,7 +309,17 @@ module mw_timebase (
   wire [DIST_W-1:0] step_ext = {{(DIST_W - `MW_STEP_W) {shd_step[`MW_STEP_W-1]}}, shd_step};
   // both sums are formed ahead of the compare so that it only selects
   wire [DIST_W-1:0] dist_down = dist_reg - {{(DIST_W - 1) {1'b0}}, 1'b1};
-  wire [DIST_W-1:0] dist_step = dist_reg + ~step_ext;
+  // dist - 1 - D as a carry-select sum of a 17-bit and a 16-bit half
+  wire [DIST_W-1:0] step_not = ~step_ext;
+  (* keep *)
+  wire [17:0] dist_step_low = {1'b0, dist_reg[16:0]} + {1'b0, step_not[16:0]};
+  (* keep *)
+  wire [15:0] dist_step_high0 = dist_reg[DIST_W-1:17] + step_not[DIST_W-1:17];
+  (* keep *)
+  wire [15:0] dist_step_high1 = dist_reg[DIST_W-1:17] + step_not[DIST_W-1:17] + 16'd1;
+  wire [DIST_W-1:0] dist_step = {
+    dist_step_low[17] ? dist_step_high1 : dist_step_high0, dist_step_low[16:0]
+  };
   wire [DIST_W-1:0] dist_count = step_now ? dist_step : dist_down;
   wire [DIST_W-1:0] dist_advance = dist_reg + {{(DIST_W - PTICK_W) {1'b0}}, period_ticks_m1_reg};
   wire [32:0] bnd_lo_sum = {1'b0, bnd_lo_reg} + {{(33 - PTICK_W) {1'b0}}, period_ticks_reg};
@@ -379,25 +408,36 @@ module mw_timebase (
   assign epoch_stb = epoch_fire;
   assign epoch_count = epoch_count_reg;
 
-  // kept loop outputs, corrected by each step
+  // kept loop outputs, corrected by each step; the correction is added in
+  // the clock after the step from a local copy of D, which is early enough
+  // because no target forms before the schedule settles again
   reg  [`MW_BIAS_W-1:0] bias_reg;
   reg  [`MW_RATE_W-1:0] rate_reg;
   reg                   hold_reg;
+  reg                   bias_fix_reg;
+  reg  [`MW_STEP_W-1:0] bias_step_reg;
 
-  wire [          31:0] disc_bias_stepped = disc_bias[63:32] + shd_step;
-  wire [          31:0] bias_stepped = bias_reg[63:32] + shd_step;
+  wire [          31:0] bias_stepped = bias_reg[63:32] + bias_step_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      bias_reg <= {`MW_BIAS_W{1'b0}};
-      rate_reg <= {`MW_RATE_W{1'b0}};
-      hold_reg <= 1'b0;
-    end else if (disc_done) begin
-      bias_reg <= {step_now ? disc_bias_stepped : disc_bias[63:32], disc_bias[31:0]};
-      rate_reg <= disc_rate;
-      hold_reg <= disc_holdover;
-    end else if (step_now) begin
-      bias_reg[63:32] <= bias_stepped;
+      bias_reg      <= {`MW_BIAS_W{1'b0}};
+      rate_reg      <= {`MW_RATE_W{1'b0}};
+      hold_reg      <= 1'b0;
+      bias_fix_reg  <= 1'b0;
+      bias_step_reg <= {`MW_STEP_W{1'b0}};
+    end else begin
+      bias_fix_reg <= step_now;
+      if (step_now) begin
+        bias_step_reg <= shd_step;
+      end
+      if (disc_done) begin
+        bias_reg <= disc_bias;
+        rate_reg <= disc_rate;
+        hold_reg <= disc_holdover;
+      end else if (bias_fix_reg) begin
+        bias_reg[63:32] <= bias_stepped;
+      end
     end
   end
 
