@@ -18,7 +18,8 @@ enum { OUT_DUMP, OUT_START_ERR, OUT_DEADLINE, OUT_OVERRUN, OUT_HO_DROP, OUT_LATC
 
 static const int carrier_cos[8] = {2, 1, -1, -2, -2, -1, 1, 2};
 static const int carrier_sin[8] = {1, 2, 2, 1, -1, -2, -2, -1};
-static const int replica[3][3] = {{0, 0, -1}, {1, 0, 0}, {1, 1, 0}};
+/* early, prompt and late chip offsets for dither positions -1 to 2 */
+static const int replica[4][3] = {{0, -1, -1}, {0, 0, -1}, {1, 0, 0}, {1, 1, 0}};
 
 typedef struct {
   int mode;
@@ -309,12 +310,14 @@ static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch) {
 
     /* replica */
     {
-      uint32_t dc = c->R & 0xffu;
-      uint32_t dk = (c->R >> 16) & 0xffu;
-      int j = (int)((((c->P >> 21) + dc) >> 8) & 7u);
-      int h = (int)(((c->F >> 20) + dk) >> 11);
+      /* centred dither: odd values from -255 to +255 */
+      int dc = (int)(c->R & 0xffu);
+      int dk = (int)((c->R >> 16) & 0xffu);
+      int j = (((int)(c->P >> 20) + 2 * dc - 255) & 4095) >> 9;
+      int v = (int)(c->F >> 19) + 2 * dk - 255;
+      int h = v < 0 ? -1 : v / 4096;
       for (int k = 0; k < 3; k++) {
-        int chip = 1 - 2 * chip_of(ch, c->K + replica[h][k]);
+        int chip = 1 - 2 * chip_of(ch, c->K + replica[h + 1][k]);
         c->sums[2 * k] += x * carrier_cos[j] * chip;
         c->sums[2 * k + 1] += -x * carrier_sin[j] * chip;
       }

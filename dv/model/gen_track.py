@@ -745,7 +745,7 @@ SCENARIOS = dict(ackmeet=(scenario_ackmeet, 4 * 16368),
                  overrun=(scenario_overrun, 3 * 16368 + 400),
                  meet=(scenario_meet, 4 * 16368 + 400),
                  basic=(scenario_basic, 3 * 16368 + 800),
-                 wrap=(scenario_wrap, 16368 + 2500),
+                 wrap=(scenario_wrap, 2 * 16368 + 2500),
                  lowdop=(scenario_lowdop, 4 * 16368 + 600),
                  aid=(scenario_aid, 3 * 16368 + 400),
                  txc=(scenario_txc, 3 * 16368 + 500),
@@ -777,7 +777,7 @@ def main():
     if name == "wrap":
         # every replica position must meet the code wrap and a word boundary
         for chip in (1022, 0, 31, 32, 991, 992):
-            for h in range(3):
+            for h in range(-1, 3):
                 if not run.bank.positions.get((chip, h)):
                     sys.exit(f"wrap scenario missed chip {chip} with dither position {h}")
     if run.second_pass is not None:

@@ -14,7 +14,7 @@ SIN = (1, 2, 2, 1, -1, -2, -2, -1)
 IDLE, WAITING, RUNNING = 0, 1, 2
 
 # replica chip offsets from K per dither position h: early, prompt, late
-REPLICA = ((0, 0, -1), (1, 0, 0), (1, 1, 0))
+REPLICA = {-1: (0, -1, -1), 0: (0, 0, -1), 1: (1, 0, 0), 2: (1, 1, 0)}
 
 
 def lfsr_seed(ch):
@@ -163,8 +163,9 @@ class TrackBank:
             R = channel.R
             dc = R & 0xFF
             dk = (R >> 16) & 0xFF
-            j = (((channel.P >> 21) + dc) >> 8) & 7
-            h = ((channel.F >> 20) + dk) >> 11
+            # centred dither: odd values from -255 to +255
+            j = (((channel.P >> 20) + 2 * dc - 255) % 4096) >> 9
+            h = ((channel.F >> 19) + 2 * dk - 255) // 4096
             offsets = REPLICA[h]
             if (channel.K & 31) in (0, 30, 31) or channel.K == CHIPS - 1:
                 key = (channel.K, h)
