@@ -440,6 +440,8 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
   /* records of clock c - 2 */
   if (host->valid && host->due != clock_count) host->valid = 0;
   if (handover->valid && handover->due != clock_count) handover->valid = 0;
+  /* a record for a disabled channel, or above channel 11, is ignored before anything else */
+  if (handover->valid && (handover->ch >= NCH || !((enable_mask >> handover->ch) & 1))) handover->valid = 0;
   if (handover->valid) {
     int ch = handover->ch;
     int waiting_host = ch < NCH && channels[ch].mode == WAITING && channels[ch].waiting_host;

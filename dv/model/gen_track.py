@@ -160,6 +160,9 @@ class Run:
                 decisions = []
                 for record in starts_now:
                     ch = record["ch"]
+                    # a record for a disabled channel, or above channel 11, is ignored before anything else
+                    if ch >= bank_model.NCH or not (bank.enable >> ch) & 1:
+                        continue
                     if record["source"] == "handover":
                         waiting_host = (ch < bank_model.NCH and
                                         bank.channels[ch].mode == bank_model.WAITING and
@@ -473,6 +476,13 @@ def scenario_restart(run):
     # start record to a channel whose enable is low: ignored without an event
     run.add(142, 0, EV_ENABLE, 0xFFF & ~(1 << 4))
     run.start(143, 1, 4, 0x40000000, 0x10000000, 5, 0, 1000, run.tick_of(200, 0))
+    # a handover beside that host record is still dropped; alone, or above channel 11, it is ignored
+    run.start(143, 1, 4, 0x40000000, 0x10000000, 5, 0, 1000, run.tick_of(210, 0), handover=True)
+    run.start(142, 2, 4, 0x40000000, 0x10000000, 5, 0, 1000, run.tick_of(220, 0), handover=True)
+    run.start(145, 2, 14, 0x40000000, 0x10000000, 5, 0, 1000, run.tick_of(230, 0), handover=True)
+    # a host record rejected for its start tick still drops a handover of the same clock
+    run.start(146, 0, 11, 0x40000000, 0x10000000, 5, 0, 1000, run.tick_of(100, 0))
+    run.start(146, 0, 11, 0x40000000, 0x10000000, 5, 0, 1000, run.tick_of(5000, 0), handover=True)
     run.add(144, 0, EV_ENABLE, 0xFFF)
     # handover and host start in one clock, and a handover while a host start waits
     run.start(150, 0, 5, 0x40000000, 0x10000000, 9, 0, 1000, run.tick_of(900, 0))
