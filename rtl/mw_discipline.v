@@ -62,13 +62,19 @@ module mw_discipline (
   localparam WORD_W = 34;
   localparam MANT_W = 27;
 
-  localparam [W-1:0] RATE_IN_MAX = {{(W - 47) {1'b0}}, {47{1'b1}}};
   localparam [W-1:0] BSS_MAX = {{(W - 47) {1'b0}}, {47{1'b1}}};
 
   localparam OP_ADD = 2'd0;
   localparam OP_SUB = 2'd1;
-  localparam OP_MUL = 2'd2;
   localparam OP_RND = 2'd3;
+
+  // arithmetic request kinds
+  localparam KIND_ALU = 3'd0;
+  localparam KIND_GAIN = 3'd1;
+  localparam KIND_DRIFT = 3'd2;
+  localparam KIND_RATE = 3'd3;
+  localparam KIND_FILT = 3'd4;
+  localparam KIND_DIV = 3'd5;
 
   // sequencer steps
   localparam PC_IDLE = 6'd0;
@@ -106,50 +112,28 @@ module mw_discipline (
   localparam PC_LP_COMMIT = 6'd32;
   localparam PC_CLAMP = 6'd33;
   localparam PC_BOOK = 6'd34;
-  localparam PC_LP_KEEP = 6'd35;
   localparam PC_IREF = 6'd36;
   localparam PC_IR_RND = 6'd37;
   localparam PC_IR_ADD = 6'd38;
   localparam PC_IR_BOUND = 6'd39;
-  localparam PC_GM_LO = 6'd40;
-  localparam PC_GM_HI = 6'd41;
-  localparam PC_GM_ADD = 6'd42;
-  localparam PC_GM_RND = 6'd43;
-  localparam PC_DP_LO = 6'd44;
-  localparam PC_DP_HI = 6'd45;
-  localparam PC_DP_ADD = 6'd46;
+  localparam PC_BSS_DP = 6'd40;
+  localparam PC_RT_RATE = 6'd41;
+  localparam PC_AVG_FILT = 6'd42;
+  localparam PC_LP_INC = 6'd43;
+  localparam PC_LP_HOLD_DP = 6'd44;
+  localparam PC_DR_RATE = 6'd45;
+  localparam PC_IR_DP = 6'd46;
   localparam PC_LP_WORD_HI = 6'd47;
-  localparam PC_RA_ABS = 6'd48;
-  localparam PC_RA_DIV = 6'd49;
-  localparam PC_RA_INC = 6'd50;
-  localparam PC_RA_NEG = 6'd51;
-  localparam PC_FI_SUB = 6'd52;
-  localparam PC_FI_RND = 6'd53;
-  localparam PC_FI_ADD = 6'd54;
 
-  // filter operands
-  localparam FILT_RATE = 2'd0;
-  localparam FILT_AVG = 2'd1;
-  localparam FILT_DRIFT = 2'd2;
-
-  // active and waiting copies of the shadow registers
-  reg  [    `MW_STEER_W-1:0] steer_reg;
-  reg  [     `MW_GAIN_W-1:0] kp_reg;
-  reg  [     `MW_GAIN_W-1:0] ki_reg;
-  reg  [    `MW_SHIFT_W-1:0] avg_shift_reg;
-  reg  [    `MW_SHIFT_W-1:0] rate_shift_reg;
-  reg  [    `MW_SHIFT_W-1:0] drift_shift_reg;
-  reg                        preset_arm_reg;
-  reg  [     `MW_BIAS_W-1:0] preset_reg;
-  reg                        wait_valid_reg;
-  reg  [    `MW_STEER_W-1:0] wait_steer_reg;
-  reg  [     `MW_GAIN_W-1:0] wait_kp_reg;
-  reg  [     `MW_GAIN_W-1:0] wait_ki_reg;
-  reg  [    `MW_SHIFT_W-1:0] wait_avg_shift_reg;
-  reg  [    `MW_SHIFT_W-1:0] wait_rate_shift_reg;
-  reg  [    `MW_SHIFT_W-1:0] wait_drift_shift_reg;
-  reg                        wait_preset_arm_reg;
-  reg  [     `MW_BIAS_W-1:0] wait_preset_reg;
+  // active copies of the shadow registers
+  wire [    `MW_STEER_W-1:0] steer;
+  wire [     `MW_GAIN_W-1:0] kp;
+  wire [     `MW_GAIN_W-1:0] ki;
+  wire [    `MW_SHIFT_W-1:0] avg_shift;
+  wire [    `MW_SHIFT_W-1:0] rate_shift;
+  wire [    `MW_SHIFT_W-1:0] drift_shift;
+  wire                       preset_armed;
+  wire [     `MW_BIAS_W-1:0] preset;
 
   // loop state
   reg  [     `MW_BIAS_W-1:0] integ_reg;
@@ -164,22 +148,19 @@ module mw_discipline (
   reg  [     `MW_BIAS_W-1:0] pterm_reg;
   reg  [     `MW_BIAS_W-1:0] u_reg;
   reg  [     `MW_BIAS_W-1:0] gm_keep_reg;
+  reg  [     `MW_BIAS_W-1:0] gm_x_reg;
   reg  [              W-1:0] tmp_reg;
-  reg  [     `MW_BIAS_W-1:0] hi_part_reg;
   reg  [         WORD_W-1:0] word_reg;
   reg  [      `MW_DAC_W-1:0] dac_word_reg;
+  reg  [     `MW_BIAS_W-1:0] iref_reg;
 
   // control
   reg  [                5:0] pc_reg;
   reg                        early_reg;
-  reg                        word_carry_reg;
-  reg  [                5:0] ret_reg;
   reg                        issued_reg;
-  reg  [     `MW_GAIN_W-1:0] gm_gain_reg;
-  reg  [     `MW_BIAS_W-1:0] gm_x_reg;
-  reg  [                1:0] filt_sel_reg;
   reg                        neg_reg;
   reg                        refused_reg;
+  reg                        word_carry_reg;
   reg                        valid_reg;
   reg  [`MW_PERIOD_MS_W-1:0] period_reg;
   reg  [`MW_PERIOD_MS_W-1:0] period_prev_reg;
@@ -196,13 +177,16 @@ module mw_discipline (
   reg                        word_run_reg;
   reg  [     `MW_STEP_W-1:0] step_acc_reg;
   reg                        step_d1_reg;
-  reg  [               31:0] quiet_reg;
-  reg  [     `MW_BIAS_W-1:0] iref_reg;
-  reg                        entry_reg;
   reg  [     `MW_STEP_W-1:0] step_d1_ticks_reg;
+  reg  [               31:0] quiet_reg;
+  reg                        entry_reg;
   reg  [      `MW_DAC_W-1:0] center_reg;
   reg  [      `MW_DAC_W-1:0] min_reg;
   reg  [      `MW_DAC_W-1:0] max_reg;
+  reg  [          LIM_W-1:0] lim_hi_reg;
+  reg  [          LIM_W-1:0] lim_lo_reg;
+
+  // results
   reg                        done_reg;
   reg                        dac_valid_reg;
   reg                        sat_hi_reg;
@@ -211,54 +195,53 @@ module mw_discipline (
   reg                        clamp_reg;
   reg                        hold_evt_reg;
   reg                        auto_evt_reg;
-  reg  [          LIM_W-1:0] lim_hi_reg;
-  reg  [          LIM_W-1:0] lim_lo_reg;
 
-  // shared arithmetic
-  reg                        alu_start;
-  reg  [                1:0] alu_op;
-  reg  [              W-1:0] alu_a;
-  reg  [              W-1:0] alu_b;
-  reg  [                6:0] alu_shift;
-  wire                       alu_done;
-  wire [              W-1:0] alu_result;
-
-  reg                        div_start;
-  reg  [              W-1:0] div_numer;
-  reg  [               31:0] div_denom;
-  // the divider is only started from an idle step, so its busy flag is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                       div_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                       div_done;
-  wire [              W-1:0] div_quot;
-  wire [               31:0] div_rem;
-
-  mw_sol_alu u_alu (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .start (alu_start),
-      .op    (alu_op),
-      .a     (alu_a),
-      .b     (alu_b),
-      .shift (alu_shift),
-      .done  (alu_done),
-      .result(alu_result)
+  mw_disc_shadow u_shadow (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .edge_stb       (edge_stb),
+      .shd_steer      (shd_steer),
+      .shd_kp         (shd_kp),
+      .shd_ki         (shd_ki),
+      .shd_avg_shift  (shd_avg_shift),
+      .shd_rate_shift (shd_rate_shift),
+      .shd_drift_shift(shd_drift_shift),
+      .shd_preset     (shd_preset),
+      .shd_preset_arm (shd_preset_arm),
+      .apply          ((pc_reg == PC_IDLE) && sol_done),
+      .preset_take    ((pc_reg == PC_PRESET) && preset_armed),
+      .steer          (steer),
+      .kp             (kp),
+      .ki             (ki),
+      .avg_shift      (avg_shift),
+      .rate_shift     (rate_shift),
+      .drift_shift    (drift_shift),
+      .preset_arm     (preset_armed),
+      .preset         (preset)
   );
 
-  mw_div_iter #(
-      .NUM_W(W),
-      .DEN_W(32)
-  ) u_div (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .start(div_start),
-      .numer(div_numer),
-      .denom(div_denom),
-      .busy (div_busy),
-      .done (div_done),
-      .quot (div_quot),
-      .rem  (div_rem)
+  // shared arithmetic
+  reg          math_start;
+  reg  [  2:0] math_kind;
+  reg  [  1:0] math_op;
+  reg  [W-1:0] math_a;
+  reg  [W-1:0] math_b;
+  reg  [  6:0] math_shift;
+  wire         math_done;
+  wire [W-1:0] math_result;
+
+  mw_disc_math u_math (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .start (math_start),
+      .kind  (math_kind),
+      .op    (math_op),
+      .a     (math_a),
+      .b     (math_b),
+      .shift (math_shift),
+      .period(period_reg),
+      .done  (math_done),
+      .result(math_result)
   );
 
   // aid words
@@ -279,18 +262,10 @@ module mw_discipline (
       .sent_word      (sent_word)
   );
 
-  // sign extension and gain fields
   function [W-1:0] sext;
     input [`MW_BIAS_W-1:0] value;
     begin
       sext = {{(W - `MW_BIAS_W) {value[`MW_BIAS_W-1]}}, value};
-    end
-  endfunction
-
-  function [32:0] gain_mant;
-    input [`MW_GAIN_W-1:0] gain;
-    begin
-      gain_mant = {{(33 - MANT_W) {gain[MANT_W-1]}}, gain[MANT_W-1:0]};
     end
   endfunction
 
@@ -305,7 +280,7 @@ module mw_discipline (
   endfunction
 
   // integrator bound from the registered limits
-  wire [W-1:0] bound_in = (pc_reg == PC_PRESET) ? sext(preset_reg) : tmp_reg;
+  wire [W-1:0] bound_in = (pc_reg == PC_PRESET) ? sext(preset) : tmp_reg;
   wire bound_fits = (bound_in[W-1:53] == {(W - 53) {bound_in[53]}});
   wire [21:0] bound_top = bound_in[53:32];
   wire [21:0] lim_hi_ext = {lim_hi_reg[LIM_W-1], lim_hi_reg};
@@ -327,27 +302,22 @@ module mw_discipline (
       drift_below ? {{12{1'b1}}, 51'd0, 1'b1} : tmp_reg[63:0];
 
   // epoch decisions
-  wire steering = (steer_reg == `MW_STEER_NORMAL);
+  wire steering = (steer == `MW_STEER_NORMAL);
   wire [`MW_HOLD_N_W-1:0] miss_next = (miss_reg == {`MW_HOLD_N_W{1'b1}}) ? miss_reg :
       miss_reg + 1'b1;
   wire auto_enter = steering && !valid_reg && (cfg_hold_n != {`MW_HOLD_N_W{1'b0}}) &&
       (miss_next >= cfg_hold_n) && !auto_reg;
   wire auto_next = steering && !valid_reg && (auto_reg || auto_enter);
-  wire hold_next = (steer_reg == `MW_STEER_HOLDOVER) || auto_next;
-  wire measure_next = steer_reg[1];
+  wire hold_next = (steer == `MW_STEER_HOLDOVER) || auto_next;
+  wire measure_next = steer[1];
   wire same_period = valid_prev_reg && (period_reg == period_prev_reg);
-  wire [MANT_W-1:0] ki_mant = ki_reg[MANT_W-1:0];
+  wire [MANT_W-1:0] ki_mant = ki[MANT_W-1:0];
 
   // drift learning rests for 2^DRIFT_SHIFT steering epochs after a loop event
-  wire [31:0] quiet_start = 32'd1 << drift_shift_reg;
+  wire [31:0] quiet_start = 32'd1 << drift_shift;
 
-  // magnitude limits, operands known to be non-negative
-  wire rate_in_over = (tmp_reg[W-1:47] != {(W - 47) {1'b0}});
-  wire bss_over = rate_in_over;
-
-  // rounding of a quotient against the period
-  wire [32:0] rem_twice = {div_rem, 1'b0};
-  wire rate_round_up = (rem_twice >= {{(33 - `MW_PERIOD_MS_W) {1'b0}}, period_reg});
+  // magnitude limit of the steady bias, operand known to be non-negative
+  wire bss_over = (tmp_reg[W-1:47] != {(W - 47) {1'b0}});
 
   // dac word against the limits
   wire [WORD_W-1:0] dac_max_ext = {{(WORD_W - `MW_DAC_W) {1'b0}}, max_reg};
@@ -357,279 +327,186 @@ module mw_discipline (
   wire inc_pos = !inc_reg[63] && (inc_reg != 64'd0);
   wire inc_neg = inc_reg[63];
 
-  // filter operand
-  reg [`MW_BIAS_W-1:0] filt_value;
-  reg [`MW_SHIFT_W-1:0] filt_shift;
-  always @* begin
-    case (filt_sel_reg)
-      FILT_AVG: begin
-        filt_value = bavg_reg;
-        filt_shift = avg_shift_reg;
-      end
-      FILT_DRIFT: begin
-        filt_value = drift_reg;
-        filt_shift = drift_shift_reg;
-      end
-      default: begin
-        filt_value = rate_reg;
-        filt_shift = rate_shift_reg;
-      end
-    endcase
-  end
-
-  // step of the current clock
-
   // arithmetic requests of each step
   always @* begin
-    alu_start = 1'b0;
-    alu_op    = OP_ADD;
-    alu_a     = tmp_reg;
-    alu_b     = {W{1'b0}};
-    alu_shift = 7'd0;
-    div_start = 1'b0;
-    div_numer = tmp_reg;
-    div_denom = {{(32 - `MW_PERIOD_MS_W) {1'b0}}, period_reg};
+    math_start = !issued_reg;
+    math_kind  = KIND_ALU;
+    math_op    = OP_ADD;
+    math_a     = tmp_reg;
+    math_b     = {W{1'b0}};
+    math_shift = 7'd0;
     case (pc_reg)
-      PC_BSS_ABS, PC_BSS_NEG, PC_RA_ABS, PC_RA_NEG: begin
-        alu_start = !issued_reg && (tmp_reg[W-1] || (pc_reg == PC_BSS_NEG) || (pc_reg == PC_RA_NEG));
-        alu_op = OP_SUB;
-        alu_a = {W{1'b0}};
-        alu_b = tmp_reg;
+      PC_BSS_DP, PC_LP_HOLD_DP, PC_IR_DP: begin
+        math_kind = KIND_DRIFT;
+        math_a    = sext(drift_reg);
+      end
+      PC_BSS_ABS, PC_BSS_NEG: begin
+        math_start = !issued_reg && (tmp_reg[W-1] || (pc_reg == PC_BSS_NEG));
+        math_op    = OP_SUB;
+        math_a     = {W{1'b0}};
+        math_b     = tmp_reg;
       end
       PC_BSS_DIV: begin
-        div_start = !issued_reg;
-        div_numer = tmp_reg << ki_reg[31:27];
-        div_denom = {{(32 - MANT_W) {1'b0}}, ki_mag_reg};
+        math_kind = KIND_DIV;
+        math_a    = tmp_reg << ki[31:27];
+        math_b    = {{(W - MANT_W) {1'b0}}, ki_mag_reg};
       end
       PC_BSS_RND: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_RND;
-        alu_a     = div_quot;
-        alu_shift = 7'd8;
+        math_op    = OP_RND;
+        math_shift = 7'd8;
+      end
+      PC_TR_GOLD: begin
+        math_kind = KIND_GAIN;
+        math_a    = {{(W - `MW_GAIN_W) {1'b0}}, kpeff_reg};
+        math_b    = sext(x_reg);
+      end
+      PC_TR_GNEW: begin
+        math_kind = KIND_GAIN;
+        math_a    = {{(W - `MW_GAIN_W) {1'b0}}, kpeff_new_reg};
+        math_b    = sext(x_reg);
       end
       PC_TR_SUB: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_SUB;
-        alu_a     = sext(gm_keep_reg);
-        alu_b     = sext(gm_x_reg);
+        math_op = OP_SUB;
+        math_a  = sext(gm_keep_reg);
+        math_b  = sext(gm_x_reg);
       end
       PC_TR_ADD: begin
-        alu_start = !issued_reg;
-        alu_a     = entry_reg ? sext(iref_reg) : sext(integ_reg);
-        alu_b     = tmp_reg;
+        math_a = entry_reg ? sext(iref_reg) : sext(integ_reg);
+        math_b = tmp_reg;
       end
-      PC_IR_RND: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_RND;
-        alu_shift = 7'd16;
+      PC_IR_RND, PC_LP_HOLD: begin
+        math_op    = OP_RND;
+        math_shift = 7'd16;
       end
       PC_IR_ADD: begin
-        alu_start = !issued_reg;
-        alu_a     = sext(iref_reg);
-        alu_b     = tmp_reg;
+        math_a = sext(iref_reg);
+        math_b = tmp_reg;
       end
       PC_RT_SUB: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_SUB;
-        alu_a     = sext(bin_reg);
-        alu_b     = sext(blast_reg);
+        math_op = OP_SUB;
+        math_a  = sext(bin_reg);
+        math_b  = sext(blast_reg);
+      end
+      PC_RT_RATE, PC_DR_RATE: begin
+        math_kind = KIND_RATE;
+      end
+      PC_RT_FILT: begin
+        math_kind  = KIND_FILT;
+        math_b     = sext(rate_reg);
+        math_shift = {2'b00, rate_shift};
+      end
+      PC_AVG_FILT: begin
+        math_kind  = KIND_FILT;
+        math_b     = sext(bavg_reg);
+        math_shift = {2'b00, avg_shift};
+      end
+      PC_DR_FILT: begin
+        math_kind  = KIND_FILT;
+        math_b     = sext(drift_reg);
+        math_shift = {2'b00, drift_shift};
+      end
+      PC_LP_INC: begin
+        math_kind = KIND_GAIN;
+        math_a    = {{(W - `MW_GAIN_W) {1'b0}}, ki};
+        math_b    = sext(bin_reg);
+      end
+      PC_LP_PTERM: begin
+        math_kind = KIND_GAIN;
+        math_a    = {{(W - `MW_GAIN_W) {1'b0}}, kp};
+        math_b    = sext(bin_reg);
       end
       PC_LP_ADD: begin
-        alu_start = !issued_reg;
-        alu_a     = sext(integ_reg);
-        alu_b     = sext(inc_reg);
-      end
-      PC_LP_HOLD: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_RND;
-        alu_shift = 7'd16;
+        math_a = sext(integ_reg);
+        math_b = sext(inc_reg);
       end
       PC_LP_U: begin
-        alu_start = !issued_reg;
-        alu_a     = sext(pterm_reg);
-        alu_b     = sext(integ_new_reg);
+        math_a = sext(pterm_reg);
+        math_b = sext(integ_new_reg);
       end
       PC_LP_RND: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_RND;
-        alu_a     = sext(u_reg);
-        alu_shift = 7'd32;
+        math_op    = OP_RND;
+        math_a     = sext(u_reg);
+        math_shift = 7'd32;
       end
       PC_LP_DRIFT: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_SUB;
-        alu_a     = sext(integ_new_reg);
-        alu_b     = sext(integ_reg);
-      end
-      PC_GM_LO: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_MUL;
-        alu_a     = {{(W - 33) {1'b0}}, gain_mant(gm_gain_reg)};
-        alu_b     = {{(W - 32) {1'b0}}, gm_x_reg[31:0]};
-      end
-      PC_GM_HI: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_MUL;
-        alu_a     = {{(W - 33) {1'b0}}, gain_mant(gm_gain_reg)};
-        alu_b     = {{(W - 33) {1'b0}}, gm_x_reg[63], gm_x_reg[63:32]};
-      end
-      PC_GM_ADD, PC_DP_ADD: begin
-        alu_start = !issued_reg;
-        alu_a     = {hi_part_reg[63:0], 32'd0};
-        alu_b     = tmp_reg;
-      end
-      PC_GM_RND: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_RND;
-        alu_shift = {2'b00, gm_gain_reg[31:27]} + 7'd8;
-      end
-      PC_DP_LO: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_MUL;
-        alu_a     = {{(W - 32) {1'b0}}, drift_reg[31:0]};
-        alu_b     = {{(W - `MW_PERIOD_MS_W) {1'b0}}, period_reg};
-      end
-      PC_DP_HI: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_MUL;
-        alu_a     = {{(W - 33) {1'b0}}, drift_reg[63], drift_reg[63:32]};
-        alu_b     = {{(W - `MW_PERIOD_MS_W) {1'b0}}, period_reg};
-      end
-      PC_RA_DIV: begin
-        div_start = !issued_reg;
-        div_numer = rate_in_over ? {RATE_IN_MAX[W-17:0], 16'd0} : {tmp_reg[W-17:0], 16'd0};
-      end
-      PC_RA_INC: begin
-        alu_start = !issued_reg;
-        alu_a     = div_quot;
-        alu_b     = {{(W - 1) {1'b0}}, rate_round_up};
-      end
-      PC_FI_SUB: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_SUB;
-        alu_b     = sext(filt_value);
-      end
-      PC_FI_RND: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_RND;
-        alu_shift = {2'b00, filt_shift};
-      end
-      PC_FI_ADD: begin
-        alu_start = !issued_reg;
-        alu_a     = sext(filt_value);
-        alu_b     = tmp_reg;
+        math_op = OP_SUB;
+        math_a  = sext(integ_new_reg);
+        math_b  = sext(integ_reg);
       end
       default: begin
+        math_start = 1'b0;
       end
     endcase
   end
-
-  wire step_done = alu_done || div_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      steer_reg            <= `MW_STEER_NORMAL;
-      kp_reg               <= {`MW_GAIN_W{1'b0}};
-      ki_reg               <= {`MW_GAIN_W{1'b0}};
-      avg_shift_reg        <= {`MW_SHIFT_W{1'b0}};
-      rate_shift_reg       <= {`MW_SHIFT_W{1'b0}};
-      drift_shift_reg      <= {`MW_SHIFT_W{1'b0}};
-      preset_arm_reg       <= 1'b0;
-      preset_reg           <= {`MW_BIAS_W{1'b0}};
-      wait_valid_reg       <= 1'b0;
-      wait_steer_reg       <= `MW_STEER_NORMAL;
-      wait_kp_reg          <= {`MW_GAIN_W{1'b0}};
-      wait_ki_reg          <= {`MW_GAIN_W{1'b0}};
-      wait_avg_shift_reg   <= {`MW_SHIFT_W{1'b0}};
-      wait_rate_shift_reg  <= {`MW_SHIFT_W{1'b0}};
-      wait_drift_shift_reg <= {`MW_SHIFT_W{1'b0}};
-      wait_preset_arm_reg  <= 1'b0;
-      wait_preset_reg      <= {`MW_BIAS_W{1'b0}};
-      integ_reg            <= {`MW_BIAS_W{1'b0}};
-      integ_new_reg        <= {`MW_BIAS_W{1'b0}};
-      drift_reg            <= {`MW_RATE_W{1'b0}};
-      rate_reg             <= {`MW_RATE_W{1'b0}};
-      bavg_reg             <= {`MW_BIAS_W{1'b0}};
-      blast_reg            <= {`MW_BIAS_W{1'b0}};
-      bin_reg              <= {`MW_BIAS_W{1'b0}};
-      x_reg                <= {`MW_BIAS_W{1'b0}};
-      inc_reg              <= {`MW_BIAS_W{1'b0}};
-      pterm_reg            <= {`MW_BIAS_W{1'b0}};
-      u_reg                <= {`MW_BIAS_W{1'b0}};
-      gm_keep_reg          <= {`MW_BIAS_W{1'b0}};
-      tmp_reg              <= {W{1'b0}};
-      hi_part_reg          <= {`MW_BIAS_W{1'b0}};
-      word_reg             <= {WORD_W{1'b0}};
-      dac_word_reg         <= {`MW_DAC_W{1'b0}};
-      pc_reg               <= PC_IDLE;
-      early_reg            <= 1'b1;
-      word_carry_reg       <= 1'b0;
-      ret_reg              <= PC_IDLE;
-      issued_reg           <= 1'b0;
-      gm_gain_reg          <= {`MW_GAIN_W{1'b0}};
-      gm_x_reg             <= {`MW_BIAS_W{1'b0}};
-      filt_sel_reg         <= FILT_RATE;
-      neg_reg              <= 1'b0;
-      refused_reg          <= 1'b0;
-      valid_reg            <= 1'b0;
-      period_reg           <= {`MW_PERIOD_MS_W{1'b0}};
-      period_prev_reg      <= {`MW_PERIOD_MS_W{1'b0}};
-      valid_prev_reg       <= 1'b0;
-      hold_reg             <= 1'b0;
-      hold_new_reg         <= 1'b0;
-      measure_reg          <= 1'b0;
-      auto_reg             <= 1'b0;
-      miss_reg             <= {`MW_HOLD_N_W{1'b0}};
-      kpeff_reg            <= {`MW_GAIN_W{1'b0}};
-      kpeff_new_reg        <= {`MW_GAIN_W{1'b0}};
-      ki_mag_reg           <= {MANT_W{1'b0}};
-      avg_init_reg         <= 1'b0;
-      word_run_reg         <= 1'b0;
-      step_acc_reg         <= {`MW_STEP_W{1'b0}};
-      step_d1_reg          <= 1'b0;
-      quiet_reg            <= 32'd0;
-      iref_reg             <= {`MW_BIAS_W{1'b0}};
-      entry_reg            <= 1'b0;
-      step_d1_ticks_reg    <= {`MW_STEP_W{1'b0}};
-      center_reg           <= `MW_RST_DAC_CENTER;
-      min_reg              <= `MW_RST_DAC_MIN;
-      max_reg              <= `MW_RST_DAC_MAX;
-      done_reg             <= 1'b0;
-      dac_valid_reg        <= 1'b0;
-      sat_hi_reg           <= 1'b0;
-      sat_lo_reg           <= 1'b0;
-      sat_evt_reg          <= 1'b0;
-      clamp_reg            <= 1'b0;
-      hold_evt_reg         <= 1'b0;
-      auto_evt_reg         <= 1'b0;
-      lim_hi_reg           <= {LIM_W{1'b0}};
-      lim_lo_reg           <= {LIM_W{1'b0}};
+      integ_reg         <= {`MW_BIAS_W{1'b0}};
+      integ_new_reg     <= {`MW_BIAS_W{1'b0}};
+      drift_reg         <= {`MW_RATE_W{1'b0}};
+      rate_reg          <= {`MW_RATE_W{1'b0}};
+      bavg_reg          <= {`MW_BIAS_W{1'b0}};
+      blast_reg         <= {`MW_BIAS_W{1'b0}};
+      bin_reg           <= {`MW_BIAS_W{1'b0}};
+      x_reg             <= {`MW_BIAS_W{1'b0}};
+      inc_reg           <= {`MW_BIAS_W{1'b0}};
+      pterm_reg         <= {`MW_BIAS_W{1'b0}};
+      u_reg             <= {`MW_BIAS_W{1'b0}};
+      gm_keep_reg       <= {`MW_BIAS_W{1'b0}};
+      gm_x_reg          <= {`MW_BIAS_W{1'b0}};
+      tmp_reg           <= {W{1'b0}};
+      word_reg          <= {WORD_W{1'b0}};
+      dac_word_reg      <= {`MW_DAC_W{1'b0}};
+      iref_reg          <= {`MW_BIAS_W{1'b0}};
+      pc_reg            <= PC_IDLE;
+      early_reg         <= 1'b1;
+      issued_reg        <= 1'b0;
+      neg_reg           <= 1'b0;
+      refused_reg       <= 1'b0;
+      word_carry_reg    <= 1'b0;
+      valid_reg         <= 1'b0;
+      period_reg        <= {`MW_PERIOD_MS_W{1'b0}};
+      period_prev_reg   <= {`MW_PERIOD_MS_W{1'b0}};
+      valid_prev_reg    <= 1'b0;
+      hold_reg          <= 1'b0;
+      hold_new_reg      <= 1'b0;
+      measure_reg       <= 1'b0;
+      auto_reg          <= 1'b0;
+      miss_reg          <= {`MW_HOLD_N_W{1'b0}};
+      kpeff_reg         <= {`MW_GAIN_W{1'b0}};
+      kpeff_new_reg     <= {`MW_GAIN_W{1'b0}};
+      ki_mag_reg        <= {MANT_W{1'b0}};
+      avg_init_reg      <= 1'b0;
+      word_run_reg      <= 1'b0;
+      step_acc_reg      <= {`MW_STEP_W{1'b0}};
+      step_d1_reg       <= 1'b0;
+      step_d1_ticks_reg <= {`MW_STEP_W{1'b0}};
+      quiet_reg         <= 32'd0;
+      entry_reg         <= 1'b0;
+      center_reg        <= `MW_RST_DAC_CENTER;
+      min_reg           <= `MW_RST_DAC_MIN;
+      max_reg           <= `MW_RST_DAC_MAX;
+      lim_hi_reg        <= {LIM_W{1'b0}};
+      lim_lo_reg        <= {LIM_W{1'b0}};
+      done_reg          <= 1'b0;
+      dac_valid_reg     <= 1'b0;
+      sat_hi_reg        <= 1'b0;
+      sat_lo_reg        <= 1'b0;
+      sat_evt_reg       <= 1'b0;
+      clamp_reg         <= 1'b0;
+      hold_evt_reg      <= 1'b0;
+      auto_evt_reg      <= 1'b0;
     end else begin
-      done_reg      <= 1'b0;
-      dac_valid_reg <= 1'b0;
-      sat_evt_reg   <= 1'b0;
-      hold_evt_reg  <= 1'b0;
+      done_reg          <= 1'b0;
+      dac_valid_reg     <= 1'b0;
+      sat_evt_reg       <= 1'b0;
+      hold_evt_reg      <= 1'b0;
 
-      center_reg    <= cfg_dac_center;
-      min_reg       <= cfg_dac_min;
-      max_reg       <= cfg_dac_max;
-      lim_hi_reg    <= {1'b0, max_reg} - {1'b0, center_reg};
-      lim_lo_reg    <= {1'b0, min_reg} - {1'b0, center_reg};
-
-      // shadow copies at the edge
-      if (edge_stb) begin
-        wait_valid_reg       <= 1'b1;
-        wait_steer_reg       <= shd_steer;
-        wait_kp_reg          <= shd_kp;
-        wait_ki_reg          <= shd_ki;
-        wait_avg_shift_reg   <= shd_avg_shift;
-        wait_rate_shift_reg  <= shd_rate_shift;
-        wait_drift_shift_reg <= shd_drift_shift;
-      end
-      if (edge_stb && shd_preset_arm) begin
-        wait_preset_arm_reg <= 1'b1;
-        wait_preset_reg     <= shd_preset;
-      end
+      center_reg        <= cfg_dac_center;
+      min_reg           <= cfg_dac_min;
+      max_reg           <= cfg_dac_max;
+      lim_hi_reg        <= {1'b0, max_reg} - {1'b0, center_reg};
+      lim_lo_reg        <= {1'b0, min_reg} - {1'b0, center_reg};
 
       // time steps are registered first; applied directly up to the decision step, then summed
       step_d1_reg       <= tstep_stb;
@@ -644,38 +521,19 @@ module mw_discipline (
         step_acc_reg <= step_acc_reg + step_d1_ticks_reg;
       end
 
-      if (step_done) begin
+      if (math_done) begin
         issued_reg <= 1'b0;
-      end else if (alu_start || div_start) begin
+      end else if (math_start) begin
         issued_reg <= 1'b1;
       end
 
       case (pc_reg)
         PC_IDLE: begin
           if (sol_done) begin
-            valid_reg      <= sol_valid;
-            bin_reg[31:0]  <= sol_bias[31:0];
-            bin_reg[63:32] <= sol_bias[63:32];
-            period_reg     <= act_period_ms;
-            if (wait_valid_reg && !edge_stb) begin
-              wait_valid_reg <= 1'b0;
-            end
-            if (wait_valid_reg) begin
-              steer_reg       <= wait_steer_reg;
-              kp_reg          <= wait_kp_reg;
-              ki_reg          <= wait_ki_reg;
-              avg_shift_reg   <= wait_avg_shift_reg;
-              rate_shift_reg  <= wait_rate_shift_reg;
-              drift_shift_reg <= wait_drift_shift_reg;
-            end
-            if (wait_preset_arm_reg) begin
-              preset_arm_reg <= 1'b1;
-              preset_reg     <= wait_preset_reg;
-              if (!(edge_stb && shd_preset_arm)) begin
-                wait_preset_arm_reg <= 1'b0;
-              end
-            end
-            pc_reg <= PC_DECIDE;
+            valid_reg  <= sol_valid;
+            bin_reg    <= sol_bias;
+            period_reg <= act_period_ms;
+            pc_reg     <= PC_DECIDE;
           end
         end
 
@@ -693,7 +551,7 @@ module mw_discipline (
           auto_evt_reg  <= auto_enter;
           hold_new_reg  <= hold_next;
           measure_reg   <= measure_next;
-          kpeff_new_reg <= (hold_next || measure_next) ? {`MW_GAIN_W{1'b0}} : kp_reg;
+          kpeff_new_reg <= (hold_next || measure_next) ? {`MW_GAIN_W{1'b0}} : kp;
           ki_mag_reg    <= ki_mant[MANT_W-1] ? (~ki_mant + 1'b1) : ki_mant;
           refused_reg   <= 1'b0;
           word_run_reg  <= 1'b0;
@@ -712,8 +570,7 @@ module mw_discipline (
               x_reg  <= {`MW_BIAS_W{1'b0}};
               pc_reg <= PC_TR_GOLD;
             end else begin
-              ret_reg <= PC_BSS_ABS;
-              pc_reg  <= PC_DP_LO;
+              pc_reg <= PC_BSS_DP;
             end
           end else if (kpeff_new_reg != kpeff_reg) begin
             x_reg  <= blast_reg;
@@ -723,27 +580,36 @@ module mw_discipline (
           end
         end
 
+        // steady bias from the drift
+        PC_BSS_DP: begin
+          if (math_done) begin
+            tmp_reg <= math_result;
+            pc_reg  <= PC_BSS_ABS;
+          end
+        end
+
         PC_BSS_ABS: begin
           if (!issued_reg) begin
             neg_reg <= tmp_reg[W-1] ^ ki_mant[MANT_W-1];
           end
           if (!tmp_reg[W-1] && !issued_reg) begin
             pc_reg <= PC_BSS_DIV;
-          end else if (alu_done) begin
-            tmp_reg <= alu_result;
+          end else if (math_done) begin
+            tmp_reg <= math_result;
             pc_reg  <= PC_BSS_DIV;
           end
         end
 
         PC_BSS_DIV: begin
-          if (div_done) begin
-            pc_reg <= PC_BSS_RND;
+          if (math_done) begin
+            tmp_reg <= math_result;
+            pc_reg  <= PC_BSS_RND;
           end
         end
 
         PC_BSS_RND: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
+          if (math_done) begin
+            tmp_reg <= math_result;
             pc_reg  <= PC_BSS_SAT;
           end
         end
@@ -759,37 +625,36 @@ module mw_discipline (
         end
 
         PC_BSS_NEG: begin
-          if (alu_done) begin
-            x_reg  <= alu_result[63:0];
+          if (math_done) begin
+            x_reg  <= math_result[63:0];
             pc_reg <= PC_TR_GOLD;
           end
         end
 
         PC_TR_GOLD: begin
-          gm_gain_reg <= kpeff_reg;
-          gm_x_reg    <= x_reg;
-          ret_reg     <= PC_TR_GNEW;
-          pc_reg      <= PC_GM_LO;
+          if (math_done) begin
+            gm_keep_reg <= math_result[63:0];
+            pc_reg      <= PC_TR_GNEW;
+          end
         end
 
         PC_TR_GNEW: begin
-          gm_keep_reg <= gm_x_reg;
-          gm_gain_reg <= kpeff_new_reg;
-          gm_x_reg    <= x_reg;
-          ret_reg     <= PC_TR_SUB;
-          pc_reg      <= PC_GM_LO;
+          if (math_done) begin
+            gm_x_reg <= math_result[63:0];
+            pc_reg   <= PC_TR_SUB;
+          end
         end
 
         PC_TR_SUB: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
+          if (math_done) begin
+            tmp_reg <= math_result;
             pc_reg  <= PC_TR_ADD;
           end
         end
 
         PC_TR_ADD: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
+          if (math_done) begin
+            tmp_reg <= math_result;
             pc_reg  <= PC_TR_BOUND;
           end
         end
@@ -800,11 +665,10 @@ module mw_discipline (
         end
 
         PC_PRESET: begin
-          if (preset_arm_reg) begin
-            quiet_reg      <= quiet_start;
-            integ_reg      <= bound_out;
-            iref_reg       <= bound_out;
-            preset_arm_reg <= 1'b0;
+          if (preset_armed) begin
+            quiet_reg <= quiet_start;
+            integ_reg <= bound_out;
+            iref_reg  <= bound_out;
           end
           pc_reg <= PC_MEAS;
         end
@@ -821,17 +685,24 @@ module mw_discipline (
         end
 
         PC_RT_SUB: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            ret_reg <= PC_RT_FILT;
-            pc_reg  <= PC_RA_ABS;
+          if (math_done) begin
+            tmp_reg <= math_result;
+            pc_reg  <= PC_RT_RATE;
+          end
+        end
+
+        PC_RT_RATE: begin
+          if (math_done) begin
+            tmp_reg <= math_result;
+            pc_reg  <= PC_RT_FILT;
           end
         end
 
         PC_RT_FILT: begin
-          filt_sel_reg <= FILT_RATE;
-          ret_reg      <= PC_RT_WRITE;
-          pc_reg       <= PC_FI_SUB;
+          if (math_done) begin
+            tmp_reg <= math_result;
+            pc_reg  <= PC_RT_WRITE;
+          end
         end
 
         PC_RT_WRITE: begin
@@ -845,10 +716,15 @@ module mw_discipline (
             avg_init_reg <= 1'b1;
             pc_reg       <= PC_LOOP;
           end else begin
-            tmp_reg      <= sext(bin_reg);
-            filt_sel_reg <= FILT_AVG;
-            ret_reg      <= PC_AVG_WRITE;
-            pc_reg       <= PC_FI_SUB;
+            tmp_reg <= sext(bin_reg);
+            pc_reg  <= PC_AVG_FILT;
+          end
+        end
+
+        PC_AVG_FILT: begin
+          if (math_done) begin
+            tmp_reg <= math_result;
+            pc_reg  <= PC_AVG_WRITE;
           end
         end
 
@@ -861,41 +737,45 @@ module mw_discipline (
         PC_LOOP: begin
           if (hold_new_reg) begin
             pterm_reg <= {`MW_BIAS_W{1'b0}};
-            ret_reg   <= PC_LP_HOLD;
-            pc_reg    <= PC_DP_LO;
+            pc_reg    <= PC_LP_HOLD_DP;
           end else if (!measure_reg && valid_reg) begin
-            gm_gain_reg <= ki_reg;
-            gm_x_reg    <= bin_reg;
-            ret_reg     <= PC_LP_PTERM;
-            pc_reg      <= PC_GM_LO;
+            pc_reg <= PC_LP_INC;
           end else begin
             pc_reg <= PC_IREF;
           end
         end
 
-        PC_LP_PTERM: begin
-          inc_reg     <= gm_x_reg;
-          gm_gain_reg <= kp_reg;
-          gm_x_reg    <= bin_reg;
-          ret_reg     <= PC_LP_KEEP;
-          pc_reg      <= PC_GM_LO;
+        PC_LP_INC: begin
+          if (math_done) begin
+            inc_reg <= math_result[63:0];
+            pc_reg  <= PC_LP_PTERM;
+          end
         end
 
-        PC_LP_KEEP: begin
-          pterm_reg <= gm_x_reg;
-          pc_reg    <= PC_LP_ADD;
+        PC_LP_PTERM: begin
+          if (math_done) begin
+            pterm_reg <= math_result[63:0];
+            pc_reg    <= PC_LP_ADD;
+          end
+        end
+
+        PC_LP_HOLD_DP: begin
+          if (math_done) begin
+            tmp_reg <= math_result;
+            pc_reg  <= PC_LP_HOLD;
+          end
         end
 
         PC_LP_HOLD: begin
-          if (alu_done) begin
-            inc_reg <= alu_result[63:0];
+          if (math_done) begin
+            inc_reg <= math_result[63:0];
             pc_reg  <= PC_LP_ADD;
           end
         end
 
         PC_LP_ADD: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
+          if (math_done) begin
+            tmp_reg <= math_result;
             pc_reg  <= PC_LP_BOUND;
           end
         end
@@ -906,15 +786,15 @@ module mw_discipline (
         end
 
         PC_LP_U: begin
-          if (alu_done) begin
-            u_reg  <= sat64(alu_result);
+          if (math_done) begin
+            u_reg  <= sat64(math_result);
             pc_reg <= PC_LP_RND;
           end
         end
 
         PC_LP_RND: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
+          if (math_done) begin
+            tmp_reg <= math_result;
             pc_reg  <= PC_LP_WORD;
           end
         end
@@ -945,17 +825,24 @@ module mw_discipline (
         end
 
         PC_LP_DRIFT: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            ret_reg <= PC_DR_FILT;
-            pc_reg  <= PC_RA_ABS;
+          if (math_done) begin
+            tmp_reg <= math_result;
+            pc_reg  <= PC_DR_RATE;
+          end
+        end
+
+        PC_DR_RATE: begin
+          if (math_done) begin
+            tmp_reg <= math_result;
+            pc_reg  <= PC_DR_FILT;
           end
         end
 
         PC_DR_FILT: begin
-          filt_sel_reg <= FILT_DRIFT;
-          ret_reg      <= PC_DR_WRITE;
-          pc_reg       <= PC_FI_SUB;
+          if (math_done) begin
+            tmp_reg <= math_result;
+            pc_reg  <= PC_DR_WRITE;
+          end
         end
 
         PC_DR_WRITE: begin
@@ -989,21 +876,20 @@ module mw_discipline (
             iref_reg <= integ_reg;
             pc_reg   <= PC_BOOK;
           end else begin
-            ret_reg <= PC_IR_RND;
-            pc_reg  <= PC_DP_LO;
+            pc_reg <= PC_IR_DP;
           end
         end
 
-        PC_IR_RND: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= PC_IR_ADD;
+        PC_IR_DP, PC_IR_RND: begin
+          if (math_done) begin
+            tmp_reg <= math_result;
+            pc_reg  <= (pc_reg == PC_IR_DP) ? PC_IR_RND : PC_IR_ADD;
           end
         end
 
         PC_IR_ADD: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
+          if (math_done) begin
+            tmp_reg <= math_result;
             pc_reg  <= PC_IR_BOUND;
           end
         end
@@ -1036,112 +922,6 @@ module mw_discipline (
             sat_evt_reg   <= word_run_reg && clamp_reg;
             early_reg     <= 1'b1;
             pc_reg        <= PC_IDLE;
-          end
-        end
-
-        // gain product: gmul(gm_gain, gm_x) into gm_x
-        PC_GM_LO: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= PC_GM_HI;
-          end
-        end
-
-        PC_GM_HI: begin
-          if (alu_done) begin
-            hi_part_reg <= alu_result[63:0];
-            pc_reg      <= PC_GM_ADD;
-          end
-        end
-
-        PC_GM_ADD: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= PC_GM_RND;
-          end
-        end
-
-        PC_GM_RND: begin
-          if (alu_done) begin
-            gm_x_reg <= sat64(alu_result);
-            pc_reg   <= ret_reg;
-          end
-        end
-
-        // drift times period into tmp
-        PC_DP_LO: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= PC_DP_HI;
-          end
-        end
-
-        PC_DP_HI: begin
-          if (alu_done) begin
-            hi_part_reg <= alu_result[63:0];
-            pc_reg      <= PC_DP_ADD;
-          end
-        end
-
-        PC_DP_ADD: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= ret_reg;
-          end
-        end
-
-        // change per epoch to change per ms, tmp in and out
-        PC_RA_ABS: begin
-          if (!issued_reg) begin
-            neg_reg <= tmp_reg[W-1];
-          end
-          if (!tmp_reg[W-1] && !issued_reg) begin
-            pc_reg <= PC_RA_DIV;
-          end else if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= PC_RA_DIV;
-          end
-        end
-
-        PC_RA_DIV: begin
-          if (div_done) begin
-            pc_reg <= PC_RA_INC;
-          end
-        end
-
-        PC_RA_INC: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= neg_reg ? PC_RA_NEG : ret_reg;
-          end
-        end
-
-        PC_RA_NEG: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= ret_reg;
-          end
-        end
-
-        // filter step: tmp = filt(value, tmp, shift)
-        PC_FI_SUB: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= PC_FI_RND;
-          end
-        end
-
-        PC_FI_RND: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= PC_FI_ADD;
-          end
-        end
-
-        PC_FI_ADD: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= ret_reg;
           end
         end
 
