@@ -749,7 +749,22 @@ def scenario_ackmeet(run):
     return run
 
 
-SCENARIOS = dict(ackmeet=(scenario_ackmeet, 4 * 16368),
+def scenario_long(run):
+    """Twelve periods at Doppler below 200 Hz on four channels, with loop words at every dump."""
+    run.add(0, 1, EV_ENABLE, 0xF)
+    for ch, doppler in enumerate((-150.0, -20.0, 60.0, 190.0)):
+        spec = truth_start(run, ch, 3 + 7 * ch, 400 + 11 * ch, float(run.rng.uniform(0, 1023)), doppler)
+        run.code_write(3 + 7 * ch, 0, ch, spec["code_bits"])
+        launch(run, spec, 250 + 2 * ch, ch)
+    run.update_jitter = 3
+    run.add(5000, 2, EV_AID, 0x2A, 0x0, 700)
+    run.synthesize(list(run.trajectories.values()))
+    epochs(run, 1000, 997)
+    return run
+
+
+SCENARIOS = dict(long=(scenario_long, 12 * 16368 + 600),
+                 ackmeet=(scenario_ackmeet, 4 * 16368),
                  cadence=(scenario_cadence, 2 * 16368 + 500),
                  step=(scenario_step, 2 * 16368),
                  overrun=(scenario_overrun, 3 * 16368 + 400),
