@@ -56,34 +56,24 @@ module mw_time_solution (
 );
 
   localparam W = 96;
-  // |A| stays below 2^84 and the weight sum below 2^20, so the divider is cut to those widths
-  localparam DIV_NUM_W = 84;
-  localparam DIV_DEN_W = 20;
   localparam NCH = `MW_NCH;
   localparam [`MW_CH_W-1:0] LAST_CH = NCH - 1;
 
   localparam OP_ADD = 2'd0;
   localparam OP_SUB = 2'd1;
-  localparam OP_MUL = 2'd2;
   localparam OP_RND = 2'd3;
+
+  // arithmetic request kinds
+  localparam KIND_ALU = 2'd0;
+  localparam KIND_RESID = 2'd1;
+  localparam KIND_WMUL = 2'd2;
+  localparam KIND_MEAN = 2'd3;
 
   // sequencer steps
   localparam PC_IDLE = 6'd0;
   localparam PC_RD_SEL = 6'd1;
   localparam PC_RD_LATCH = 6'd2;
-  localparam PC_RS_N1 = 6'd3;
-  localparam PC_RS_N2 = 6'd4;
-  localparam PC_RS_MUL80 = 6'd5;
-  localparam PC_RS_PR = 6'd6;
-  localparam PC_RS_DT = 6'd7;
-  localparam PC_RS_CLAMP = 6'd8;
-  localparam PC_RS_M2 = 6'd9;
-  localparam PC_RS_RND32 = 6'd10;
-  localparam PC_RS_C1E = 6'd11;
-  localparam PC_RS_M1 = 6'd12;
-  localparam PC_RS_RND16 = 6'd13;
-  localparam PC_RS_RHO = 6'd14;
-  localparam PC_RS_RES = 6'd15;
+  localparam PC_RS = 6'd3;
   localparam PC_RS_NEXT = 6'd16;
   localparam PC_MED = 6'd17;
   localparam PC_RANK = 6'd18;
@@ -110,14 +100,9 @@ module mw_time_solution (
   localparam PC_WM_INIT = 6'd40;
   localparam PC_WM_CH = 6'd41;
   localparam PC_WM_VAL = 6'd42;
-  localparam PC_WM_LO = 6'd43;
-  localparam PC_WM_HI = 6'd44;
-  localparam PC_WM_PROD = 6'd45;
+  localparam PC_WM_MUL = 6'd43;
   localparam PC_WM_ACC = 6'd46;
-  localparam PC_WM_ABS = 6'd47;
-  localparam PC_WM_DIV = 6'd48;
-  localparam PC_WM_RND = 6'd49;
-  localparam PC_WM_NEG = 6'd50;
+  localparam PC_WM_MEAN = 6'd47;
   localparam PC_WM_CORR = 6'd51;
 
   integer                     i;
@@ -169,17 +154,12 @@ module mw_time_solution (
   reg     [   `MW_CHIP_W-1:0] chip_reg;
   reg     [    `MW_NCO_W-1:0] frac_reg;
   reg     [   `MW_TICK_W-1:0] tx_reg;
-  reg     [             31:0] count_reg;
-  reg     [             31:0] dt_reg;
-  reg     [   `MW_BIAS_W-1:0] pr_reg;
   reg     [            W-1:0] tmp_reg;
-  reg     [   `MW_BIAS_W-1:0] hi_part_reg;
   reg     [            W-1:0] acc_reg;
   reg     [             31:0] wsum_reg;
   reg     [   `MW_BIAS_W-1:0] val_reg;
   reg     [          NCH-1:0] wm_mask_reg;
   reg                         wm_prev_reg;
-  reg                         neg_reg;
   reg     [   `MW_BIAS_W-1:0] med_lo_reg;
   reg     [   `MW_BIAS_W-1:0] med_hi_reg;
   reg     [   `MW_BIAS_W-1:0] med_reg;
@@ -241,49 +221,34 @@ module mw_time_solution (
   );
 
   // shared arithmetic
-  reg                  alu_start;
-  reg  [          1:0] alu_op;
-  reg  [        W-1:0] alu_a;
-  reg  [        W-1:0] alu_b;
-  reg  [          6:0] alu_shift;
-  wire                 alu_done;
-  wire [        W-1:0] alu_result;
+  reg          math_start;
+  reg  [  1:0] math_kind;
+  reg  [  1:0] math_op;
+  reg  [W-1:0] math_a;
+  reg  [W-1:0] math_b;
+  reg  [  6:0] math_shift;
+  wire         math_done;
+  wire [W-1:0] math_result;
 
-  reg                  div_start;
-  wire                 div_done;
-  wire [DIV_NUM_W-1:0] div_quot;
-  wire [DIV_DEN_W-1:0] div_rem;
-
-  // the divider is only started from an idle step, so its busy flag is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                 div_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mw_sol_alu u_alu (
+  mw_sol_math u_math (
       .clk   (clk),
       .rst_n (rst_n),
-      .start (alu_start),
-      .op    (alu_op),
-      .a     (alu_a),
-      .b     (alu_b),
-      .shift (alu_shift),
-      .done  (alu_done),
-      .result(alu_result)
-  );
-
-  mw_div_iter #(
-      .NUM_W(DIV_NUM_W),
-      .DEN_W(DIV_DEN_W)
-  ) u_div (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .start(div_start),
-      .numer(acc_reg[DIV_NUM_W-1:0]),
-      .denom(wsum_reg[DIV_DEN_W-1:0]),
-      .busy (div_busy),
-      .done (div_done),
-      .quot (div_quot),
-      .rem  (div_rem)
+      .start (math_start),
+      .kind  (math_kind),
+      .op    (math_op),
+      .a     (math_a),
+      .b     (math_b),
+      .shift (math_shift),
+      .done  (math_done),
+      .result(math_result),
+      .ts    (ts_reg),
+      .chip  (chip_reg),
+      .frac  (frac_reg),
+      .tx    (tx_reg[31:0]),
+      .c0    (sel_c0),
+      .c1    (sel_c1),
+      .c2    (sel_c2),
+      .tref  (sel_tref)
   );
 
   function [W-1:0] sext;
@@ -369,170 +334,84 @@ module mw_time_solution (
   wire [`MW_BIAS_W-1:0] prev_this = prev_res_reg[ch_reg];
   wire [`MW_STEP_W-1:0] step_d1 = step_d1_reg ? step_d1_ticks_reg : {`MW_STEP_W{1'b0}};
   wire final_now = (pc_reg == PC_FINAL) && fix_ok_reg && !tstep_stb && !step_d1_reg;
-  wire round_up = ({{(32 - DIV_DEN_W) {1'b0}}, div_rem, 1'b0} >= {1'b0, wsum_reg});
 
   // arithmetic requests of each step
   always @* begin
-    alu_start = 1'b0;
-    alu_op    = OP_ADD;
-    alu_a     = tmp_reg;
-    alu_b     = {W{1'b0}};
-    alu_shift = 7'd0;
-    div_start = 1'b0;
+    math_start = !issued_reg;
+    math_kind  = KIND_ALU;
+    math_op    = OP_ADD;
+    math_a     = tmp_reg;
+    math_b     = {W{1'b0}};
+    math_shift = 7'd0;
     case (pc_reg)
-      PC_RS_MUL80: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_MUL;
-        alu_a     = {{(W - `MW_NCO_W) {1'b0}}, frac_reg};
-        alu_b     = {{(W - 7) {1'b0}}, 7'd80};
-      end
-      PC_RS_PR: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_SUB;
-        alu_a     = {32'd0, count_reg, 32'd0};
-        alu_b     = tmp_reg;
-      end
-      PC_RS_DT: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_SUB;
-        alu_a     = {{(W - `MW_TICK_W) {1'b0}}, ts_reg};
-        alu_b     = {{(W - `MW_TICK_W) {1'b0}}, sel_tref};
-      end
-      PC_RS_M2: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_MUL;
-        alu_a     = {{(W - 32) {sel_c2[31]}}, sel_c2};
-        alu_b     = {{(W - 32) {dt_reg[31]}}, dt_reg};
-      end
-      PC_RS_RND32: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_RND;
-        alu_shift = 7'd32;
-      end
-      PC_RS_C1E: begin
-        alu_start = !issued_reg;
-        alu_a     = {{(W - 32) {sel_c1[31]}}, sel_c1};
-        alu_b     = tmp_reg;
-      end
-      PC_RS_M1: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_MUL;
-        alu_b     = {{(W - 32) {dt_reg[31]}}, dt_reg};
-      end
-      PC_RS_RND16: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_RND;
-        alu_shift = 7'd16;
-      end
-      PC_RS_RHO: begin
-        alu_start = !issued_reg;
-        alu_a     = sext(sel_c0);
-        alu_b     = tmp_reg;
-      end
-      PC_RS_RES: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_SUB;
-        alu_a     = sext(pr_reg);
-        alu_b     = tmp_reg;
+      PC_RS: begin
+        math_kind = KIND_RESID;
       end
       PC_MED_ADD: begin
-        alu_start = !issued_reg;
-        alu_a     = sext(med_lo_reg);
-        alu_b     = sext(med_hi_reg);
+        math_a = sext(med_lo_reg);
+        math_b = sext(med_hi_reg);
       end
       PC_MED_RND: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_RND;
-        alu_shift = 7'd1;
+        math_op    = OP_RND;
+        math_shift = 7'd1;
       end
       PC_REJ_SUB: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_SUB;
-        alu_a     = sext(res_this);
-        alu_b     = sext(med_reg);
+        math_op = OP_SUB;
+        math_a  = sext(res_this);
+        math_b  = sext(med_reg);
       end
       PC_ST_A: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_SUB;
-        alu_a     = sext(raw_reg);
-        alu_b     = sext(mean_cur_reg);
+        math_op = OP_SUB;
+        math_a  = sext(raw_reg);
+        math_b  = sext(mean_cur_reg);
       end
       PC_ST_B: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_SUB;
-        alu_a     = sext(mean_prev_reg);
-        alu_b     = sext(praw_reg);
+        math_op = OP_SUB;
+        math_a  = sext(mean_prev_reg);
+        math_b  = sext(praw_reg);
       end
       PC_ST_C: begin
-        alu_start = !issued_reg;
-        alu_a     = sext(step_reg);
-        alu_b     = sext(tmp_reg[63:0]);
+        math_a = sext(step_reg);
+        math_b = sext(tmp_reg[63:0]);
       end
       PC_ST_EMPTY: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_SUB;
-        alu_a     = sext(raw_reg);
-        alu_b     = sext(praw_reg);
+        math_op = OP_SUB;
+        math_a  = sext(raw_reg);
+        math_b  = sext(praw_reg);
       end
       PC_SUM: begin
-        alu_start = !issued_reg;
-        alu_a     = sext(toffs_reg);
-        alu_b     = sext(step_reg);
+        math_a = sext(toffs_reg);
+        math_b = sext(step_reg);
       end
       PC_SLEW_OP: begin
-        alu_start = !issued_reg;
-        alu_op    = slew_sub_reg ? OP_SUB : OP_ADD;
-        alu_a     = sext(x_reg);
-        alu_b     = {{(W - 48) {1'b0}}, slew_ext};
+        math_op = slew_sub_reg ? OP_SUB : OP_ADD;
+        math_a  = sext(x_reg);
+        math_b  = {{(W - 48) {1'b0}}, slew_ext};
       end
       PC_BIAS: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_SUB;
-        alu_a     = sext(raw_reg);
-        alu_b     = sext(toffs_new_reg);
+        math_op = OP_SUB;
+        math_a  = sext(raw_reg);
+        math_b  = sext(toffs_new_reg);
       end
-      PC_WM_LO: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_MUL;
-        alu_a     = {{(W - `MW_WEIGHT_W) {1'b0}}, weight_now};
-        alu_b     = {{(W - 32) {1'b0}}, val_reg[31:0]};
-      end
-      PC_WM_HI: begin
-        alu_start = !issued_reg;
-        alu_op    = OP_MUL;
-        alu_a     = {{(W - `MW_WEIGHT_W) {1'b0}}, weight_now};
-        alu_b     = {{(W - 32) {val_reg[63]}}, val_reg[63:32]};
-      end
-      PC_WM_PROD: begin
-        alu_start = !issued_reg;
-        alu_a     = {hi_part_reg, 32'd0};
-        alu_b     = tmp_reg;
+      PC_WM_MUL: begin
+        math_kind = KIND_WMUL;
+        math_a    = {{(W - `MW_WEIGHT_W) {1'b0}}, weight_now};
+        math_b    = sext(val_reg);
       end
       PC_WM_ACC: begin
-        alu_start = !issued_reg;
-        alu_a     = acc_reg;
-        alu_b     = tmp_reg;
+        math_a = acc_reg;
+        math_b = tmp_reg;
       end
-      PC_WM_ABS, PC_WM_NEG: begin
-        alu_start = !issued_reg && ((pc_reg == PC_WM_NEG) || acc_reg[W-1]);
-        alu_op    = OP_SUB;
-        alu_a     = {W{1'b0}};
-        alu_b     = (pc_reg == PC_WM_NEG) ? tmp_reg : acc_reg;
-      end
-      PC_WM_DIV: begin
-        div_start = !issued_reg;
-      end
-      PC_WM_RND: begin
-        alu_start = !issued_reg;
-        alu_a     = {{(W - DIV_NUM_W) {1'b0}}, div_quot};
-        alu_b     = {{(W - 1) {1'b0}}, round_up};
+      PC_WM_MEAN: begin
+        math_kind = KIND_MEAN;
+        math_a    = acc_reg;
+        math_b    = {{(W - 32) {1'b0}}, wsum_reg};
       end
       default: begin
+        math_start = 1'b0;
       end
     endcase
   end
-
-  wire step_done = alu_done || div_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -574,17 +453,12 @@ module mw_time_solution (
       chip_reg            <= {`MW_CHIP_W{1'b0}};
       frac_reg            <= {`MW_NCO_W{1'b0}};
       tx_reg              <= {`MW_TICK_W{1'b0}};
-      count_reg           <= 32'd0;
-      dt_reg              <= 32'd0;
-      pr_reg              <= {`MW_BIAS_W{1'b0}};
       tmp_reg             <= {W{1'b0}};
-      hi_part_reg         <= {`MW_BIAS_W{1'b0}};
       acc_reg             <= {W{1'b0}};
       wsum_reg            <= 32'd0;
       val_reg             <= {`MW_BIAS_W{1'b0}};
       wm_mask_reg         <= {NCH{1'b0}};
       wm_prev_reg         <= 1'b0;
-      neg_reg             <= 1'b0;
       med_lo_reg          <= {`MW_BIAS_W{1'b0}};
       med_hi_reg          <= {`MW_BIAS_W{1'b0}};
       med_reg             <= {`MW_BIAS_W{1'b0}};
@@ -637,9 +511,9 @@ module mw_time_solution (
       bias_fix_reg <= bias_new_reg[63:32] + win_reg;
       fix_ok_reg   <= (pc_reg == PC_FINAL) && !step_d1_reg;
 
-      if (step_done) begin
+      if (math_done) begin
         issued_reg <= 1'b0;
-      end else if (alu_start || div_start) begin
+      end else if (math_start) begin
         issued_reg <= 1'b1;
       end
 
@@ -674,64 +548,16 @@ module mw_time_solution (
           meas_reg[ch_reg]   <= cur_measured;
           elig_reg[ch_reg]   <= cur_eligible;
           if (cur_measured) begin
-            pc_reg <= PC_RS_N1;
+            pc_reg <= PC_RS;
           end else begin
             res_reg[ch_reg] <= {`MW_BIAS_W{1'b0}};
             pc_reg          <= PC_RS_NEXT;
           end
         end
 
-        PC_RS_N1: begin
-          count_reg <= ts_reg[31:0] - tx_reg[31:0];
-          tmp_reg   <= {{(W - 16) {1'b0}}, chip_reg, 6'd0} + {{(W - 14) {1'b0}}, chip_reg, 4'd0};
-          pc_reg    <= PC_RS_N2;
-        end
-
-        PC_RS_N2: begin
-          count_reg <= count_reg - tmp_reg[31:0];
-          pc_reg    <= PC_RS_MUL80;
-        end
-
-        PC_RS_MUL80: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= PC_RS_PR;
-          end
-        end
-
-        PC_RS_PR: begin
-          if (alu_done) begin
-            pr_reg <= alu_result[63:0];
-            pc_reg <= PC_RS_DT;
-          end
-        end
-
-        PC_RS_DT: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= PC_RS_CLAMP;
-          end
-        end
-
-        PC_RS_CLAMP: begin
-          if (tmp_reg[47:31] == {17{tmp_reg[47]}}) begin
-            dt_reg <= tmp_reg[31:0];
-          end else begin
-            dt_reg <= tmp_reg[47] ? 32'h8000_0000 : 32'h7fff_ffff;
-          end
-          pc_reg <= PC_RS_M2;
-        end
-
-        PC_RS_M2, PC_RS_RND32, PC_RS_C1E, PC_RS_M1, PC_RS_RND16, PC_RS_RHO: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= pc_reg + 6'd1;
-          end
-        end
-
-        PC_RS_RES: begin
-          if (alu_done) begin
-            res_reg[ch_reg] <= alu_result[63:0];
+        PC_RS: begin
+          if (math_done) begin
+            res_reg[ch_reg] <= math_result[63:0];
             pc_reg          <= PC_RS_NEXT;
           end
         end
@@ -777,15 +603,15 @@ module mw_time_solution (
         end
 
         PC_MED_ADD: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
+          if (math_done) begin
+            tmp_reg <= math_result;
             pc_reg  <= PC_MED_RND;
           end
         end
 
         PC_MED_RND: begin
-          if (alu_done) begin
-            med_reg <= alu_result[63:0];
+          if (math_done) begin
+            med_reg <= math_result[63:0];
             ch_reg  <= {`MW_CH_W{1'b0}};
             pc_reg  <= PC_REJ;
           end
@@ -802,8 +628,8 @@ module mw_time_solution (
         end
 
         PC_REJ_SUB: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
+          if (math_done) begin
+            tmp_reg <= math_result;
             pc_reg  <= PC_REJ_CHECK;
           end
         end
@@ -875,29 +701,29 @@ module mw_time_solution (
         end
 
         PC_ST_A: begin
-          if (alu_done) begin
-            step_reg <= alu_result[63:0];
+          if (math_done) begin
+            step_reg <= math_result[63:0];
             pc_reg   <= PC_ST_B;
           end
         end
 
         PC_ST_B: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
+          if (math_done) begin
+            tmp_reg <= math_result;
             pc_reg  <= PC_ST_C;
           end
         end
 
         PC_ST_C, PC_ST_EMPTY: begin
-          if (alu_done) begin
-            step_reg <= alu_result[63:0];
+          if (math_done) begin
+            step_reg <= math_result[63:0];
             pc_reg   <= PC_SUM;
           end
         end
 
         PC_SUM: begin
-          if (alu_done) begin
-            x_reg  <= sat64(alu_result);
+          if (math_done) begin
+            x_reg  <= sat64(math_result);
             pc_reg <= PC_SLEW;
           end
         end
@@ -913,15 +739,15 @@ module mw_time_solution (
         end
 
         PC_SLEW_OP: begin
-          if (alu_done) begin
-            toffs_new_reg <= alu_result[63:0];
+          if (math_done) begin
+            toffs_new_reg <= math_result[63:0];
             pc_reg        <= PC_BIAS;
           end
         end
 
         PC_BIAS: begin
-          if (alu_done) begin
-            bias_new_reg <= alu_result[63:0];
+          if (math_done) begin
+            bias_new_reg <= math_result[63:0];
             pc_reg       <= PC_FINAL;
           end
         end
@@ -975,7 +801,7 @@ module mw_time_solution (
           if (wm_mask_reg[ch_reg]) begin
             pc_reg <= PC_WM_VAL;
           end else if (ch_reg == LAST_CH) begin
-            pc_reg <= PC_WM_ABS;
+            pc_reg <= PC_WM_MEAN;
           end else begin
             ch_reg <= ch_reg + 1'b1;
           end
@@ -992,35 +818,21 @@ module mw_time_solution (
             val_reg[63:32] <= val_reg[63:32] + snap_reg;
           end
           wsum_reg <= wsum_reg + {{(32 - `MW_WEIGHT_W) {1'b0}}, weight_now};
-          pc_reg   <= PC_WM_LO;
+          pc_reg   <= PC_WM_MUL;
         end
 
-        PC_WM_LO: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= PC_WM_HI;
-          end
-        end
-
-        PC_WM_HI: begin
-          if (alu_done) begin
-            hi_part_reg <= alu_result[63:0];
-            pc_reg      <= PC_WM_PROD;
-          end
-        end
-
-        PC_WM_PROD: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
+        PC_WM_MUL: begin
+          if (math_done) begin
+            tmp_reg <= math_result;
             pc_reg  <= PC_WM_ACC;
           end
         end
 
         PC_WM_ACC: begin
-          if (alu_done) begin
-            acc_reg <= alu_result;
+          if (math_done) begin
+            acc_reg <= math_result;
             if (ch_reg == LAST_CH) begin
-              pc_reg <= PC_WM_ABS;
+              pc_reg <= PC_WM_MEAN;
             end else begin
               ch_reg <= ch_reg + 1'b1;
               pc_reg <= PC_WM_CH;
@@ -1028,34 +840,9 @@ module mw_time_solution (
           end
         end
 
-        PC_WM_ABS: begin
-          if (!issued_reg) begin
-            neg_reg <= acc_reg[W-1];
-          end
-          if (!acc_reg[W-1] && !issued_reg) begin
-            pc_reg <= PC_WM_DIV;
-          end else if (alu_done) begin
-            acc_reg <= alu_result;
-            pc_reg  <= PC_WM_DIV;
-          end
-        end
-
-        PC_WM_DIV: begin
-          if (div_done) begin
-            pc_reg <= PC_WM_RND;
-          end
-        end
-
-        PC_WM_RND: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
-            pc_reg  <= neg_reg ? PC_WM_NEG : ret_reg;
-          end
-        end
-
-        PC_WM_NEG: begin
-          if (alu_done) begin
-            tmp_reg <= alu_result;
+        PC_WM_MEAN: begin
+          if (math_done) begin
+            tmp_reg <= math_result;
             pc_reg  <= ret_reg;
           end
         end
