@@ -294,9 +294,17 @@ module mw_timebase (
 
   // boundary and distance to it
 
-  // the threshold is below 2^25, so only the low bits need a compare
-  wire dist_short = dist_reg[DIST_W-1] || ((dist_reg[DIST_W-2:QUARTER_W] == {(DIST_W - 1 - QUARTER_W) {1'b0}}) &&
-                                           (dist_reg[QUARTER_W-1:0] < settle_thr_reg));
+  // the threshold is below 2^25, so only the low bits need a compare, which
+  // is split in halves to keep it short ahead of the advance select
+  (* keep *)
+  wire dist_high_less = dist_reg[QUARTER_W-1:13] < settle_thr_reg[QUARTER_W-1:13];
+  (* keep *)
+  wire dist_high_equal = dist_reg[QUARTER_W-1:13] == settle_thr_reg[QUARTER_W-1:13];
+  (* keep *)
+  wire dist_low_less = dist_reg[12:0] < settle_thr_reg[12:0];
+  wire dist_short = dist_reg[DIST_W-1] ||
+      ((dist_reg[DIST_W-2:QUARTER_W] == {(DIST_W - 1 - QUARTER_W) {1'b0}}) &&
+       (dist_high_less || (dist_high_equal && dist_low_less)));
   wire               bnd_reached = init_wait_reg ? (tick == {bnd_hi_reg, bnd_lo_reg}) :
                                    (dist_reg[DIST_W-1] || (dist_reg == {DIST_W{1'b0}}));
   wire epoch_fire = running_reg && due_reg && smp_valid_reg && bnd_reached && !recheck_reg;
@@ -680,7 +688,14 @@ module mw_timebase (
   end
 
   wire limb_cin = limb_first_reg ? limb_sub_reg : limb_carry_reg;
-  wire [32:0] limb_sum = {1'b0, limb_x_reg} + {1'b0, limb_y_reg} + {32'd0, limb_cin};
+  // carry-select halves, so the limb sum is two 16-bit chains
+  (* keep *)
+  wire [16:0] limb_low = {1'b0, limb_x_reg[15:0]} + {1'b0, limb_y_reg[15:0]} + {16'd0, limb_cin};
+  (* keep *)
+  wire [16:0] limb_high0 = {1'b0, limb_x_reg[31:16]} + {1'b0, limb_y_reg[31:16]};
+  (* keep *)
+  wire [16:0] limb_high1 = {1'b0, limb_x_reg[31:16]} + {1'b0, limb_y_reg[31:16]} + 17'd1;
+  wire [32:0] limb_sum = {limb_low[16] ? limb_high1 : limb_high0, limb_low[15:0]};
 
   wire [32:0] target_lo_sum = {1'b0, bnd_lo_reg} + {1'b0, offset_reg[79:48]};
   wire [15:0] target_hi_sum = bnd_hi_reg + offset_reg[95:80] + {15'd0, target_carry_reg};
