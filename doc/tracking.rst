@@ -338,7 +338,11 @@ replaces a record still waiting on the same channel.
 A handover is dropped, with ``ho_drop_evt`` high in clock c + 3, when a host
 record for the same channel arrived in the same clock c, or when the channel
 is waiting on a host record in clock c + 2. Otherwise it is checked and taken
-like a host record, and it replaces a waiting handover.
+like a host record, and it replaces a waiting handover. The enable and channel
+number rule comes first: a handover for a channel above 11 or with its enable
+bit low in clock c + 2 is ignored without an event, also beside a host record.
+A handover beside a host record that is rejected for its start tick is still
+dropped with the event.
 
 Enable and generation
 ---------------------
