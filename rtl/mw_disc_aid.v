@@ -37,9 +37,8 @@ module mw_disc_aid (
   reg  [   `MW_GAIN_W-1:0] gain_reg;
   reg  [    `MW_DAC_W-1:0] word_reg;
   reg  [      `MW_DAC_W:0] diff_reg;
-  reg  [             37:0] part_lo_reg;
-  reg  [             36:0] part_hi_reg;
-  reg                      prod_neg_reg;
+  reg  [       PROD_W-1:0] prod_sum_reg;
+  reg  [       PROD_W-1:0] prod_carry_reg;
   reg                      carry_reg;
   reg  [             15:0] frac_reg;
   reg  [    `MW_NCO_W-1:0] carr_next_reg;
@@ -76,20 +75,42 @@ module mw_disc_aid (
       .rem  (div_rem)
   );
 
-  // product halves: the gain's low 16 bits unsigned and its high 16 bits signed
-  wire [37:0] part_lo = $signed({1'b0, gain_reg[15:0]}) * $signed(diff_reg);
-  wire [36:0] part_hi = $signed(gain_reg[31:16]) * $signed(diff_reg);
+  // product in carry-save form with the rounding half added: one half, less one for a negative
+  // product, whose sign comes from the operands
   wire prod_neg = (gain_reg[31] ^ diff_reg[`MW_DAC_W]) && (gain_reg != {`MW_GAIN_W{1'b0}}) &&
       (diff_reg != {(`MW_DAC_W + 1) {1'b0}});
+  wire [PROD_W-1:0] prod_sum;
+  wire [PROD_W-1:0] prod_carry;
 
-  // rounding: add one half, less one for a negative product; the high half has no bits below 16,
-  // so the half goes in its place
+  mw_sol_csmul #(
+      .A_W(`MW_GAIN_W),
+      .B_W(`MW_DAC_W + 1)
+  ) u_mul (
+      .a     (gain_reg),
+      .b     (diff_reg),
+      .addend({{(PROD_W - 16) {1'b0}}, (prod_neg ? 16'h7fff : 16'h8000)}),
+      .sum   (prod_sum),
+      .carry (prod_carry)
+  );
+
+  // rounded product in two limbs; the low half of the rounded sum drops below the result
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [32:0] round_lo = {1'b0, part_lo_reg[31:0]} +
-      {1'b0, part_hi_reg[15:0], (prod_neg_reg ? 16'h7fff : 16'h8000)};
+  wire [31:0] round_lo;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [PROD_W-33:0] round_hi = {{(PROD_W - 38) {part_lo_reg[37]}}, part_lo_reg[37:32]} +
-      part_hi_reg[36:16] + {{(PROD_W - 33) {1'b0}}, carry_reg};
+  wire        round_lo_carry;
+
+  mw_sol_add #(
+      .WIDTH(32)
+  ) u_round_lo (
+      .a   (prod_sum_reg[31:0]),
+      .b   (prod_carry_reg[31:0]),
+      .cin (1'b0),
+      .sum (round_lo),
+      .cout(round_lo_carry)
+  );
+
+  wire [PROD_W-33:0] round_hi = prod_sum_reg[PROD_W-1:32] + prod_carry_reg[PROD_W-1:32] +
+      {{(PROD_W - 33) {1'b0}}, carry_reg};
   wire [ROUND_W-1:0] rounded = {round_hi, frac_reg};
   wire round_fits = (rounded[ROUND_W-1:31] == {(ROUND_W - 31) {rounded[31]}});
   wire [`MW_NCO_W-1:0] carr_clamped = round_fits ? rounded[31:0] :
@@ -97,24 +118,23 @@ module mw_disc_aid (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg     <= ST_IDLE;
-      gain_reg      <= {`MW_GAIN_W{1'b0}};
-      word_reg      <= {`MW_DAC_W{1'b0}};
-      diff_reg      <= {(`MW_DAC_W + 1) {1'b0}};
-      part_lo_reg   <= 38'd0;
-      part_hi_reg   <= 37'd0;
-      prod_neg_reg  <= 1'b0;
-      carry_reg     <= 1'b0;
-      frac_reg      <= 16'd0;
-      carr_next_reg <= {`MW_NCO_W{1'b0}};
-      mag_reg       <= {`MW_NCO_W{1'b0}};
-      code_next_reg <= {`MW_NCO_W{1'b0}};
-      rem_next_reg  <= {`MW_AID_REM_W{1'b0}};
-      carr_reg      <= {`MW_NCO_W{1'b0}};
-      code_reg      <= {`MW_NCO_W{1'b0}};
-      rem_reg       <= {`MW_AID_REM_W{1'b0}};
-      neg_quot_reg  <= {`MW_NCO_W{1'b0}};
-      neg_rem_reg   <= {`MW_AID_REM_W{1'b0}};
+      state_reg      <= ST_IDLE;
+      gain_reg       <= {`MW_GAIN_W{1'b0}};
+      word_reg       <= {`MW_DAC_W{1'b0}};
+      diff_reg       <= {(`MW_DAC_W + 1) {1'b0}};
+      prod_sum_reg   <= {PROD_W{1'b0}};
+      prod_carry_reg <= {PROD_W{1'b0}};
+      carry_reg      <= 1'b0;
+      frac_reg       <= 16'd0;
+      carr_next_reg  <= {`MW_NCO_W{1'b0}};
+      mag_reg        <= {`MW_NCO_W{1'b0}};
+      code_next_reg  <= {`MW_NCO_W{1'b0}};
+      rem_next_reg   <= {`MW_AID_REM_W{1'b0}};
+      carr_reg       <= {`MW_NCO_W{1'b0}};
+      code_reg       <= {`MW_NCO_W{1'b0}};
+      rem_reg        <= {`MW_AID_REM_W{1'b0}};
+      neg_quot_reg   <= {`MW_NCO_W{1'b0}};
+      neg_rem_reg    <= {`MW_AID_REM_W{1'b0}};
     end else begin
       if (spi_frame_start) begin
         word_reg  <= spi_frame_word;
@@ -128,14 +148,13 @@ module mw_disc_aid (
           end
 
           ST_MUL: begin
-            part_lo_reg  <= part_lo;
-            part_hi_reg  <= part_hi;
-            prod_neg_reg <= prod_neg;
+            prod_sum_reg   <= prod_sum;
+            prod_carry_reg <= prod_carry;
             state_reg    <= ST_ROUND_LO;
           end
 
           ST_ROUND_LO: begin
-            carry_reg <= round_lo[32];
+            carry_reg <= round_lo_carry;
             frac_reg  <= round_lo[31:16];
             state_reg <= ST_ROUND_HI;
           end

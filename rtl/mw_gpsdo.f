@@ -5,8 +5,10 @@ rtl/mw_div_iter.v
 rtl/mw_cn0_table.v
 rtl/mw_dac_spi.v
 rtl/mw_disc_aid.v
+rtl/mw_disc_limits.v
 rtl/mw_disc_math.v
 rtl/mw_disc_shadow.v
+rtl/mw_disc_step.v
 rtl/mw_discipline.v
 rtl/mw_dump_fifo.v
 rtl/mw_loop_cordic.v
@@ -19,9 +21,13 @@ rtl/mw_regs.v
 rtl/mw_regs_apb.v
 rtl/mw_regs_channel.v
 rtl/mw_regs_config.v
+rtl/mw_sol_add.v
 rtl/mw_sol_alu.v
+rtl/mw_sol_csmul.v
 rtl/mw_sol_math.v
 rtl/mw_sol_pred.v
+rtl/mw_sol_step.v
+rtl/mw_sol_store.v
 rtl/mw_time_solution.v
 rtl/mw_timebase.v
 rtl/mw_timebase_mul.v

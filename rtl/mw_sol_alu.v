@@ -19,28 +19,73 @@ module mw_sol_alu (
   localparam ST_MUL = 2'd2;
   localparam ST_SHIFT = 2'd3;
 
-  reg [1:0] state_reg;
-  reg [1:0] limb_reg;
-  reg done_reg;
-  reg carry_reg;
-  reg [95:0] a_reg;
-  reg [95:0] b_reg;
-  reg [6:0] shift_reg;
-  reg [95:0] result_reg;
-  reg [50:0] part_lo_reg;
-  reg [48:0] part_hi_reg;
+  reg  [ 1:0] state_reg;
+  reg  [ 1:0] limb_reg;
+  reg         done_reg;
+  reg         carry_reg;
+  reg  [95:0] a_reg;
+  reg  [95:0] b_reg;
+  reg  [ 6:0] shift_reg;
+  reg  [95:0] result_reg;
+  reg  [65:0] prod_sum_reg;
+  reg  [65:0] prod_carry_reg;
 
   // one limb per clock
-  wire [32:0] limb_sum = {1'b0, a_reg[31:0]} + {1'b0, b_reg[31:0]} + {32'd0, carry_reg};
+  wire [31:0] limb_sum;
+  wire        limb_carry;
 
-  // product halves: a times the low 17 bits of b, and a times its signed high 16 bits
-  wire [50:0] part_lo = $signed(a_reg[32:0]) * $signed({1'b0, b_reg[16:0]});
-  wire [48:0] part_hi = $signed(a_reg[32:0]) * $signed(b_reg[32:17]);
+  mw_sol_add #(
+      .WIDTH(32)
+  ) u_limb (
+      .a   (a_reg[31:0]),
+      .b   (b_reg[31:0]),
+      .cin (carry_reg),
+      .sum (limb_sum),
+      .cout(limb_carry)
+  );
 
-  // the halves overlap from bit 17, so they are summed in a low and a high limb
-  wire [32:0] mul_lo = {1'b0, part_lo_reg[31:0]} + {1'b0, part_hi_reg[14:0], 17'd0};
-  wire [33:0] mul_hi = {{15{part_lo_reg[50]}}, part_lo_reg[50:32]} + part_hi_reg[48:15] +
-      {33'd0, carry_reg};
+  // product in carry-save form, then its two halves summed in a low and a high limb
+  wire [65:0] prod_sum;
+  wire [65:0] prod_carry;
+
+  mw_sol_csmul #(
+      .A_W(33),
+      .B_W(33)
+  ) u_mul (
+      .a     (a_reg[32:0]),
+      .b     (b_reg[32:0]),
+      .addend(66'd0),
+      .sum   (prod_sum),
+      .carry (prod_carry)
+  );
+
+  wire [31:0] mul_lo;
+  wire        mul_lo_carry;
+  wire [33:0] mul_hi;
+  // the carry out of the top limb falls outside the product
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        mul_hi_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mw_sol_add #(
+      .WIDTH(32)
+  ) u_mul_lo (
+      .a   (prod_sum_reg[31:0]),
+      .b   (prod_carry_reg[31:0]),
+      .cin (1'b0),
+      .sum (mul_lo),
+      .cout(mul_lo_carry)
+  );
+
+  mw_sol_add #(
+      .WIDTH(34)
+  ) u_mul_hi (
+      .a   (prod_sum_reg[65:32]),
+      .b   (prod_carry_reg[65:32]),
+      .cin (carry_reg),
+      .sum (mul_hi),
+      .cout(mul_hi_carry)
+  );
 
   // rounding shift
   wire [95:0] shifted = $signed(a_reg) >>> shift_reg;
@@ -52,16 +97,16 @@ module mw_sol_alu (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg   <= ST_IDLE;
-      limb_reg    <= 2'd0;
-      done_reg    <= 1'b0;
-      carry_reg   <= 1'b0;
-      a_reg       <= 96'd0;
-      b_reg       <= 96'd0;
-      shift_reg   <= 7'd0;
-      result_reg  <= 96'd0;
-      part_lo_reg <= 51'd0;
-      part_hi_reg <= 49'd0;
+      state_reg      <= ST_IDLE;
+      limb_reg       <= 2'd0;
+      done_reg       <= 1'b0;
+      carry_reg      <= 1'b0;
+      a_reg          <= 96'd0;
+      b_reg          <= 96'd0;
+      shift_reg      <= 7'd0;
+      result_reg     <= 96'd0;
+      prod_sum_reg   <= 66'd0;
+      prod_carry_reg <= 66'd0;
     end else begin
       done_reg <= 1'b0;
       case (state_reg)
@@ -104,12 +149,12 @@ module mw_sol_alu (
           limb_reg <= limb_reg + 2'd1;
           case (limb_reg)
             2'd0: begin
-              part_lo_reg <= part_lo;
-              part_hi_reg <= part_hi;
+              prod_sum_reg   <= prod_sum;
+              prod_carry_reg <= prod_carry;
             end
             2'd1: begin
-              result_reg[31:0] <= mul_lo[31:0];
-              carry_reg        <= mul_lo[32];
+              result_reg[31:0] <= mul_lo;
+              carry_reg        <= mul_lo_carry;
             end
             default: begin
               result_reg[95:32] <= {{30{mul_hi[33]}}, mul_hi};
@@ -120,8 +165,8 @@ module mw_sol_alu (
         end
 
         default: begin
-          result_reg <= {limb_sum[31:0], result_reg[95:32]};
-          carry_reg  <= limb_sum[32];
+          result_reg <= {limb_sum, result_reg[95:32]};
+          carry_reg  <= limb_carry;
           a_reg      <= {32'd0, a_reg[95:32]};
           b_reg      <= {32'd0, b_reg[95:32]};
           limb_reg   <= limb_reg + 2'd1;
