@@ -212,9 +212,10 @@ corrected.
 
 The step is registered before it is added, so ``disc_bias`` and ``stat_bavg``
 show it from the second clock after ``tstep_stb``. To keep ``disc_done`` exact,
-the last step of a processing waits while a step is in its own clock or in the
-clock before, so ``disc_done`` never comes in the two clocks after a step and
-``disc_bias`` then includes every step before the ``disc_done`` clock. A step
+the last step of a processing waits while a step is in its own clock or in one
+of the two clocks before, so ``disc_done`` never comes in the three clocks after
+a step and ``disc_bias`` then includes every step before the ``disc_done``
+clock. A step
 in the ``disc_done`` clock itself is left to the time base, like a step
 after it.
 

@@ -58,7 +58,6 @@ module mw_discipline (
 );
 
   localparam W = 96;
-  localparam LIM_W = `MW_DAC_W + 1;
   localparam WORD_W = 34;
   localparam MANT_W = 27;
 
@@ -175,16 +174,8 @@ module mw_discipline (
   reg  [         MANT_W-1:0] ki_mag_reg;
   reg                        avg_init_reg;
   reg                        word_run_reg;
-  reg  [     `MW_STEP_W-1:0] step_acc_reg;
-  reg                        step_d1_reg;
-  reg  [     `MW_STEP_W-1:0] step_d1_ticks_reg;
   reg  [               31:0] quiet_reg;
   reg                        entry_reg;
-  reg  [      `MW_DAC_W-1:0] center_reg;
-  reg  [      `MW_DAC_W-1:0] min_reg;
-  reg  [      `MW_DAC_W-1:0] max_reg;
-  reg  [          LIM_W-1:0] lim_hi_reg;
-  reg  [          LIM_W-1:0] lim_lo_reg;
 
   // results
   reg                        done_reg;
@@ -244,6 +235,35 @@ module mw_discipline (
       .result(math_result)
   );
 
+  // time steps are registered first; applied directly up to the decision step, then summed
+  wire                  step_d1;
+  wire [`MW_STEP_W-1:0] blast_step;
+  wire [`MW_STEP_W-1:0] bavg_step;
+  wire [`MW_STEP_W-1:0] bin_step;
+  wire                  book_ready;
+  wire [`MW_STEP_W-1:0] blast_book;
+  wire [`MW_STEP_W-1:0] bavg_book;
+
+  mw_disc_step u_step (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tstep_stb   (tstep_stb),
+      .tstep_ticks (tstep_ticks),
+      .early       (early_reg),
+      .book        (pc_reg == PC_BOOK),
+      .valid       (valid_reg),
+      .blast_hi    (blast_reg[63:32]),
+      .bavg_hi     (bavg_reg[63:32]),
+      .bin_hi      (bin_reg[63:32]),
+      .step_pending(step_d1),
+      .blast_step  (blast_step),
+      .bavg_step   (bavg_step),
+      .bin_step    (bin_step),
+      .book_ready  (book_ready),
+      .blast_book  (blast_book),
+      .bavg_book   (bavg_book)
+  );
+
   // aid words
   wire [`MW_DAC_W-1:0] sent_word;
 
@@ -279,27 +299,32 @@ module mw_discipline (
     end
   endfunction
 
-  // integrator bound from the registered limits
-  wire [W-1:0] bound_in = (pc_reg == PC_PRESET) ? sext(preset) : tmp_reg;
-  wire bound_fits = (bound_in[W-1:53] == {(W - 53) {bound_in[53]}});
-  wire [21:0] bound_top = bound_in[53:32];
-  wire [21:0] lim_hi_ext = {lim_hi_reg[LIM_W-1], lim_hi_reg};
-  wire [21:0] lim_lo_ext = {lim_lo_reg[LIM_W-1], lim_lo_reg};
-  wire bound_above = bound_fits ? (($signed(
-      bound_top
-  ) > $signed(
-      lim_hi_ext
-  )) || ((bound_top == lim_hi_ext) && (bound_in[31:0] != 32'd0))) : !bound_in[W-1];
-  wire bound_below = bound_fits ? ($signed(bound_top) < $signed(lim_lo_ext)) : bound_in[W-1];
-  wire [`MW_BIAS_W-1:0] bound_out = bound_above ? {{(32 - LIM_W) {lim_hi_reg[LIM_W-1]}}, lim_hi_reg, 32'd0} :
-      bound_below ? {{(32 - LIM_W) {lim_lo_reg[LIM_W-1]}}, lim_lo_reg, 32'd0} : bound_in[63:0];
+  // limits, integrator bound and drift clamp
+  wire [ `MW_DAC_W-1:0] dac_center;
+  wire [ `MW_DAC_W-1:0] dac_min;
+  wire [ `MW_DAC_W-1:0] dac_max;
+  wire [`MW_BIAS_W-1:0] bound_out;
+  wire [`MW_RATE_W-1:0] drift_clamped;
+  wire                  word_above;
+  wire                  word_below;
 
-  // drift clamp
-  wire drift_above = !tmp_reg[W-1] && (tmp_reg[W-1:52] != {(W - 52) {1'b0}});
-  wire drift_below = tmp_reg[W-1] && !((tmp_reg[W-1:52] == {(W - 52) {1'b1}}) &&
-      (tmp_reg[51:0] != 52'd0));
-  wire [`MW_RATE_W-1:0] drift_clamped = drift_above ? {12'd0, {52{1'b1}}} :
-      drift_below ? {{12{1'b1}}, 51'd0, 1'b1} : tmp_reg[63:0];
+  mw_disc_limits u_limits (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_dac_center(cfg_dac_center),
+      .cfg_dac_min   (cfg_dac_min),
+      .cfg_dac_max   (cfg_dac_max),
+      .center        (dac_center),
+      .dac_min       (dac_min),
+      .dac_max       (dac_max),
+      .bound_in      ((pc_reg == PC_PRESET) ? sext(preset) : tmp_reg),
+      .bound_out     (bound_out),
+      .drift_in      (tmp_reg),
+      .drift_out     (drift_clamped),
+      .word          (word_reg),
+      .word_above    (word_above),
+      .word_below    (word_below)
+  );
 
   // epoch decisions
   wire steering = (steer == `MW_STEER_NORMAL);
@@ -319,11 +344,6 @@ module mw_discipline (
   // magnitude limit of the steady bias, operand known to be non-negative
   wire bss_over = (tmp_reg[W-1:47] != {(W - 47) {1'b0}});
 
-  // dac word against the limits
-  wire [WORD_W-1:0] dac_max_ext = {{(WORD_W - `MW_DAC_W) {1'b0}}, max_reg};
-  wire [WORD_W-1:0] dac_min_ext = {{(WORD_W - `MW_DAC_W) {1'b0}}, min_reg};
-  wire word_above = $signed(word_reg) > $signed(dac_max_ext);
-  wire word_below = $signed(word_reg) < $signed(dac_min_ext);
   wire inc_pos = !inc_reg[63] && (inc_reg != 64'd0);
   wire inc_neg = inc_reg[63];
 
@@ -441,84 +461,63 @@ module mw_discipline (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      integ_reg         <= {`MW_BIAS_W{1'b0}};
-      integ_new_reg     <= {`MW_BIAS_W{1'b0}};
-      drift_reg         <= {`MW_RATE_W{1'b0}};
-      rate_reg          <= {`MW_RATE_W{1'b0}};
-      bavg_reg          <= {`MW_BIAS_W{1'b0}};
-      blast_reg         <= {`MW_BIAS_W{1'b0}};
-      bin_reg           <= {`MW_BIAS_W{1'b0}};
-      x_reg             <= {`MW_BIAS_W{1'b0}};
-      inc_reg           <= {`MW_BIAS_W{1'b0}};
-      pterm_reg         <= {`MW_BIAS_W{1'b0}};
-      u_reg             <= {`MW_BIAS_W{1'b0}};
-      gm_keep_reg       <= {`MW_BIAS_W{1'b0}};
-      gm_x_reg          <= {`MW_BIAS_W{1'b0}};
-      tmp_reg           <= {W{1'b0}};
-      word_reg          <= {WORD_W{1'b0}};
-      dac_word_reg      <= {`MW_DAC_W{1'b0}};
-      iref_reg          <= {`MW_BIAS_W{1'b0}};
-      pc_reg            <= PC_IDLE;
-      early_reg         <= 1'b1;
-      issued_reg        <= 1'b0;
-      neg_reg           <= 1'b0;
-      refused_reg       <= 1'b0;
-      word_carry_reg    <= 1'b0;
-      valid_reg         <= 1'b0;
-      period_reg        <= {`MW_PERIOD_MS_W{1'b0}};
-      period_prev_reg   <= {`MW_PERIOD_MS_W{1'b0}};
-      valid_prev_reg    <= 1'b0;
-      hold_reg          <= 1'b0;
-      hold_new_reg      <= 1'b0;
-      measure_reg       <= 1'b0;
-      auto_reg          <= 1'b0;
-      miss_reg          <= {`MW_HOLD_N_W{1'b0}};
-      kpeff_reg         <= {`MW_GAIN_W{1'b0}};
-      kpeff_new_reg     <= {`MW_GAIN_W{1'b0}};
-      ki_mag_reg        <= {MANT_W{1'b0}};
-      avg_init_reg      <= 1'b0;
-      word_run_reg      <= 1'b0;
-      step_acc_reg      <= {`MW_STEP_W{1'b0}};
-      step_d1_reg       <= 1'b0;
-      step_d1_ticks_reg <= {`MW_STEP_W{1'b0}};
-      quiet_reg         <= 32'd0;
-      entry_reg         <= 1'b0;
-      center_reg        <= `MW_RST_DAC_CENTER;
-      min_reg           <= `MW_RST_DAC_MIN;
-      max_reg           <= `MW_RST_DAC_MAX;
-      lim_hi_reg        <= {LIM_W{1'b0}};
-      lim_lo_reg        <= {LIM_W{1'b0}};
-      done_reg          <= 1'b0;
-      dac_valid_reg     <= 1'b0;
-      sat_hi_reg        <= 1'b0;
-      sat_lo_reg        <= 1'b0;
-      sat_evt_reg       <= 1'b0;
-      clamp_reg         <= 1'b0;
-      hold_evt_reg      <= 1'b0;
-      auto_evt_reg      <= 1'b0;
+      integ_reg       <= {`MW_BIAS_W{1'b0}};
+      integ_new_reg   <= {`MW_BIAS_W{1'b0}};
+      drift_reg       <= {`MW_RATE_W{1'b0}};
+      rate_reg        <= {`MW_RATE_W{1'b0}};
+      bavg_reg        <= {`MW_BIAS_W{1'b0}};
+      blast_reg       <= {`MW_BIAS_W{1'b0}};
+      bin_reg         <= {`MW_BIAS_W{1'b0}};
+      x_reg           <= {`MW_BIAS_W{1'b0}};
+      inc_reg         <= {`MW_BIAS_W{1'b0}};
+      pterm_reg       <= {`MW_BIAS_W{1'b0}};
+      u_reg           <= {`MW_BIAS_W{1'b0}};
+      gm_keep_reg     <= {`MW_BIAS_W{1'b0}};
+      gm_x_reg        <= {`MW_BIAS_W{1'b0}};
+      tmp_reg         <= {W{1'b0}};
+      word_reg        <= {WORD_W{1'b0}};
+      dac_word_reg    <= {`MW_DAC_W{1'b0}};
+      iref_reg        <= {`MW_BIAS_W{1'b0}};
+      pc_reg          <= PC_IDLE;
+      early_reg       <= 1'b1;
+      issued_reg      <= 1'b0;
+      neg_reg         <= 1'b0;
+      refused_reg     <= 1'b0;
+      word_carry_reg  <= 1'b0;
+      valid_reg       <= 1'b0;
+      period_reg      <= {`MW_PERIOD_MS_W{1'b0}};
+      period_prev_reg <= {`MW_PERIOD_MS_W{1'b0}};
+      valid_prev_reg  <= 1'b0;
+      hold_reg        <= 1'b0;
+      hold_new_reg    <= 1'b0;
+      measure_reg     <= 1'b0;
+      auto_reg        <= 1'b0;
+      miss_reg        <= {`MW_HOLD_N_W{1'b0}};
+      kpeff_reg       <= {`MW_GAIN_W{1'b0}};
+      kpeff_new_reg   <= {`MW_GAIN_W{1'b0}};
+      ki_mag_reg      <= {MANT_W{1'b0}};
+      avg_init_reg    <= 1'b0;
+      word_run_reg    <= 1'b0;
+      quiet_reg       <= 32'd0;
+      entry_reg       <= 1'b0;
+      done_reg        <= 1'b0;
+      dac_valid_reg   <= 1'b0;
+      sat_hi_reg      <= 1'b0;
+      sat_lo_reg      <= 1'b0;
+      sat_evt_reg     <= 1'b0;
+      clamp_reg       <= 1'b0;
+      hold_evt_reg    <= 1'b0;
+      auto_evt_reg    <= 1'b0;
     end else begin
-      done_reg          <= 1'b0;
-      dac_valid_reg     <= 1'b0;
-      sat_evt_reg       <= 1'b0;
-      hold_evt_reg      <= 1'b0;
+      done_reg      <= 1'b0;
+      dac_valid_reg <= 1'b0;
+      sat_evt_reg   <= 1'b0;
+      hold_evt_reg  <= 1'b0;
 
-      center_reg        <= cfg_dac_center;
-      min_reg           <= cfg_dac_min;
-      max_reg           <= cfg_dac_max;
-      lim_hi_reg        <= {1'b0, max_reg} - {1'b0, center_reg};
-      lim_lo_reg        <= {1'b0, min_reg} - {1'b0, center_reg};
-
-      // time steps are registered first; applied directly up to the decision step, then summed
-      step_d1_reg       <= tstep_stb;
-      step_d1_ticks_reg <= tstep_ticks;
-      if (early_reg) begin
-        step_acc_reg <= {`MW_STEP_W{1'b0}};
-        if (step_d1_reg) begin
-          blast_reg[63:32] <= blast_reg[63:32] + step_d1_ticks_reg;
-          bavg_reg[63:32]  <= bavg_reg[63:32] + step_d1_ticks_reg;
-        end
-      end else if (step_d1_reg) begin
-        step_acc_reg <= step_acc_reg + step_d1_ticks_reg;
+      // steps before the decision step move the kept biases at once
+      if (early_reg && step_d1) begin
+        blast_reg[63:32] <= blast_step;
+        bavg_reg[63:32]  <= bavg_step;
       end
 
       if (math_done) begin
@@ -539,8 +538,8 @@ module mw_discipline (
 
         PC_DECIDE: begin
           // a step in the sol_done clock moves the new bias as well
-          if (step_d1_reg) begin
-            bin_reg[63:32] <= bin_reg[63:32] + step_d1_ticks_reg;
+          if (step_d1) begin
+            bin_reg[63:32] <= bin_step;
           end
           if (!steering || valid_reg) begin
             miss_reg <= {`MW_HOLD_N_W{1'b0}};
@@ -801,7 +800,7 @@ module mw_discipline (
 
         // word in two limbs: the centre, then the carry into the upper bits
         PC_LP_WORD: begin
-          {word_carry_reg, word_reg[`MW_DAC_W-1:0]} <= {1'b0, center_reg} +
+          {word_carry_reg, word_reg[`MW_DAC_W-1:0]} <= {1'b0, dac_center} +
               {1'b0, tmp_reg[`MW_DAC_W-1:0]};
           pc_reg <= PC_LP_WORD_HI;
         end
@@ -858,9 +857,9 @@ module mw_discipline (
 
         PC_CLAMP: begin
           if (word_above) begin
-            dac_word_reg <= max_reg;
+            dac_word_reg <= dac_max;
           end else if (word_below) begin
-            dac_word_reg <= min_reg;
+            dac_word_reg <= dac_min;
           end else begin
             dac_word_reg <= word_reg[`MW_DAC_W-1:0];
           end
@@ -899,20 +898,18 @@ module mw_discipline (
           pc_reg   <= PC_BOOK;
         end
 
-        // book only in a clock without a step in it or pending, so the sum is complete
+        // book only once the sum of the steps has settled
         PC_BOOK: begin
-          if (!tstep_stb && !step_d1_reg) begin
+          if (book_ready) begin
             if (valid_reg) begin
-              blast_reg[31:0]  <= bin_reg[31:0];
-              blast_reg[63:32] <= bin_reg[63:32] + step_acc_reg;
-            end else begin
-              blast_reg[63:32] <= blast_reg[63:32] + step_acc_reg;
+              blast_reg[31:0] <= bin_reg[31:0];
             end
-            bavg_reg[63:32] <= bavg_reg[63:32] + step_acc_reg;
-            valid_prev_reg  <= valid_reg;
-            period_prev_reg <= period_reg;
-            hold_reg        <= hold_new_reg;
-            kpeff_reg       <= kpeff_new_reg;
+            blast_reg[63:32] <= blast_book;
+            bavg_reg[63:32]  <= bavg_book;
+            valid_prev_reg   <= valid_reg;
+            period_prev_reg  <= period_reg;
+            hold_reg         <= hold_new_reg;
+            kpeff_reg        <= kpeff_new_reg;
             if ((quiet_reg != 32'd0) && word_run_reg && !hold_new_reg) begin
               quiet_reg <= quiet_reg - 32'd1;
             end

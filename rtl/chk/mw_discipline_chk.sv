@@ -173,10 +173,10 @@ bind mw_discipline mw_discipline_chk u_mw_discipline_chk (
     .integ_new_reg (integ_new_reg),
     .iref_reg      (iref_reg),
     .drift_reg     (drift_reg),
-    .lim_hi_reg    (lim_hi_reg),
-    .lim_lo_reg    (lim_lo_reg),
+    .lim_hi_reg    (u_limits.lim_hi_reg),
+    .lim_lo_reg    (u_limits.lim_lo_reg),
     .idle          (pc_reg == PC_IDLE),
-    .book          ((pc_reg == PC_BOOK) && !tstep_stb && !step_d1_reg),
+    .book          (book_ready),
     .clamp         (pc_reg == PC_CLAMP),
     .integ_write   ((pc_reg == PC_TR_BOUND) || (pc_reg == PC_PRESET && preset_armed)),
     .aid_idle      (u_aid.state_reg == 4'd0)
