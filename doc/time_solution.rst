@@ -209,9 +209,9 @@ Results
 
 ``sol_done`` is high for one clock once per ``latch_done``, valid or not, at
 most 2,000 clocks after it. The steps are registered before they are summed,
-so the last step of a solve waits while a step is in its own clock or in the
-clock before. ``sol_done`` therefore never comes in the two clocks after a
-step. The ports hold until the next ``sol_done``.
+so the last step of a solve waits while a step is in its own clock or in one of
+the two clocks before. ``sol_done`` therefore never comes in the three clocks
+after a step. The ports hold until the next ``sol_done``.
 
 .. list-table::
    :header-rows: 1

@@ -105,96 +105,82 @@ module mw_time_solution (
   localparam PC_WM_MEAN = 6'd47;
   localparam PC_WM_CORR = 6'd51;
 
-  integer                     i;
 
   // per-channel results of the epoch
-  reg     [   `MW_BIAS_W-1:0] res_reg                                   [0:NCH-1];
-  reg     [ `MW_WEIGHT_W-1:0] weight_reg                                [0:NCH-1];
-  reg     [    `MW_GEN_W-1:0] gen_reg                                   [0:NCH-1];
-  reg     [          NCH-1:0] meas_reg;
-  reg     [          NCH-1:0] elig_reg;
-  reg     [          NCH-1:0] rej_reg;
-  reg     [          NCH-1:0] used_reg;
+  reg  [          NCH-1:0] meas_reg;
+  reg  [          NCH-1:0] elig_reg;
+  reg  [          NCH-1:0] rej_reg;
+  reg  [          NCH-1:0] used_reg;
 
   // kept from the last valid epoch
-  reg     [   `MW_BIAS_W-1:0] prev_res_reg                              [0:NCH-1];
-  reg     [    `MW_GEN_W-1:0] prev_gen_reg                              [0:NCH-1];
-  reg     [          NCH-1:0] prev_used_reg;
-  reg     [   `MW_BIAS_W-1:0] prev_raw_reg;
-  reg                         any_valid_reg;
-  reg     [   `MW_STEP_W-1:0] prev_corr_reg;
+  reg  [          NCH-1:0] prev_used_reg;
+  reg  [   `MW_BIAS_W-1:0] prev_raw_reg;
+  reg                      any_valid_reg;
 
-  // step bookkeeping
-  reg     [   `MW_STEP_W-1:0] snap_reg;
-  reg     [   `MW_STEP_W-1:0] win_reg;
-  reg     [ `MW_WEIGHT_W-1:0] weight_now;
-  reg                         step_d1_reg;
-  reg     [   `MW_STEP_W-1:0] step_d1_ticks_reg;
+  // weight of the channel being summed
+  reg  [ `MW_WEIGHT_W-1:0] weight_now;
 
   // holdover mark
-  reg                         hold_d1_reg;
-  reg                         mark_reg;
-  reg                         mark_used_reg;
+  reg                      hold_d1_reg;
+  reg                      mark_reg;
+  reg                      mark_used_reg;
 
   // active mode copies
-  reg                         single_reg;
-  reg     [     `MW_CH_W-1:0] single_ch_reg;
-  reg                         solve_single_reg;
-  reg     [     `MW_CH_W-1:0] solve_single_ch_reg;
+  reg                      single_reg;
+  reg  [     `MW_CH_W-1:0] single_ch_reg;
+  reg                      solve_single_reg;
+  reg  [     `MW_CH_W-1:0] solve_single_ch_reg;
 
   // sequencer and work registers
-  reg     [              5:0] pc_reg;
-  reg     [              5:0] ret_reg;
-  reg                         issued_reg;
-  reg     [     `MW_CH_W-1:0] ch_reg;
-  reg     [          NCH-1:0] before_reg;
-  reg     [   `MW_BIAS_W-1:0] cand_reg;
-  reg                         cand_elig_reg;
-  reg     [   `MW_TICK_W-1:0] ts_reg;
-  reg     [   `MW_CHIP_W-1:0] chip_reg;
-  reg     [    `MW_NCO_W-1:0] frac_reg;
-  reg     [   `MW_TICK_W-1:0] tx_reg;
-  reg     [            W-1:0] tmp_reg;
-  reg     [            W-1:0] acc_reg;
-  reg     [             31:0] wsum_reg;
-  reg     [   `MW_BIAS_W-1:0] val_reg;
-  reg     [          NCH-1:0] wm_mask_reg;
-  reg                         wm_prev_reg;
-  reg     [   `MW_BIAS_W-1:0] med_lo_reg;
-  reg     [   `MW_BIAS_W-1:0] med_hi_reg;
-  reg     [   `MW_BIAS_W-1:0] med_reg;
-  reg     [   `MW_BIAS_W-1:0] raw_reg;
-  reg     [   `MW_BIAS_W-1:0] mean_cur_reg;
-  reg     [   `MW_BIAS_W-1:0] mean_prev_reg;
-  reg     [   `MW_BIAS_W-1:0] praw_reg;
-  reg     [   `MW_BIAS_W-1:0] step_reg;
-  reg     [   `MW_BIAS_W-1:0] x_reg;
-  reg     [   `MW_BIAS_W-1:0] toffs_new_reg;
-  reg     [   `MW_BIAS_W-1:0] bias_new_reg;
-  reg     [          NCH-1:0] common_reg;
-  reg                         slew_sub_reg;
-  reg     [   `MW_STEP_W-1:0] raw_fix_reg;
-  reg     [   `MW_STEP_W-1:0] bias_fix_reg;
-  reg                         fix_ok_reg;
+  reg  [              5:0] pc_reg;
+  reg  [              5:0] ret_reg;
+  reg                      issued_reg;
+  reg  [     `MW_CH_W-1:0] ch_reg;
+  reg  [          NCH-1:0] below_reg;
+  reg  [   `MW_BIAS_W-1:0] cand_reg;
+  reg                      cand_elig_reg;
+  reg  [   `MW_TICK_W-1:0] ts_reg;
+  reg  [   `MW_CHIP_W-1:0] chip_reg;
+  reg  [    `MW_NCO_W-1:0] frac_reg;
+  reg  [   `MW_TICK_W-1:0] tx_reg;
+  reg  [            W-1:0] tmp_reg;
+  reg  [            W-1:0] acc_reg;
+  reg  [             31:0] wsum_reg;
+  reg  [   `MW_BIAS_W-1:0] val_reg;
+  reg  [          NCH-1:0] wm_mask_reg;
+  reg                      wm_prev_reg;
+  reg  [   `MW_BIAS_W-1:0] med_lo_reg;
+  reg  [   `MW_BIAS_W-1:0] med_hi_reg;
+  reg  [   `MW_BIAS_W-1:0] med_reg;
+  reg  [   `MW_BIAS_W-1:0] raw_reg;
+  reg  [   `MW_BIAS_W-1:0] mean_cur_reg;
+  reg  [   `MW_BIAS_W-1:0] mean_prev_reg;
+  reg  [   `MW_BIAS_W-1:0] praw_reg;
+  reg  [   `MW_BIAS_W-1:0] step_reg;
+  reg  [   `MW_BIAS_W-1:0] x_reg;
+  reg  [   `MW_BIAS_W-1:0] toffs_new_reg;
+  reg  [   `MW_BIAS_W-1:0] bias_new_reg;
+  reg  [          NCH-1:0] common_reg;
+  reg                      slew_sub_reg;
 
   // outputs
-  reg                         done_reg;
-  reg                         valid_out_reg;
-  reg     [   `MW_BIAS_W-1:0] bias_out_reg;
-  reg     [   `MW_BIAS_W-1:0] raw_out_reg;
-  reg     [   `MW_BIAS_W-1:0] toffs_reg;
-  reg     [          NCH-1:0] used_out_reg;
-  reg     [     `MW_CH_W-1:0] count_out_reg;
-  reg     [   `MW_TICK_W-1:0] tick_out_reg;
+  reg                      done_reg;
+  reg                      valid_out_reg;
+  reg  [   `MW_BIAS_W-1:0] bias_out_reg;
+  reg  [   `MW_BIAS_W-1:0] raw_out_reg;
+  reg  [   `MW_BIAS_W-1:0] toffs_reg;
+  reg  [          NCH-1:0] used_out_reg;
+  reg  [     `MW_CH_W-1:0] count_out_reg;
+  reg  [   `MW_TICK_W-1:0] tick_out_reg;
 
   // prediction sets
-  wire                        sel_valid;
-  wire    [    `MW_GEN_W-1:0] sel_gen;
-  wire    [`MW_PRED_C0_W-1:0] sel_c0;
-  wire    [`MW_PRED_C1_W-1:0] sel_c1;
-  wire    [`MW_PRED_C2_W-1:0] sel_c2;
-  wire    [   `MW_TICK_W-1:0] sel_tref;
-  wire                        start = latch_done && (pc_reg == PC_IDLE);
+  wire                     sel_valid;
+  wire [    `MW_GEN_W-1:0] sel_gen;
+  wire [`MW_PRED_C0_W-1:0] sel_c0;
+  wire [`MW_PRED_C1_W-1:0] sel_c1;
+  wire [`MW_PRED_C2_W-1:0] sel_c2;
+  wire [   `MW_TICK_W-1:0] sel_tref;
+  wire                     start = latch_done && (pc_reg == PC_IDLE);
 
   mw_sol_pred u_pred (
       .clk             (clk),
@@ -301,19 +287,7 @@ module mw_time_solution (
   wire cur_eligible = cur_measured && (cur_weight != {`MW_WEIGHT_W{1'b0}}) &&
       (!solve_single_reg || (solve_single_ch_reg == ch_reg));
 
-  // ranking compare
-  wire [`MW_BIAS_W-1:0] res_this = res_reg[ch_reg];
-  // channels ranked below the one being ranked, all compared at once
-  reg [NCH-1:0] before_now;
-  always @* begin
-    for (i = 0; i < NCH; i = i + 1) begin
-      before_now[i] = elig_reg[i] &&
-          (($signed(res_reg[i][63:32]) < $signed(res_this[63:32])) ||
-           ((res_reg[i][63:32] == res_this[63:32]) && (res_reg[i][31:0] < res_this[31:0])) ||
-           ((res_reg[i] == res_this) && (i < ch_reg)));
-    end
-  end
-  wire [3:0] rank_count = popcount(before_reg);
+  wire [3:0] rank_count = popcount(below_reg);
   wire [3:0] elig_count = popcount(elig_reg);
   wire [3:0] used_count = popcount(elig_reg & ~rej_reg);
   wire [3:0] rank_low = (elig_count - 4'd1) >> 1;
@@ -323,17 +297,70 @@ module mw_time_solution (
   wire [47:0] thresh_ext = {cfg_median_thresh, 16'd0};
   wire [47:0] slew_ext = {cfg_slew_limit, 16'd0};
 
-  // continuity sets
-  reg [NCH-1:0] common_now;
-  always @* begin
-    for (i = 0; i < NCH; i = i + 1) begin
-      common_now[i] = used_reg[i] && prev_used_reg[i] && (prev_gen_reg[i] == gen_reg[i]);
-    end
-  end
+  // steps are registered first and summed over the epoch solved
+  wire step_d1;
+  wire [`MW_STEP_W-1:0] win;
+  wire fix_ok;
+  wire [`MW_STEP_W-1:0] raw_fix;
+  wire [`MW_STEP_W-1:0] bias_fix;
+  wire [`MW_STEP_W-1:0] praw_hi;
+  wire [`MW_STEP_W-1:0] val_fix;
+  wire final_now = (pc_reg == PC_FINAL) && fix_ok && !tstep_stb && !step_d1;
 
-  wire [`MW_BIAS_W-1:0] prev_this = prev_res_reg[ch_reg];
-  wire [`MW_STEP_W-1:0] step_d1 = step_d1_reg ? step_d1_ticks_reg : {`MW_STEP_W{1'b0}};
-  wire final_now = (pc_reg == PC_FINAL) && fix_ok_reg && !tstep_stb && !step_d1_reg;
+  mw_sol_step u_step (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tstep_stb   (tstep_stb),
+      .tstep_ticks (tstep_ticks),
+      .start       (start),
+      .solving     (pc_reg != PC_IDLE),
+      .final_step  (pc_reg == PC_FINAL),
+      .keep        (final_now && (used_reg != {NCH{1'b0}})),
+      .raw_hi      (raw_reg[63:32]),
+      .bias_hi     (bias_new_reg[63:32]),
+      .prev_raw_hi (prev_raw_reg[63:32]),
+      .val_hi      (val_reg[63:32]),
+      .step_pending(step_d1),
+      .win         (win),
+      .fix_ok      (fix_ok),
+      .raw_fix     (raw_fix),
+      .bias_fix    (bias_fix),
+      .praw_hi     (praw_hi),
+      .val_fix     (val_fix)
+  );
+
+  // per-channel results
+  wire [`MW_BIAS_W-1:0] res_this;
+  wire [`MW_BIAS_W-1:0] prev_this;
+  wire [`MW_WEIGHT_W-1:0] weight_this;
+  wire [NCH-1:0] below_now;
+  wire [NCH-1:0] common_now;
+
+  mw_sol_store u_store (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ch         (ch_reg),
+      .res_this   (res_this),
+      .prev_this  (prev_this),
+      .weight_this(weight_this),
+      .meas_write (pc_reg == PC_RD_LATCH),
+      .measured   (cur_measured),
+      .gen_in     (m_meas_gen),
+      .weight_in  (cur_weight),
+      .res_write  ((pc_reg == PC_RS) && math_done),
+      .res_in     (math_result[63:0]),
+      .fix        (final_now),
+      .keep       (final_now && (used_reg != {NCH{1'b0}})),
+      .win        (win),
+      .meas       (meas_reg),
+      .elig       (elig_reg),
+      .used       (used_reg),
+      .prev_used  (prev_used_reg),
+      .below      (below_now),
+      .common     (common_now),
+      .rd_ch      (res_rd_ch),
+      .rd_data    (res_rd_data)
+  );
 
   // arithmetic requests of each step
   always @* begin
@@ -415,13 +442,6 @@ module mw_time_solution (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (i = 0; i < NCH; i = i + 1) begin
-        res_reg[i]      <= {`MW_BIAS_W{1'b0}};
-        weight_reg[i]   <= {`MW_WEIGHT_W{1'b0}};
-        gen_reg[i]      <= {`MW_GEN_W{1'b0}};
-        prev_res_reg[i] <= {`MW_BIAS_W{1'b0}};
-        prev_gen_reg[i] <= {`MW_GEN_W{1'b0}};
-      end
       meas_reg            <= {NCH{1'b0}};
       elig_reg            <= {NCH{1'b0}};
       rej_reg             <= {NCH{1'b0}};
@@ -429,12 +449,7 @@ module mw_time_solution (
       prev_used_reg       <= {NCH{1'b0}};
       prev_raw_reg        <= {`MW_BIAS_W{1'b0}};
       any_valid_reg       <= 1'b0;
-      prev_corr_reg       <= {`MW_STEP_W{1'b0}};
-      snap_reg            <= {`MW_STEP_W{1'b0}};
-      win_reg             <= {`MW_STEP_W{1'b0}};
       weight_now          <= {`MW_WEIGHT_W{1'b0}};
-      step_d1_reg         <= 1'b0;
-      step_d1_ticks_reg   <= {`MW_STEP_W{1'b0}};
       hold_d1_reg         <= 1'b0;
       mark_reg            <= 1'b0;
       mark_used_reg       <= 1'b0;
@@ -446,7 +461,7 @@ module mw_time_solution (
       ret_reg             <= PC_IDLE;
       issued_reg          <= 1'b0;
       ch_reg              <= {`MW_CH_W{1'b0}};
-      before_reg          <= {NCH{1'b0}};
+      below_reg           <= {NCH{1'b0}};
       cand_reg            <= {`MW_BIAS_W{1'b0}};
       cand_elig_reg       <= 1'b0;
       ts_reg              <= {`MW_TICK_W{1'b0}};
@@ -472,9 +487,6 @@ module mw_time_solution (
       bias_new_reg        <= {`MW_BIAS_W{1'b0}};
       common_reg          <= {NCH{1'b0}};
       slew_sub_reg        <= 1'b0;
-      raw_fix_reg         <= {`MW_STEP_W{1'b0}};
-      bias_fix_reg        <= {`MW_STEP_W{1'b0}};
-      fix_ok_reg          <= 1'b0;
       done_reg            <= 1'b0;
       valid_out_reg       <= 1'b0;
       bias_out_reg        <= {`MW_BIAS_W{1'b0}};
@@ -484,32 +496,17 @@ module mw_time_solution (
       count_out_reg       <= {`MW_CH_W{1'b0}};
       tick_out_reg        <= {`MW_TICK_W{1'b0}};
     end else begin
-      done_reg          <= 1'b0;
-      step_d1_reg       <= tstep_stb;
-      step_d1_ticks_reg <= tstep_ticks;
-      hold_d1_reg       <= holdover;
+      done_reg    <= 1'b0;
+      hold_d1_reg <= holdover;
 
       if (edge_stb) begin
         single_reg    <= shd_single;
         single_ch_reg <= shd_single_ch;
       end
 
-      // steps are registered first; kept values follow every step, the epoch solved sums its own
-      if (step_d1_reg) begin
-        prev_corr_reg <= prev_corr_reg + step_d1_ticks_reg;
-        if (pc_reg != PC_IDLE) begin
-          win_reg <= win_reg + step_d1_ticks_reg;
-        end
-      end
-
       if (holdover && !hold_d1_reg) begin
         mark_reg <= 1'b1;
       end
-
-      // output biases corrected ahead of the final step, valid once the window has held a clock
-      raw_fix_reg  <= raw_reg[63:32] + win_reg;
-      bias_fix_reg <= bias_new_reg[63:32] + win_reg;
-      fix_ok_reg   <= (pc_reg == PC_FINAL) && !step_d1_reg;
 
       if (math_done) begin
         issued_reg <= 1'b0;
@@ -521,8 +518,6 @@ module mw_time_solution (
         PC_IDLE: begin
           if (latch_done) begin
             ts_reg              <= meas_tick;
-            snap_reg            <= prev_corr_reg;
-            win_reg             <= step_d1;
             mark_used_reg       <= mark_reg;
             solve_single_reg    <= single_reg;
             solve_single_ch_reg <= single_ch_reg;
@@ -540,25 +535,21 @@ module mw_time_solution (
         end
 
         PC_RD_LATCH: begin
-          chip_reg           <= m_meas_chip;
-          frac_reg           <= m_meas_frac;
-          tx_reg             <= m_meas_tx_tick;
-          gen_reg[ch_reg]    <= m_meas_gen;
-          weight_reg[ch_reg] <= cur_weight;
-          meas_reg[ch_reg]   <= cur_measured;
-          elig_reg[ch_reg]   <= cur_eligible;
+          chip_reg         <= m_meas_chip;
+          frac_reg         <= m_meas_frac;
+          tx_reg           <= m_meas_tx_tick;
+          meas_reg[ch_reg] <= cur_measured;
+          elig_reg[ch_reg] <= cur_eligible;
           if (cur_measured) begin
             pc_reg <= PC_RS;
           end else begin
-            res_reg[ch_reg] <= {`MW_BIAS_W{1'b0}};
-            pc_reg          <= PC_RS_NEXT;
+            pc_reg <= PC_RS_NEXT;
           end
         end
 
         PC_RS: begin
           if (math_done) begin
-            res_reg[ch_reg] <= math_result[63:0];
-            pc_reg          <= PC_RS_NEXT;
+            pc_reg <= PC_RS_NEXT;
           end
         end
 
@@ -590,7 +581,7 @@ module mw_time_solution (
           if (cand_elig_reg && (rank_count == rank_high)) begin
             med_hi_reg <= cand_reg;
           end
-          before_reg    <= before_now;
+          below_reg     <= below_now;
           cand_reg      <= res_this;
           cand_elig_reg <= elig_reg[ch_reg] && (pc_reg == PC_RANK);
           if (pc_reg == PC_RANK_LAST) begin
@@ -659,7 +650,7 @@ module mw_time_solution (
 
         PC_RAW: begin
           raw_reg  <= tmp_reg[63:0];
-          praw_reg <= {prev_raw_reg[63:32] + snap_reg, prev_raw_reg[31:0]};
+          praw_reg <= {praw_hi, prev_raw_reg[31:0]};
           if (mark_used_reg) begin
             common_reg <= {NCH{1'b0}};
           end else begin
@@ -757,25 +748,15 @@ module mw_time_solution (
           if (final_now) begin
             done_reg     <= 1'b1;
             tick_out_reg <= ts_reg;
-            for (i = 0; i < NCH; i = i + 1) begin
-              if (meas_reg[i]) begin
-                res_reg[i][63:32] <= res_reg[i][63:32] + win_reg;
-              end
-            end
             if (used_reg != {NCH{1'b0}}) begin
               valid_out_reg <= 1'b1;
-              raw_out_reg   <= {raw_fix_reg, raw_reg[31:0]};
-              bias_out_reg  <= {bias_fix_reg, bias_new_reg[31:0]};
+              raw_out_reg   <= {raw_fix, raw_reg[31:0]};
+              bias_out_reg  <= {bias_fix, bias_new_reg[31:0]};
               toffs_reg     <= toffs_new_reg;
               used_out_reg  <= used_reg;
               count_out_reg <= used_count;
-              for (i = 0; i < NCH; i = i + 1) begin
-                prev_res_reg[i] <= res_reg[i];
-                prev_gen_reg[i] <= gen_reg[i];
-              end
               prev_used_reg <= used_reg;
               prev_raw_reg  <= raw_reg;
-              prev_corr_reg <= win_reg;
               any_valid_reg <= 1'b1;
               if (mark_used_reg && !(holdover && !hold_d1_reg)) begin
                 mark_reg <= 1'b0;
@@ -809,13 +790,13 @@ module mw_time_solution (
 
         PC_WM_VAL: begin
           val_reg    <= wm_prev_reg ? prev_this : res_this;
-          weight_now <= weight_reg[ch_reg];
+          weight_now <= weight_this;
           pc_reg     <= PC_WM_CORR;
         end
 
         PC_WM_CORR: begin
           if (wm_prev_reg) begin
-            val_reg[63:32] <= val_reg[63:32] + snap_reg;
+            val_reg[63:32] <= val_fix;
           end
           wsum_reg <= wsum_reg + {{(32 - `MW_WEIGHT_W) {1'b0}}, weight_now};
           pc_reg   <= PC_WM_MUL;
@@ -859,20 +840,17 @@ module mw_time_solution (
   wire unused_meas = ^{m_meas_carr_cyc, m_meas_carr_phase, tx_reg[47:32]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign m_meas_sel   = ch_reg;
-  assign sol_done     = done_reg;
-  assign sol_valid    = valid_out_reg;
-  assign sol_bias     = bias_out_reg;
+  assign m_meas_sel = ch_reg;
+  assign sol_done = done_reg;
+  assign sol_valid = valid_out_reg;
+  assign sol_bias = bias_out_reg;
   assign sol_raw_bias = raw_out_reg;
-  assign sol_toffs    = toffs_reg;
-  assign sol_used     = used_out_reg;
-  assign sol_count    = count_out_reg;
-  assign sol_tick     = tick_out_reg;
+  assign sol_toffs = toffs_reg;
+  assign sol_used = used_out_reg;
+  assign sol_count = count_out_reg;
+  assign sol_tick = tick_out_reg;
 
-  wire [`MW_BIAS_W-1:0] res_read = (res_rd_ch < NCH) ? res_reg[res_rd_ch] : {`MW_BIAS_W{1'b0}};
-  wire res_in_range = (res_rd_ch < NCH);
-  assign res_rd_data = res_read;
-  assign res_rd_status = res_in_range ? {rej_reg[res_rd_ch], meas_reg[res_rd_ch],
+  assign res_rd_status = (res_rd_ch < NCH) ? {rej_reg[res_rd_ch], meas_reg[res_rd_ch],
       used_reg[res_rd_ch]} : 3'd0;
 
 endmodule
