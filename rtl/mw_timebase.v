@@ -316,7 +316,13 @@ module mw_timebase (
 
   wire [DIST_W-1:0] step_ext = {{(DIST_W - `MW_STEP_W) {shd_step[`MW_STEP_W-1]}}, shd_step};
   // both sums are formed ahead of the compare so that it only selects
-  wire [DIST_W-1:0] dist_down = dist_reg - {{(DIST_W - 1) {1'b0}}, 1'b1};
+  (* keep *)
+  wire [17:0] dist_down_low = {1'b0, dist_reg[16:0]} - 18'd1;
+  (* keep *)
+  wire [15:0] dist_down_high = dist_reg[DIST_W-1:17] - 16'd1;
+  wire [DIST_W-1:0] dist_down = {
+    dist_down_low[17] ? dist_down_high : dist_reg[DIST_W-1:17], dist_down_low[16:0]
+  };
   // dist - 1 - D as a carry-select sum of a 17-bit and a 16-bit half
   wire [DIST_W-1:0] step_not = ~step_ext;
   (* keep *)
@@ -329,7 +335,16 @@ module mw_timebase (
     dist_step_low[17] ? dist_step_high1 : dist_step_high0, dist_step_low[16:0]
   };
   wire [DIST_W-1:0] dist_count = step_now ? dist_step : dist_down;
-  wire [DIST_W-1:0] dist_advance = dist_reg + {{(DIST_W - PTICK_W) {1'b0}}, period_ticks_m1_reg};
+  wire [DIST_W-1:0] advance_ext = {{(DIST_W - PTICK_W) {1'b0}}, period_ticks_m1_reg};
+  (* keep *)
+  wire [17:0] dist_advance_low = {1'b0, dist_reg[16:0]} + {1'b0, advance_ext[16:0]};
+  (* keep *)
+  wire [15:0] dist_advance_high0 = dist_reg[DIST_W-1:17] + advance_ext[DIST_W-1:17];
+  (* keep *)
+  wire [15:0] dist_advance_high1 = dist_reg[DIST_W-1:17] + advance_ext[DIST_W-1:17] + 16'd1;
+  wire [DIST_W-1:0] dist_advance = {
+    dist_advance_low[17] ? dist_advance_high1 : dist_advance_high0, dist_advance_low[16:0]
+  };
   wire [32:0] bnd_lo_sum = {1'b0, bnd_lo_reg} + {{(33 - PTICK_W) {1'b0}}, period_ticks_reg};
 
   always @(posedge clk) begin
@@ -697,9 +712,21 @@ module mw_timebase (
   wire [16:0] limb_high1 = {1'b0, limb_x_reg[31:16]} + {1'b0, limb_y_reg[31:16]} + 17'd1;
   wire [32:0] limb_sum = {limb_low[16] ? limb_high1 : limb_high0, limb_low[15:0]};
 
-  wire [32:0] target_lo_sum = {1'b0, bnd_lo_reg} + {1'b0, offset_reg[79:48]};
+  (* keep *)
+  wire [16:0] target_low = {1'b0, bnd_lo_reg[15:0]} + {1'b0, offset_reg[63:48]};
+  (* keep *)
+  wire [16:0] target_high0 = {1'b0, bnd_lo_reg[31:16]} + {1'b0, offset_reg[79:64]};
+  (* keep *)
+  wire [16:0] target_high1 = {1'b0, bnd_lo_reg[31:16]} + {1'b0, offset_reg[79:64]} + 17'd1;
+  wire [32:0] target_lo_sum = {target_low[16] ? target_high1 : target_high0, target_low[15:0]};
   wire [15:0] target_hi_sum = bnd_hi_reg + offset_reg[95:80] + {15'd0, target_carry_reg};
-  wire [DIST_W-1:0] ahead_sum = dist_reg + edge_ofs_reg;
+  (* keep *)
+  wire [17:0] ahead_low = {1'b0, dist_reg[16:0]} + {1'b0, edge_ofs_reg[16:0]};
+  (* keep *)
+  wire [15:0] ahead_high0 = dist_reg[DIST_W-1:17] + edge_ofs_reg[DIST_W-1:17];
+  (* keep *)
+  wire [15:0] ahead_high1 = dist_reg[DIST_W-1:17] + edge_ofs_reg[DIST_W-1:17] + 16'd1;
+  wire [DIST_W-1:0] ahead_sum = {ahead_low[17] ? ahead_high1 : ahead_high0, ahead_low[16:0]};
   wire ahead_ok = !ahead_reg[DIST_W-1] && ((ahead_reg[DIST_W-2:8] != {(DIST_W - 9) {1'b0}}) || (ahead_reg[7:0] >= AHEAD_MIN));
 
   always @(posedge clk) begin
