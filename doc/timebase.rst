@@ -103,9 +103,10 @@ Offset and target
 The disciplining loop delivers ``disc_bias`` (b, 32.32 ticks), ``disc_rate``
 (r, ticks per ms with 48 fractional bits) and ``disc_holdover`` with
 ``disc_done``. The time base keeps the latest of each. At a time step it adds
-D to the integer part of its kept bias in the clock of ``tstep_stb`` (the
-add wraps in 32 integer bits). A ``disc_done`` in the clock of ``tstep_stb``
-is taken as formed before the step, so its bias is also corrected by D.
+D to the integer part of its kept bias, wrapping in 32 integer bits, before
+any later target uses it. A ``disc_done`` in the clock of ``tstep_stb`` is
+taken as formed before the step, so its bias is also corrected by D. A
+``disc_done`` in a later clock is taken as already corrected.
 
 The offset for pulse k+1 is computed in units of 2^-48 tick, without overflow,
 as
@@ -207,7 +208,7 @@ A step is armed when ``shd_step_arm`` is high in an edge clock. In that
 clock ``tstep_stb`` and ``step_evt`` are high, ``tstep_ticks`` is the shadow
 step D (32-bit signed ticks), and T(c+1) = T(c) + 1 + D. The boundaries keep
 their tick values, so relative to T each of them moves by -D. The kept bias is
-corrected by D in the same clock.
+corrected by D as described under Offset and target.
 
 The step is followed by the settling check of the schedule:
 
