@@ -136,7 +136,8 @@ module mw_pps (
   );
 
   // halves joined one 32-bit limb a clock, shifted down so the adder reads
-  // its operands straight from registers
+  // its operands straight from registers; the limb sum is a carry-select
+  // pair of 16-bit halves, held apart with keep
   reg [95:0] join_x_reg;
   reg [95:0] join_y_reg;
   reg [PROD_W-1:0] product_reg;
@@ -144,7 +145,13 @@ module mw_pps (
   wire join_load = busy_reg && (count_reg == C_JOIN);
   wire join_active = busy_reg && (count_reg > C_JOIN) && (count_reg < C_ROUND);
   wire [1:0] join_index = count_reg[1:0] - C_JOIN[1:0] - 2'd1;
-  wire [          32:0] join_sum = {1'b0, join_x_reg[31:0]} + {1'b0, join_y_reg[31:0]} + {32'd0, join_carry_reg};
+  (* keep *)
+  wire [16:0] join_low = {1'b0, join_x_reg[15:0]} + {1'b0, join_y_reg[15:0]} + {16'd0, join_carry_reg};
+  (* keep *)
+  wire [16:0] join_high0 = {1'b0, join_x_reg[31:16]} + {1'b0, join_y_reg[31:16]};
+  (* keep *)
+  wire [16:0] join_high1 = {1'b0, join_x_reg[31:16]} + {1'b0, join_y_reg[31:16]} + 17'd1;
+  wire [32:0] join_sum = {join_low[16] ? join_high1 : join_high0, join_low[15:0]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
