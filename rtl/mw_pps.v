@@ -194,7 +194,13 @@ module mw_pps (
   reg         ahead_borrow_reg;
   reg  [47:0] tick_snap_reg;
   reg  [15:0] ahead_hi_reg;
-  wire [32:0] ahead_lo_sum = {1'b0, edge_lo_reg} - {1'b0, tick_snap_reg[31:0]};
+  (* keep *)
+  wire [16:0] ahead_low = {1'b0, edge_lo_reg[15:0]} - {1'b0, tick_snap_reg[15:0]};
+  (* keep *)
+  wire [16:0] ahead_high0 = {1'b0, edge_lo_reg[31:16]} - {1'b0, tick_snap_reg[31:16]};
+  (* keep *)
+  wire [16:0] ahead_high1 = {1'b0, edge_lo_reg[31:16]} - {1'b0, tick_snap_reg[31:16]} - 17'd1;
+  wire [32:0] ahead_lo_sum = {ahead_low[16] ? ahead_high1 : ahead_high0, ahead_low[15:0]};
   wire        late = ahead_hi_reg[15] || ((ahead_hi_reg == 16'd0) && (ahead_lo_reg < LATE_LIMIT));
 
   always @(posedge clk) begin
