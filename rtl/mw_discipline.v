@@ -58,7 +58,6 @@ module mw_discipline (
 );
 
   localparam W = 96;
-  localparam WORD_W = 34;
   localparam MANT_W = 27;
 
   localparam [W-1:0] BSS_MAX = {{(W - 47) {1'b0}}, {47{1'b1}}};
@@ -97,19 +96,6 @@ module mw_discipline (
   localparam PC_AVG = 6'd18;
   localparam PC_AVG_WRITE = 6'd19;
   localparam PC_LOOP = 6'd20;
-  localparam PC_LP_PTERM = 6'd21;
-  localparam PC_LP_HOLD = 6'd22;
-  localparam PC_LP_ADD = 6'd23;
-  localparam PC_LP_BOUND = 6'd24;
-  localparam PC_LP_U = 6'd25;
-  localparam PC_LP_RND = 6'd26;
-  localparam PC_LP_WORD = 6'd27;
-  localparam PC_LP_CHECK = 6'd28;
-  localparam PC_LP_DRIFT = 6'd29;
-  localparam PC_DR_FILT = 6'd30;
-  localparam PC_DR_WRITE = 6'd31;
-  localparam PC_LP_COMMIT = 6'd32;
-  localparam PC_CLAMP = 6'd33;
   localparam PC_BOOK = 6'd34;
   localparam PC_IREF = 6'd36;
   localparam PC_IR_RND = 6'd37;
@@ -118,11 +104,7 @@ module mw_discipline (
   localparam PC_BSS_DP = 6'd40;
   localparam PC_RT_RATE = 6'd41;
   localparam PC_AVG_FILT = 6'd42;
-  localparam PC_LP_INC = 6'd43;
-  localparam PC_LP_HOLD_DP = 6'd44;
-  localparam PC_DR_RATE = 6'd45;
   localparam PC_IR_DP = 6'd46;
-  localparam PC_LP_WORD_HI = 6'd47;
 
   // active copies of the shadow registers
   wire [    `MW_STEER_W-1:0] steer;
@@ -136,21 +118,15 @@ module mw_discipline (
 
   // loop state
   reg  [     `MW_BIAS_W-1:0] integ_reg;
-  reg  [     `MW_BIAS_W-1:0] integ_new_reg;
   reg  [     `MW_RATE_W-1:0] drift_reg;
   reg  [     `MW_RATE_W-1:0] rate_reg;
   reg  [     `MW_BIAS_W-1:0] bavg_reg;
   reg  [     `MW_BIAS_W-1:0] blast_reg;
   reg  [     `MW_BIAS_W-1:0] bin_reg;
   reg  [     `MW_BIAS_W-1:0] x_reg;
-  reg  [     `MW_BIAS_W-1:0] inc_reg;
-  reg  [     `MW_BIAS_W-1:0] pterm_reg;
-  reg  [     `MW_BIAS_W-1:0] u_reg;
   reg  [     `MW_BIAS_W-1:0] gm_keep_reg;
   reg  [     `MW_BIAS_W-1:0] gm_x_reg;
   reg  [              W-1:0] tmp_reg;
-  reg  [         WORD_W-1:0] word_reg;
-  reg  [      `MW_DAC_W-1:0] dac_word_reg;
   reg  [     `MW_BIAS_W-1:0] iref_reg;
 
   // control
@@ -158,8 +134,6 @@ module mw_discipline (
   reg                        early_reg;
   reg                        issued_reg;
   reg                        neg_reg;
-  reg                        refused_reg;
-  reg                        word_carry_reg;
   reg                        valid_reg;
   reg  [`MW_PERIOD_MS_W-1:0] period_reg;
   reg  [`MW_PERIOD_MS_W-1:0] period_prev_reg;
@@ -173,17 +147,13 @@ module mw_discipline (
   reg  [     `MW_GAIN_W-1:0] kpeff_new_reg;
   reg  [         MANT_W-1:0] ki_mag_reg;
   reg                        avg_init_reg;
-  reg                        word_run_reg;
   reg  [               31:0] quiet_reg;
   reg                        entry_reg;
 
   // results
   reg                        done_reg;
   reg                        dac_valid_reg;
-  reg                        sat_hi_reg;
-  reg                        sat_lo_reg;
   reg                        sat_evt_reg;
-  reg                        clamp_reg;
   reg                        hold_evt_reg;
   reg                        auto_evt_reg;
 
@@ -211,25 +181,34 @@ module mw_discipline (
       .preset         (preset)
   );
 
-  // shared arithmetic
-  reg          math_start;
-  reg  [  2:0] math_kind;
-  reg  [  1:0] math_op;
-  reg  [W-1:0] math_a;
-  reg  [W-1:0] math_b;
-  reg  [  6:0] math_shift;
+  // shared arithmetic, lent to the loop steps while they run
+  reg          main_start;
+  reg  [  2:0] main_kind;
+  reg  [  1:0] main_op;
+  reg  [W-1:0] main_a;
+  reg  [W-1:0] main_b;
+  reg  [  6:0] main_shift;
+  wire         loop_start;
+  wire [  2:0] loop_kind;
+  wire [  1:0] loop_op;
+  wire [W-1:0] loop_a;
+  wire [W-1:0] loop_b;
+  wire [  6:0] loop_shift;
+  wire         loop_run = (pc_reg == PC_LOOP);
+  wire [W-1:0] loop_value;
+  wire [ 33:0] loop_word;
   wire         math_done;
   wire [W-1:0] math_result;
 
   mw_disc_math u_math (
       .clk   (clk),
       .rst_n (rst_n),
-      .start (math_start),
-      .kind  (math_kind),
-      .op    (math_op),
-      .a     (math_a),
-      .b     (math_b),
-      .shift (math_shift),
+      .start (loop_run ? loop_start : main_start),
+      .kind  (loop_run ? loop_kind : main_kind),
+      .op    (loop_run ? loop_op : main_op),
+      .a     (loop_run ? loop_a : main_a),
+      .b     (loop_run ? loop_b : main_b),
+      .shift (loop_run ? loop_shift : main_shift),
       .period(period_reg),
       .done  (math_done),
       .result(math_result)
@@ -317,11 +296,11 @@ module mw_discipline (
       .center        (dac_center),
       .dac_min       (dac_min),
       .dac_max       (dac_max),
-      .bound_in      ((pc_reg == PC_PRESET) ? sext(preset) : tmp_reg),
+      .bound_in      ((pc_reg == PC_PRESET) ? sext(preset) : loop_run ? loop_value : tmp_reg),
       .bound_out     (bound_out),
-      .drift_in      (tmp_reg),
+      .drift_in      (loop_value),
       .drift_out     (drift_clamped),
-      .word          (word_reg),
+      .word          (loop_word),
       .word_above    (word_above),
       .word_below    (word_below)
   );
@@ -344,117 +323,139 @@ module mw_discipline (
   // magnitude limit of the steady bias, operand known to be non-negative
   wire bss_over = (tmp_reg[W-1:47] != {(W - 47) {1'b0}});
 
-  wire inc_pos = !inc_reg[63] && (inc_reg != 64'd0);
-  wire inc_neg = inc_reg[63];
+
+  // integrator and word steps
+  wire loop_done;
+  wire integ_write;
+  wire [`MW_BIAS_W-1:0] integ_new;
+  wire drift_write;
+  wire word_run;
+  // read by the bound checker alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire loop_clamp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`MW_DAC_W-1:0] dac_word;
+  wire loop_sat_hi;
+  wire loop_sat_lo;
+  wire clamped;
+
+  mw_disc_loop u_loop (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (loop_run),
+      .done       (loop_done),
+      .hold       (hold_new_reg),
+      .measure    (measure_reg),
+      .valid      (valid_reg),
+      .drift_learn(!hold_new_reg && same_period && (quiet_reg == 32'd0)),
+      .bias       (bin_reg),
+      .kp         (kp),
+      .ki         (ki),
+      .integ      (integ_reg),
+      .drift      (drift_reg),
+      .drift_shift(drift_shift),
+      .dac_center (dac_center),
+      .dac_min    (dac_min),
+      .dac_max    (dac_max),
+      .math_start (loop_start),
+      .math_kind  (loop_kind),
+      .math_op    (loop_op),
+      .math_a     (loop_a),
+      .math_b     (loop_b),
+      .math_shift (loop_shift),
+      .math_done  (math_done),
+      .math_result(math_result),
+      .value      (loop_value),
+      .bound_out  (bound_out),
+      .word       (loop_word),
+      .word_above (word_above),
+      .word_below (word_below),
+      .integ_write(integ_write),
+      .integ_new  (integ_new),
+      .drift_write(drift_write),
+      .word_run   (word_run),
+      .clamp_step (loop_clamp),
+      .dac_word   (dac_word),
+      .sat_hi     (loop_sat_hi),
+      .sat_lo     (loop_sat_lo),
+      .clamped    (clamped)
+  );
 
   // arithmetic requests of each step
   always @* begin
-    math_start = !issued_reg;
-    math_kind  = KIND_ALU;
-    math_op    = OP_ADD;
-    math_a     = tmp_reg;
-    math_b     = {W{1'b0}};
-    math_shift = 7'd0;
+    main_start = !issued_reg;
+    main_kind  = KIND_ALU;
+    main_op    = OP_ADD;
+    main_a     = tmp_reg;
+    main_b     = {W{1'b0}};
+    main_shift = 7'd0;
     case (pc_reg)
-      PC_BSS_DP, PC_LP_HOLD_DP, PC_IR_DP: begin
-        math_kind = KIND_DRIFT;
-        math_a    = sext(drift_reg);
+      PC_BSS_DP, PC_IR_DP: begin
+        main_kind = KIND_DRIFT;
+        main_a    = sext(drift_reg);
       end
       PC_BSS_ABS, PC_BSS_NEG: begin
-        math_start = !issued_reg && (tmp_reg[W-1] || (pc_reg == PC_BSS_NEG));
-        math_op    = OP_SUB;
-        math_a     = {W{1'b0}};
-        math_b     = tmp_reg;
+        main_start = !issued_reg && (tmp_reg[W-1] || (pc_reg == PC_BSS_NEG));
+        main_op    = OP_SUB;
+        main_a     = {W{1'b0}};
+        main_b     = tmp_reg;
       end
       PC_BSS_DIV: begin
-        math_kind = KIND_DIV;
-        math_a    = tmp_reg << ki[31:27];
-        math_b    = {{(W - MANT_W) {1'b0}}, ki_mag_reg};
+        main_kind = KIND_DIV;
+        main_a    = tmp_reg << ki[31:27];
+        main_b    = {{(W - MANT_W) {1'b0}}, ki_mag_reg};
       end
       PC_BSS_RND: begin
-        math_op    = OP_RND;
-        math_shift = 7'd8;
+        main_op    = OP_RND;
+        main_shift = 7'd8;
       end
       PC_TR_GOLD: begin
-        math_kind = KIND_GAIN;
-        math_a    = {{(W - `MW_GAIN_W) {1'b0}}, kpeff_reg};
-        math_b    = sext(x_reg);
+        main_kind = KIND_GAIN;
+        main_a    = {{(W - `MW_GAIN_W) {1'b0}}, kpeff_reg};
+        main_b    = sext(x_reg);
       end
       PC_TR_GNEW: begin
-        math_kind = KIND_GAIN;
-        math_a    = {{(W - `MW_GAIN_W) {1'b0}}, kpeff_new_reg};
-        math_b    = sext(x_reg);
+        main_kind = KIND_GAIN;
+        main_a    = {{(W - `MW_GAIN_W) {1'b0}}, kpeff_new_reg};
+        main_b    = sext(x_reg);
       end
       PC_TR_SUB: begin
-        math_op = OP_SUB;
-        math_a  = sext(gm_keep_reg);
-        math_b  = sext(gm_x_reg);
+        main_op = OP_SUB;
+        main_a  = sext(gm_keep_reg);
+        main_b  = sext(gm_x_reg);
       end
       PC_TR_ADD: begin
-        math_a = entry_reg ? sext(iref_reg) : sext(integ_reg);
-        math_b = tmp_reg;
+        main_a = entry_reg ? sext(iref_reg) : sext(integ_reg);
+        main_b = tmp_reg;
       end
-      PC_IR_RND, PC_LP_HOLD: begin
-        math_op    = OP_RND;
-        math_shift = 7'd16;
+      PC_IR_RND: begin
+        main_op    = OP_RND;
+        main_shift = 7'd16;
       end
       PC_IR_ADD: begin
-        math_a = sext(iref_reg);
-        math_b = tmp_reg;
+        main_a = sext(iref_reg);
+        main_b = tmp_reg;
       end
       PC_RT_SUB: begin
-        math_op = OP_SUB;
-        math_a  = sext(bin_reg);
-        math_b  = sext(blast_reg);
+        main_op = OP_SUB;
+        main_a  = sext(bin_reg);
+        main_b  = sext(blast_reg);
       end
-      PC_RT_RATE, PC_DR_RATE: begin
-        math_kind = KIND_RATE;
+      PC_RT_RATE: begin
+        main_kind = KIND_RATE;
       end
       PC_RT_FILT: begin
-        math_kind  = KIND_FILT;
-        math_b     = sext(rate_reg);
-        math_shift = {2'b00, rate_shift};
+        main_kind  = KIND_FILT;
+        main_b     = sext(rate_reg);
+        main_shift = {2'b00, rate_shift};
       end
       PC_AVG_FILT: begin
-        math_kind  = KIND_FILT;
-        math_b     = sext(bavg_reg);
-        math_shift = {2'b00, avg_shift};
-      end
-      PC_DR_FILT: begin
-        math_kind  = KIND_FILT;
-        math_b     = sext(drift_reg);
-        math_shift = {2'b00, drift_shift};
-      end
-      PC_LP_INC: begin
-        math_kind = KIND_GAIN;
-        math_a    = {{(W - `MW_GAIN_W) {1'b0}}, ki};
-        math_b    = sext(bin_reg);
-      end
-      PC_LP_PTERM: begin
-        math_kind = KIND_GAIN;
-        math_a    = {{(W - `MW_GAIN_W) {1'b0}}, kp};
-        math_b    = sext(bin_reg);
-      end
-      PC_LP_ADD: begin
-        math_a = sext(integ_reg);
-        math_b = sext(inc_reg);
-      end
-      PC_LP_U: begin
-        math_a = sext(pterm_reg);
-        math_b = sext(integ_new_reg);
-      end
-      PC_LP_RND: begin
-        math_op    = OP_RND;
-        math_a     = sext(u_reg);
-        math_shift = 7'd32;
-      end
-      PC_LP_DRIFT: begin
-        math_op = OP_SUB;
-        math_a  = sext(integ_new_reg);
-        math_b  = sext(integ_reg);
+        main_kind  = KIND_FILT;
+        main_b     = sext(bavg_reg);
+        main_shift = {2'b00, avg_shift};
       end
       default: begin
-        math_start = 1'b0;
+        main_start = 1'b0;
       end
     endcase
   end
@@ -462,28 +463,20 @@ module mw_discipline (
   always @(posedge clk) begin
     if (!rst_n) begin
       integ_reg       <= {`MW_BIAS_W{1'b0}};
-      integ_new_reg   <= {`MW_BIAS_W{1'b0}};
       drift_reg       <= {`MW_RATE_W{1'b0}};
       rate_reg        <= {`MW_RATE_W{1'b0}};
       bavg_reg        <= {`MW_BIAS_W{1'b0}};
       blast_reg       <= {`MW_BIAS_W{1'b0}};
       bin_reg         <= {`MW_BIAS_W{1'b0}};
       x_reg           <= {`MW_BIAS_W{1'b0}};
-      inc_reg         <= {`MW_BIAS_W{1'b0}};
-      pterm_reg       <= {`MW_BIAS_W{1'b0}};
-      u_reg           <= {`MW_BIAS_W{1'b0}};
       gm_keep_reg     <= {`MW_BIAS_W{1'b0}};
       gm_x_reg        <= {`MW_BIAS_W{1'b0}};
       tmp_reg         <= {W{1'b0}};
-      word_reg        <= {WORD_W{1'b0}};
-      dac_word_reg    <= {`MW_DAC_W{1'b0}};
       iref_reg        <= {`MW_BIAS_W{1'b0}};
       pc_reg          <= PC_IDLE;
       early_reg       <= 1'b1;
       issued_reg      <= 1'b0;
       neg_reg         <= 1'b0;
-      refused_reg     <= 1'b0;
-      word_carry_reg  <= 1'b0;
       valid_reg       <= 1'b0;
       period_reg      <= {`MW_PERIOD_MS_W{1'b0}};
       period_prev_reg <= {`MW_PERIOD_MS_W{1'b0}};
@@ -497,15 +490,11 @@ module mw_discipline (
       kpeff_new_reg   <= {`MW_GAIN_W{1'b0}};
       ki_mag_reg      <= {MANT_W{1'b0}};
       avg_init_reg    <= 1'b0;
-      word_run_reg    <= 1'b0;
       quiet_reg       <= 32'd0;
       entry_reg       <= 1'b0;
       done_reg        <= 1'b0;
       dac_valid_reg   <= 1'b0;
-      sat_hi_reg      <= 1'b0;
-      sat_lo_reg      <= 1'b0;
       sat_evt_reg     <= 1'b0;
-      clamp_reg       <= 1'b0;
       hold_evt_reg    <= 1'b0;
       auto_evt_reg    <= 1'b0;
     end else begin
@@ -520,10 +509,18 @@ module mw_discipline (
         bavg_reg[63:32]  <= bavg_step;
       end
 
-      if (math_done) begin
+      if (math_done && !loop_run) begin
         issued_reg <= 1'b0;
-      end else if (math_start) begin
+      end else if (main_start) begin
         issued_reg <= 1'b1;
+      end
+
+      // integrator and drift written by the loop steps
+      if (integ_write) begin
+        integ_reg <= integ_new;
+      end
+      if (drift_write) begin
+        drift_reg <= drift_clamped;
       end
 
       case (pc_reg)
@@ -552,8 +549,6 @@ module mw_discipline (
           measure_reg   <= measure_next;
           kpeff_new_reg <= (hold_next || measure_next) ? {`MW_GAIN_W{1'b0}} : kp;
           ki_mag_reg    <= ki_mant[MANT_W-1] ? (~ki_mant + 1'b1) : ki_mant;
-          refused_reg   <= 1'b0;
-          word_run_reg  <= 1'b0;
           early_reg     <= 1'b0;
           pc_reg        <= PC_TRANS;
         end
@@ -734,144 +729,14 @@ module mw_discipline (
 
         // integrator and word
         PC_LOOP: begin
-          if (hold_new_reg) begin
-            pterm_reg <= {`MW_BIAS_W{1'b0}};
-            pc_reg    <= PC_LP_HOLD_DP;
-          end else if (!measure_reg && valid_reg) begin
-            pc_reg <= PC_LP_INC;
-          end else begin
+          if (loop_done) begin
             pc_reg <= PC_IREF;
           end
         end
 
-        PC_LP_INC: begin
-          if (math_done) begin
-            inc_reg <= math_result[63:0];
-            pc_reg  <= PC_LP_PTERM;
-          end
-        end
-
-        PC_LP_PTERM: begin
-          if (math_done) begin
-            pterm_reg <= math_result[63:0];
-            pc_reg    <= PC_LP_ADD;
-          end
-        end
-
-        PC_LP_HOLD_DP: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_LP_HOLD;
-          end
-        end
-
-        PC_LP_HOLD: begin
-          if (math_done) begin
-            inc_reg <= math_result[63:0];
-            pc_reg  <= PC_LP_ADD;
-          end
-        end
-
-        PC_LP_ADD: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_LP_BOUND;
-          end
-        end
-
-        PC_LP_BOUND: begin
-          integ_new_reg <= bound_out;
-          pc_reg        <= PC_LP_U;
-        end
-
-        PC_LP_U: begin
-          if (math_done) begin
-            u_reg  <= sat64(math_result);
-            pc_reg <= PC_LP_RND;
-          end
-        end
-
-        PC_LP_RND: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_LP_WORD;
-          end
-        end
-
-        // word in two limbs: the centre, then the carry into the upper bits
-        PC_LP_WORD: begin
-          {word_carry_reg, word_reg[`MW_DAC_W-1:0]} <= {1'b0, dac_center} +
-              {1'b0, tmp_reg[`MW_DAC_W-1:0]};
-          pc_reg <= PC_LP_WORD_HI;
-        end
-
-        PC_LP_WORD_HI: begin
-          word_reg[WORD_W-1:`MW_DAC_W] <= tmp_reg[WORD_W-1:`MW_DAC_W] +
-              {{(WORD_W - `MW_DAC_W - 1) {1'b0}}, word_carry_reg};
-          pc_reg <= PC_LP_CHECK;
-        end
-
-        PC_LP_CHECK: begin
-          if (!refused_reg && ((word_above && inc_pos) || (word_below && inc_neg))) begin
-            refused_reg   <= 1'b1;
-            integ_new_reg <= integ_reg;
-            pc_reg        <= PC_LP_U;
-          end else if (!hold_new_reg && same_period && (quiet_reg == 32'd0)) begin
-            pc_reg <= PC_LP_DRIFT;
-          end else begin
-            pc_reg <= PC_LP_COMMIT;
-          end
-        end
-
-        PC_LP_DRIFT: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_DR_RATE;
-          end
-        end
-
-        PC_DR_RATE: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_DR_FILT;
-          end
-        end
-
-        PC_DR_FILT: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_DR_WRITE;
-          end
-        end
-
-        PC_DR_WRITE: begin
-          drift_reg <= drift_clamped;
-          pc_reg    <= PC_LP_COMMIT;
-        end
-
-        PC_LP_COMMIT: begin
-          integ_reg    <= integ_new_reg;
-          word_run_reg <= 1'b1;
-          pc_reg       <= PC_CLAMP;
-        end
-
-        PC_CLAMP: begin
-          if (word_above) begin
-            dac_word_reg <= dac_max;
-          end else if (word_below) begin
-            dac_word_reg <= dac_min;
-          end else begin
-            dac_word_reg <= word_reg[`MW_DAC_W-1:0];
-          end
-          sat_hi_reg <= word_above;
-          sat_lo_reg <= !word_above && word_below;
-          clamp_reg  <= word_above || word_below;
-          pc_reg     <= PC_IREF;
-        end
-
         // reference integrator: follows I while the drift is learned, else runs on the drift
         PC_IREF: begin
-          if (word_run_reg && !hold_new_reg && (quiet_reg == 32'd0)) begin
+          if (word_run && !hold_new_reg && (quiet_reg == 32'd0)) begin
             iref_reg <= integ_reg;
             pc_reg   <= PC_BOOK;
           end else begin
@@ -910,13 +775,13 @@ module mw_discipline (
             period_prev_reg  <= period_reg;
             hold_reg         <= hold_new_reg;
             kpeff_reg        <= kpeff_new_reg;
-            if ((quiet_reg != 32'd0) && word_run_reg && !hold_new_reg) begin
+            if ((quiet_reg != 32'd0) && word_run && !hold_new_reg) begin
               quiet_reg <= quiet_reg - 32'd1;
             end
             done_reg      <= 1'b1;
-            dac_valid_reg <= word_run_reg;
+            dac_valid_reg <= word_run;
             hold_evt_reg  <= auto_evt_reg;
-            sat_evt_reg   <= word_run_reg && clamp_reg;
+            sat_evt_reg   <= word_run && clamped;
             early_reg     <= 1'b1;
             pc_reg        <= PC_IDLE;
           end
@@ -932,7 +797,7 @@ module mw_discipline (
 
   assign preset_evt    = edge_stb && shd_preset_arm;
   assign m_dac_valid   = dac_valid_reg;
-  assign m_dac_word    = dac_word_reg;
+  assign m_dac_word    = dac_word;
   assign disc_done     = done_reg;
   assign disc_bias     = blast_reg;
   assign disc_rate     = hold_reg ? {`MW_RATE_W{1'b0}} : rate_reg;
@@ -941,8 +806,8 @@ module mw_discipline (
   assign stat_drift    = drift_reg;
   assign stat_bavg     = bavg_reg;
   assign stat_dac_word = sent_word;
-  assign sat_hi        = sat_hi_reg;
-  assign sat_lo        = sat_lo_reg;
+  assign sat_hi        = loop_sat_hi;
+  assign sat_lo        = loop_sat_lo;
   assign sat_evt       = sat_evt_reg;
   assign holdover_evt  = hold_evt_reg;
 

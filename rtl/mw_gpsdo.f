@@ -6,6 +6,7 @@ rtl/mw_cn0_table.v
 rtl/mw_dac_spi.v
 rtl/mw_disc_aid.v
 rtl/mw_disc_limits.v
+rtl/mw_disc_loop.v
 rtl/mw_disc_math.v
 rtl/mw_disc_shadow.v
 rtl/mw_disc_step.v
@@ -25,6 +26,7 @@ rtl/mw_sol_add.v
 rtl/mw_sol_alu.v
 rtl/mw_sol_csmul.v
 rtl/mw_sol_math.v
+rtl/mw_sol_median.v
 rtl/mw_sol_pred.v
 rtl/mw_sol_step.v
 rtl/mw_sol_store.v

@@ -170,14 +170,14 @@ bind mw_discipline mw_discipline_chk u_mw_discipline_chk (
     .sat_lo        (sat_lo),
     .sat_evt       (sat_evt),
     .integ_reg     (integ_reg),
-    .integ_new_reg (integ_new_reg),
+    .integ_new_reg (integ_new),
     .iref_reg      (iref_reg),
     .drift_reg     (drift_reg),
     .lim_hi_reg    (u_limits.lim_hi_reg),
     .lim_lo_reg    (u_limits.lim_lo_reg),
     .idle          (pc_reg == PC_IDLE),
     .book          (book_ready),
-    .clamp         (pc_reg == PC_CLAMP),
+    .clamp         (loop_clamp),
     .integ_write   ((pc_reg == PC_TR_BOUND) || (pc_reg == PC_PRESET && preset_armed)),
     .aid_idle      (u_aid.state_reg == 4'd0)
 );

@@ -5,6 +5,7 @@ rtl/mw_sol_alu.v
 rtl/mw_sol_csmul.v
 rtl/mw_disc_aid.v
 rtl/mw_disc_limits.v
+rtl/mw_disc_loop.v
 rtl/mw_disc_math.v
 rtl/mw_disc_shadow.v
 rtl/mw_disc_step.v
