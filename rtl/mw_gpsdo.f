@@ -10,7 +10,6 @@ rtl/mw_disc_loop.v
 rtl/mw_disc_math.v
 rtl/mw_disc_shadow.v
 rtl/mw_disc_step.v
-rtl/mw_disc_trans.v
 rtl/mw_discipline.v
 rtl/mw_dump_fifo.v
 rtl/mw_loop_cordic.v
