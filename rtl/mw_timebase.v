@@ -440,7 +440,13 @@ module mw_timebase (
   reg                   bias_fix_reg;
   reg  [`MW_STEP_W-1:0] bias_step_reg;
 
-  wire [          31:0] bias_stepped = bias_reg[63:32] + bias_step_reg;
+  (* keep *)
+  wire [          16:0] bias_low = {1'b0, bias_reg[47:32]} + {1'b0, bias_step_reg[15:0]};
+  (* keep *)
+  wire [          15:0] bias_high0 = bias_reg[63:48] + bias_step_reg[31:16];
+  (* keep *)
+  wire [          15:0] bias_high1 = bias_reg[63:48] + bias_step_reg[31:16] + 16'd1;
+  wire [          31:0] bias_stepped = {bias_low[16] ? bias_high1 : bias_high0, bias_low[15:0]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
