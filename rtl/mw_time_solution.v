@@ -61,7 +61,6 @@ module mw_time_solution (
 
   localparam OP_ADD = 2'd0;
   localparam OP_SUB = 2'd1;
-  localparam OP_RND = 2'd3;
 
   // arithmetic request kinds
   localparam KIND_ALU = 2'd0;
@@ -76,13 +75,6 @@ module mw_time_solution (
   localparam PC_RS = 6'd3;
   localparam PC_RS_NEXT = 6'd16;
   localparam PC_MED = 6'd17;
-  localparam PC_RANK = 6'd18;
-  localparam PC_RANK_LAST = 6'd38;
-  localparam PC_MED_ADD = 6'd19;
-  localparam PC_MED_RND = 6'd20;
-  localparam PC_REJ = 6'd21;
-  localparam PC_REJ_SUB = 6'd22;
-  localparam PC_REJ_CHECK = 6'd23;
   localparam PC_USED = 6'd24;
   localparam PC_RAW = 6'd25;
   localparam PC_CONT = 6'd26;
@@ -136,9 +128,6 @@ module mw_time_solution (
   reg  [              5:0] ret_reg;
   reg                      issued_reg;
   reg  [     `MW_CH_W-1:0] ch_reg;
-  reg  [          NCH-1:0] below_reg;
-  reg  [   `MW_BIAS_W-1:0] cand_reg;
-  reg                      cand_elig_reg;
   reg  [   `MW_TICK_W-1:0] ts_reg;
   reg  [   `MW_CHIP_W-1:0] chip_reg;
   reg  [    `MW_NCO_W-1:0] frac_reg;
@@ -149,9 +138,6 @@ module mw_time_solution (
   reg  [   `MW_BIAS_W-1:0] val_reg;
   reg  [          NCH-1:0] wm_mask_reg;
   reg                      wm_prev_reg;
-  reg  [   `MW_BIAS_W-1:0] med_lo_reg;
-  reg  [   `MW_BIAS_W-1:0] med_hi_reg;
-  reg  [   `MW_BIAS_W-1:0] med_reg;
   reg  [   `MW_BIAS_W-1:0] raw_reg;
   reg  [   `MW_BIAS_W-1:0] mean_cur_reg;
   reg  [   `MW_BIAS_W-1:0] mean_prev_reg;
@@ -206,25 +192,36 @@ module mw_time_solution (
       .sel_tref        (sel_tref)
   );
 
+  // median test, lent the arithmetic unit and the channel store while it runs
+  wire                med_run = (pc_reg == PC_MED);
+  wire                med_done;
+  wire [`MW_CH_W-1:0] med_ch;
+  wire                med_start;
+  wire [         1:0] med_op;
+  wire [       W-1:0] med_a;
+  wire [       W-1:0] med_b;
+  wire [         6:0] med_shift;
+  wire [     NCH-1:0] med_rej;
+
   // shared arithmetic
-  reg          math_start;
-  reg  [  1:0] math_kind;
-  reg  [  1:0] math_op;
-  reg  [W-1:0] math_a;
-  reg  [W-1:0] math_b;
-  reg  [  6:0] math_shift;
-  wire         math_done;
-  wire [W-1:0] math_result;
+  reg                 math_start;
+  reg  [         1:0] math_kind;
+  reg  [         1:0] math_op;
+  reg  [       W-1:0] math_a;
+  reg  [       W-1:0] math_b;
+  reg  [         6:0] math_shift;
+  wire                math_done;
+  wire [       W-1:0] math_result;
 
   mw_sol_math u_math (
       .clk   (clk),
       .rst_n (rst_n),
-      .start (math_start),
-      .kind  (math_kind),
-      .op    (math_op),
-      .a     (math_a),
-      .b     (math_b),
-      .shift (math_shift),
+      .start (med_run ? med_start : math_start),
+      .kind  (med_run ? KIND_ALU : math_kind),
+      .op    (med_run ? med_op : math_op),
+      .a     (med_run ? med_a : math_a),
+      .b     (med_run ? med_b : math_b),
+      .shift (med_run ? med_shift : math_shift),
       .done  (math_done),
       .result(math_result),
       .ts    (ts_reg),
@@ -287,14 +284,9 @@ module mw_time_solution (
   wire cur_eligible = cur_measured && (cur_weight != {`MW_WEIGHT_W{1'b0}}) &&
       (!solve_single_reg || (solve_single_ch_reg == ch_reg));
 
-  wire [3:0] rank_count = popcount(below_reg);
-  wire [3:0] elig_count = popcount(elig_reg);
   wire [3:0] used_count = popcount(elig_reg & ~rej_reg);
-  wire [3:0] rank_low = (elig_count - 4'd1) >> 1;
-  wire [3:0] rank_high = elig_count >> 1;
 
   // limits with 16 fractional bits
-  wire [47:0] thresh_ext = {cfg_median_thresh, 16'd0};
   wire [47:0] slew_ext = {cfg_slew_limit, 16'd0};
 
   // steps are registered first and summed over the epoch solved
@@ -339,7 +331,7 @@ module mw_time_solution (
   mw_sol_store u_store (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ch         (ch_reg),
+      .ch         (med_run ? med_ch : ch_reg),
       .res_this   (res_this),
       .prev_this  (prev_this),
       .weight_this(weight_this),
@@ -362,6 +354,26 @@ module mw_time_solution (
       .rd_data    (res_rd_data)
   );
 
+  mw_sol_median u_median (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (med_run),
+      .done       (med_done),
+      .elig       (elig_reg),
+      .thresh     (cfg_median_thresh),
+      .ch         (med_ch),
+      .res_this   (res_this),
+      .below      (below_now),
+      .math_start (med_start),
+      .math_op    (med_op),
+      .math_a     (med_a),
+      .math_b     (med_b),
+      .math_shift (med_shift),
+      .math_done  (math_done),
+      .math_result(math_result),
+      .rej        (med_rej)
+  );
+
   // arithmetic requests of each step
   always @* begin
     math_start = !issued_reg;
@@ -373,19 +385,6 @@ module mw_time_solution (
     case (pc_reg)
       PC_RS: begin
         math_kind = KIND_RESID;
-      end
-      PC_MED_ADD: begin
-        math_a = sext(med_lo_reg);
-        math_b = sext(med_hi_reg);
-      end
-      PC_MED_RND: begin
-        math_op    = OP_RND;
-        math_shift = 7'd1;
-      end
-      PC_REJ_SUB: begin
-        math_op = OP_SUB;
-        math_a  = sext(res_this);
-        math_b  = sext(med_reg);
       end
       PC_ST_A: begin
         math_op = OP_SUB;
@@ -461,9 +460,6 @@ module mw_time_solution (
       ret_reg             <= PC_IDLE;
       issued_reg          <= 1'b0;
       ch_reg              <= {`MW_CH_W{1'b0}};
-      below_reg           <= {NCH{1'b0}};
-      cand_reg            <= {`MW_BIAS_W{1'b0}};
-      cand_elig_reg       <= 1'b0;
       ts_reg              <= {`MW_TICK_W{1'b0}};
       chip_reg            <= {`MW_CHIP_W{1'b0}};
       frac_reg            <= {`MW_NCO_W{1'b0}};
@@ -474,9 +470,6 @@ module mw_time_solution (
       val_reg             <= {`MW_BIAS_W{1'b0}};
       wm_mask_reg         <= {NCH{1'b0}};
       wm_prev_reg         <= 1'b0;
-      med_lo_reg          <= {`MW_BIAS_W{1'b0}};
-      med_hi_reg          <= {`MW_BIAS_W{1'b0}};
-      med_reg             <= {`MW_BIAS_W{1'b0}};
       raw_reg             <= {`MW_BIAS_W{1'b0}};
       mean_cur_reg        <= {`MW_BIAS_W{1'b0}};
       mean_prev_reg       <= {`MW_BIAS_W{1'b0}};
@@ -508,7 +501,7 @@ module mw_time_solution (
         mark_reg <= 1'b1;
       end
 
-      if (math_done) begin
+      if (math_done && !med_run) begin
         issued_reg <= 1'b0;
       end else if (math_start) begin
         issued_reg <= 1'b1;
@@ -564,74 +557,9 @@ module mw_time_solution (
 
         // median test
         PC_MED: begin
-          ch_reg        <= {`MW_CH_W{1'b0}};
-          cand_elig_reg <= 1'b0;
-          if ((elig_count >= 4'd3) && (cfg_median_thresh != {`MW_THRESH_W{1'b0}})) begin
-            pc_reg <= PC_RANK;
-          end else begin
-            pc_reg <= PC_USED;
-          end
-        end
-
-        // one channel a clock, its rank counted in the clock after
-        PC_RANK, PC_RANK_LAST: begin
-          if (cand_elig_reg && (rank_count == rank_low)) begin
-            med_lo_reg <= cand_reg;
-          end
-          if (cand_elig_reg && (rank_count == rank_high)) begin
-            med_hi_reg <= cand_reg;
-          end
-          below_reg     <= below_now;
-          cand_reg      <= res_this;
-          cand_elig_reg <= elig_reg[ch_reg] && (pc_reg == PC_RANK);
-          if (pc_reg == PC_RANK_LAST) begin
-            pc_reg <= PC_MED_ADD;
-          end else if (ch_reg == LAST_CH) begin
-            pc_reg <= PC_RANK_LAST;
-          end else begin
-            ch_reg <= ch_reg + 1'b1;
-          end
-        end
-
-        PC_MED_ADD: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_MED_RND;
-          end
-        end
-
-        PC_MED_RND: begin
-          if (math_done) begin
-            med_reg <= math_result[63:0];
-            ch_reg  <= {`MW_CH_W{1'b0}};
-            pc_reg  <= PC_REJ;
-          end
-        end
-
-        PC_REJ: begin
-          if (elig_reg[ch_reg]) begin
-            pc_reg <= PC_REJ_SUB;
-          end else if (ch_reg == LAST_CH) begin
-            pc_reg <= PC_USED;
-          end else begin
-            ch_reg <= ch_reg + 1'b1;
-          end
-        end
-
-        PC_REJ_SUB: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_REJ_CHECK;
-          end
-        end
-
-        PC_REJ_CHECK: begin
-          rej_reg[ch_reg] <= over_limit(tmp_reg, thresh_ext);
-          if (ch_reg == LAST_CH) begin
-            pc_reg <= PC_USED;
-          end else begin
-            ch_reg <= ch_reg + 1'b1;
-            pc_reg <= PC_REJ;
+          if (med_done) begin
+            rej_reg <= med_rej;
+            pc_reg  <= PC_USED;
           end
         end
 

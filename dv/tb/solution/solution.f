@@ -9,6 +9,7 @@ rtl/mw_sol_add.v
 rtl/mw_sol_alu.v
 rtl/mw_sol_csmul.v
 rtl/mw_sol_math.v
+rtl/mw_sol_median.v
 rtl/mw_sol_pred.v
 rtl/mw_sol_step.v
 rtl/mw_sol_store.v
