@@ -58,9 +58,7 @@ module mw_discipline (
 );
 
   localparam W = 96;
-  localparam MANT_W = 27;
 
-  localparam [W-1:0] BSS_MAX = {{(W - 47) {1'b0}}, {47{1'b1}}};
 
   localparam OP_ADD = 2'd0;
   localparam OP_SUB = 2'd1;
@@ -68,26 +66,14 @@ module mw_discipline (
 
   // arithmetic request kinds
   localparam KIND_ALU = 3'd0;
-  localparam KIND_GAIN = 3'd1;
   localparam KIND_DRIFT = 3'd2;
   localparam KIND_RATE = 3'd3;
   localparam KIND_FILT = 3'd4;
-  localparam KIND_DIV = 3'd5;
 
   // sequencer steps
   localparam PC_IDLE = 6'd0;
   localparam PC_DECIDE = 6'd1;
   localparam PC_TRANS = 6'd2;
-  localparam PC_BSS_ABS = 6'd3;
-  localparam PC_BSS_DIV = 6'd4;
-  localparam PC_BSS_RND = 6'd5;
-  localparam PC_BSS_SAT = 6'd6;
-  localparam PC_BSS_NEG = 6'd7;
-  localparam PC_TR_GOLD = 6'd8;
-  localparam PC_TR_GNEW = 6'd9;
-  localparam PC_TR_SUB = 6'd10;
-  localparam PC_TR_ADD = 6'd11;
-  localparam PC_TR_BOUND = 6'd12;
   localparam PC_PRESET = 6'd13;
   localparam PC_MEAS = 6'd14;
   localparam PC_RT_SUB = 6'd15;
@@ -101,7 +87,6 @@ module mw_discipline (
   localparam PC_IR_RND = 6'd37;
   localparam PC_IR_ADD = 6'd38;
   localparam PC_IR_BOUND = 6'd39;
-  localparam PC_BSS_DP = 6'd40;
   localparam PC_RT_RATE = 6'd41;
   localparam PC_AVG_FILT = 6'd42;
   localparam PC_IR_DP = 6'd46;
@@ -123,9 +108,6 @@ module mw_discipline (
   reg  [     `MW_BIAS_W-1:0] bavg_reg;
   reg  [     `MW_BIAS_W-1:0] blast_reg;
   reg  [     `MW_BIAS_W-1:0] bin_reg;
-  reg  [     `MW_BIAS_W-1:0] x_reg;
-  reg  [     `MW_BIAS_W-1:0] gm_keep_reg;
-  reg  [     `MW_BIAS_W-1:0] gm_x_reg;
   reg  [              W-1:0] tmp_reg;
   reg  [     `MW_BIAS_W-1:0] iref_reg;
 
@@ -133,7 +115,6 @@ module mw_discipline (
   reg  [                5:0] pc_reg;
   reg                        early_reg;
   reg                        issued_reg;
-  reg                        neg_reg;
   reg                        valid_reg;
   reg  [`MW_PERIOD_MS_W-1:0] period_reg;
   reg  [`MW_PERIOD_MS_W-1:0] period_prev_reg;
@@ -145,10 +126,8 @@ module mw_discipline (
   reg  [   `MW_HOLD_N_W-1:0] miss_reg;
   reg  [     `MW_GAIN_W-1:0] kpeff_reg;
   reg  [     `MW_GAIN_W-1:0] kpeff_new_reg;
-  reg  [         MANT_W-1:0] ki_mag_reg;
   reg                        avg_init_reg;
   reg  [               31:0] quiet_reg;
-  reg                        entry_reg;
 
   // results
   reg                        done_reg;
@@ -196,6 +175,14 @@ module mw_discipline (
   wire [  6:0] loop_shift;
   wire         loop_run = (pc_reg == PC_LOOP);
   wire [W-1:0] loop_value;
+  wire         trans_run = (pc_reg == PC_TRANS);
+  wire         trans_start;
+  wire [  2:0] trans_kind;
+  wire [  1:0] trans_op;
+  wire [W-1:0] trans_a;
+  wire [W-1:0] trans_b;
+  wire [  6:0] trans_shift;
+  wire [W-1:0] trans_value;
   wire [ 33:0] loop_word;
   wire         math_done;
   wire [W-1:0] math_result;
@@ -203,12 +190,12 @@ module mw_discipline (
   mw_disc_math u_math (
       .clk   (clk),
       .rst_n (rst_n),
-      .start (loop_run ? loop_start : main_start),
-      .kind  (loop_run ? loop_kind : main_kind),
-      .op    (loop_run ? loop_op : main_op),
-      .a     (loop_run ? loop_a : main_a),
-      .b     (loop_run ? loop_b : main_b),
-      .shift (loop_run ? loop_shift : main_shift),
+      .start (loop_run ? loop_start : trans_run ? trans_start : main_start),
+      .kind  (loop_run ? loop_kind : trans_run ? trans_kind : main_kind),
+      .op    (loop_run ? loop_op : trans_run ? trans_op : main_op),
+      .a     (loop_run ? loop_a : trans_run ? trans_a : main_a),
+      .b     (loop_run ? loop_b : trans_run ? trans_b : main_b),
+      .shift (loop_run ? loop_shift : trans_run ? trans_shift : main_shift),
       .period(period_reg),
       .done  (math_done),
       .result(math_result)
@@ -288,21 +275,23 @@ module mw_discipline (
   wire                  word_below;
 
   mw_disc_limits u_limits (
-      .clk           (clk),
-      .rst_n         (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .cfg_dac_center(cfg_dac_center),
-      .cfg_dac_min   (cfg_dac_min),
-      .cfg_dac_max   (cfg_dac_max),
-      .center        (dac_center),
-      .dac_min       (dac_min),
-      .dac_max       (dac_max),
-      .bound_in      ((pc_reg == PC_PRESET) ? sext(preset) : loop_run ? loop_value : tmp_reg),
-      .bound_out     (bound_out),
-      .drift_in      (loop_value),
-      .drift_out     (drift_clamped),
-      .word          (loop_word),
-      .word_above    (word_above),
-      .word_below    (word_below)
+      .cfg_dac_min(cfg_dac_min),
+      .cfg_dac_max(cfg_dac_max),
+      .center(dac_center),
+      .dac_min(dac_min),
+      .dac_max(dac_max),
+      .bound_in((pc_reg == PC_PRESET) ? sext(
+          preset
+      ) : loop_run ? loop_value : trans_run ? trans_value : tmp_reg),
+      .bound_out(bound_out),
+      .drift_in(loop_value),
+      .drift_out(drift_clamped),
+      .word(loop_word),
+      .word_above(word_above),
+      .word_below(word_below)
   );
 
   // epoch decisions
@@ -315,14 +304,41 @@ module mw_discipline (
   wire hold_next = (steer == `MW_STEER_HOLDOVER) || auto_next;
   wire measure_next = steer[1];
   wire same_period = valid_prev_reg && (period_reg == period_prev_reg);
-  wire [MANT_W-1:0] ki_mant = ki[MANT_W-1:0];
 
   // drift learning rests for 2^DRIFT_SHIFT steering epochs after a loop event
   wire [31:0] quiet_start = 32'd1 << drift_shift;
 
-  // magnitude limit of the steady bias, operand known to be non-negative
-  wire bss_over = (tmp_reg[W-1:47] != {(W - 47) {1'b0}});
 
+
+  // gain transition steps
+  wire trans_done;
+  wire trans_write;
+
+  mw_disc_trans u_trans (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (trans_run),
+      .done       (trans_done),
+      .hold       (hold_reg),
+      .hold_new   (hold_new_reg),
+      .kpeff      (kpeff_reg),
+      .kpeff_new  (kpeff_new_reg),
+      .ki         (ki),
+      .drift      (drift_reg),
+      .blast      (blast_reg),
+      .integ      (integ_reg),
+      .iref       (iref_reg),
+      .math_start (trans_start),
+      .math_kind  (trans_kind),
+      .math_op    (trans_op),
+      .math_a     (trans_a),
+      .math_b     (trans_b),
+      .math_shift (trans_shift),
+      .math_done  (math_done),
+      .math_result(math_result),
+      .value      (trans_value),
+      .integ_write(trans_write)
+  );
 
   // integrator and word steps
   wire loop_done;
@@ -390,43 +406,9 @@ module mw_discipline (
     main_b     = {W{1'b0}};
     main_shift = 7'd0;
     case (pc_reg)
-      PC_BSS_DP, PC_IR_DP: begin
+      PC_IR_DP: begin
         main_kind = KIND_DRIFT;
         main_a    = sext(drift_reg);
-      end
-      PC_BSS_ABS, PC_BSS_NEG: begin
-        main_start = !issued_reg && (tmp_reg[W-1] || (pc_reg == PC_BSS_NEG));
-        main_op    = OP_SUB;
-        main_a     = {W{1'b0}};
-        main_b     = tmp_reg;
-      end
-      PC_BSS_DIV: begin
-        main_kind = KIND_DIV;
-        main_a    = tmp_reg << ki[31:27];
-        main_b    = {{(W - MANT_W) {1'b0}}, ki_mag_reg};
-      end
-      PC_BSS_RND: begin
-        main_op    = OP_RND;
-        main_shift = 7'd8;
-      end
-      PC_TR_GOLD: begin
-        main_kind = KIND_GAIN;
-        main_a    = {{(W - `MW_GAIN_W) {1'b0}}, kpeff_reg};
-        main_b    = sext(x_reg);
-      end
-      PC_TR_GNEW: begin
-        main_kind = KIND_GAIN;
-        main_a    = {{(W - `MW_GAIN_W) {1'b0}}, kpeff_new_reg};
-        main_b    = sext(x_reg);
-      end
-      PC_TR_SUB: begin
-        main_op = OP_SUB;
-        main_a  = sext(gm_keep_reg);
-        main_b  = sext(gm_x_reg);
-      end
-      PC_TR_ADD: begin
-        main_a = entry_reg ? sext(iref_reg) : sext(integ_reg);
-        main_b = tmp_reg;
       end
       PC_IR_RND: begin
         main_op    = OP_RND;
@@ -468,15 +450,11 @@ module mw_discipline (
       bavg_reg        <= {`MW_BIAS_W{1'b0}};
       blast_reg       <= {`MW_BIAS_W{1'b0}};
       bin_reg         <= {`MW_BIAS_W{1'b0}};
-      x_reg           <= {`MW_BIAS_W{1'b0}};
-      gm_keep_reg     <= {`MW_BIAS_W{1'b0}};
-      gm_x_reg        <= {`MW_BIAS_W{1'b0}};
       tmp_reg         <= {W{1'b0}};
       iref_reg        <= {`MW_BIAS_W{1'b0}};
       pc_reg          <= PC_IDLE;
       early_reg       <= 1'b1;
       issued_reg      <= 1'b0;
-      neg_reg         <= 1'b0;
       valid_reg       <= 1'b0;
       period_reg      <= {`MW_PERIOD_MS_W{1'b0}};
       period_prev_reg <= {`MW_PERIOD_MS_W{1'b0}};
@@ -488,10 +466,8 @@ module mw_discipline (
       miss_reg        <= {`MW_HOLD_N_W{1'b0}};
       kpeff_reg       <= {`MW_GAIN_W{1'b0}};
       kpeff_new_reg   <= {`MW_GAIN_W{1'b0}};
-      ki_mag_reg      <= {MANT_W{1'b0}};
       avg_init_reg    <= 1'b0;
       quiet_reg       <= 32'd0;
-      entry_reg       <= 1'b0;
       done_reg        <= 1'b0;
       dac_valid_reg   <= 1'b0;
       sat_evt_reg     <= 1'b0;
@@ -509,7 +485,7 @@ module mw_discipline (
         bavg_reg[63:32]  <= bavg_step;
       end
 
-      if (math_done && !loop_run) begin
+      if (math_done && !loop_run && !trans_run) begin
         issued_reg <= 1'b0;
       end else if (main_start) begin
         issued_reg <= 1'b1;
@@ -518,6 +494,9 @@ module mw_discipline (
       // integrator and drift written by the loop steps
       if (integ_write) begin
         integ_reg <= integ_new;
+      end
+      if (trans_write) begin
+        integ_reg <= bound_out;
       end
       if (drift_write) begin
         drift_reg <= drift_clamped;
@@ -548,114 +527,18 @@ module mw_discipline (
           hold_new_reg  <= hold_next;
           measure_reg   <= measure_next;
           kpeff_new_reg <= (hold_next || measure_next) ? {`MW_GAIN_W{1'b0}} : kp;
-          ki_mag_reg    <= ki_mant[MANT_W-1] ? (~ki_mant + 1'b1) : ki_mant;
           early_reg     <= 1'b0;
           pc_reg        <= PC_TRANS;
         end
 
         // gain transition
         PC_TRANS: begin
-          if (kpeff_new_reg != kpeff_reg) begin
-            quiet_reg <= quiet_start;
-          end
-          entry_reg <= hold_new_reg && !hold_reg;
-          if (hold_new_reg && !hold_reg) begin
-            if (ki_mant == {MANT_W{1'b0}}) begin
-              x_reg  <= {`MW_BIAS_W{1'b0}};
-              pc_reg <= PC_TR_GOLD;
-            end else begin
-              pc_reg <= PC_BSS_DP;
+          if (trans_done) begin
+            if (kpeff_new_reg != kpeff_reg) begin
+              quiet_reg <= quiet_start;
             end
-          end else if (kpeff_new_reg != kpeff_reg) begin
-            x_reg  <= blast_reg;
-            pc_reg <= PC_TR_GOLD;
-          end else begin
             pc_reg <= PC_PRESET;
           end
-        end
-
-        // steady bias from the drift
-        PC_BSS_DP: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_BSS_ABS;
-          end
-        end
-
-        PC_BSS_ABS: begin
-          if (!issued_reg) begin
-            neg_reg <= tmp_reg[W-1] ^ ki_mant[MANT_W-1];
-          end
-          if (!tmp_reg[W-1] && !issued_reg) begin
-            pc_reg <= PC_BSS_DIV;
-          end else if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_BSS_DIV;
-          end
-        end
-
-        PC_BSS_DIV: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_BSS_RND;
-          end
-        end
-
-        PC_BSS_RND: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_BSS_SAT;
-          end
-        end
-
-        PC_BSS_SAT: begin
-          if (bss_over) begin
-            tmp_reg <= BSS_MAX;
-          end
-          pc_reg <= neg_reg ? PC_BSS_NEG : PC_TR_GOLD;
-          if (!neg_reg) begin
-            x_reg <= bss_over ? BSS_MAX[63:0] : tmp_reg[63:0];
-          end
-        end
-
-        PC_BSS_NEG: begin
-          if (math_done) begin
-            x_reg  <= math_result[63:0];
-            pc_reg <= PC_TR_GOLD;
-          end
-        end
-
-        PC_TR_GOLD: begin
-          if (math_done) begin
-            gm_keep_reg <= math_result[63:0];
-            pc_reg      <= PC_TR_GNEW;
-          end
-        end
-
-        PC_TR_GNEW: begin
-          if (math_done) begin
-            gm_x_reg <= math_result[63:0];
-            pc_reg   <= PC_TR_SUB;
-          end
-        end
-
-        PC_TR_SUB: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_TR_ADD;
-          end
-        end
-
-        PC_TR_ADD: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_TR_BOUND;
-          end
-        end
-
-        PC_TR_BOUND: begin
-          integ_reg <= bound_out;
-          pc_reg    <= PC_PRESET;
         end
 
         PC_PRESET: begin

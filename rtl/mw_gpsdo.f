@@ -10,6 +10,7 @@ rtl/mw_disc_loop.v
 rtl/mw_disc_math.v
 rtl/mw_disc_shadow.v
 rtl/mw_disc_step.v
+rtl/mw_disc_trans.v
 rtl/mw_discipline.v
 rtl/mw_dump_fifo.v
 rtl/mw_loop_cordic.v
@@ -30,6 +31,7 @@ rtl/mw_sol_median.v
 rtl/mw_sol_pred.v
 rtl/mw_sol_step.v
 rtl/mw_sol_store.v
+rtl/mw_sol_wmean.v
 rtl/mw_time_solution.v
 rtl/mw_timebase.v
 rtl/mw_timebase_mul.v

@@ -178,6 +178,6 @@ bind mw_discipline mw_discipline_chk u_mw_discipline_chk (
     .idle          (pc_reg == PC_IDLE),
     .book          (book_ready),
     .clamp         (loop_clamp),
-    .integ_write   ((pc_reg == PC_TR_BOUND) || (pc_reg == PC_PRESET && preset_armed)),
+    .integ_write   (trans_write || (pc_reg == PC_PRESET && preset_armed)),
     .aid_idle      (u_aid.state_reg == 4'd0)
 );

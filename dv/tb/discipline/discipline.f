@@ -9,6 +9,7 @@ rtl/mw_disc_loop.v
 rtl/mw_disc_math.v
 rtl/mw_disc_shadow.v
 rtl/mw_disc_step.v
+rtl/mw_disc_trans.v
 rtl/mw_discipline.v
 rtl/chk/mw_div_iter_chk.sv
 rtl/chk/mw_discipline_chk.sv
