@@ -20,8 +20,18 @@ def operators():
     def invert_condition(text):
         return re.sub(r"\bif \((.*)\)", r"if (!(\1))", text, count=1)
 
+    def in_width(text, position):
+        # part selects and replication counts size a word; a fault there is mostly a no-op
+        prefix = text[:position]
+        opening = prefix.rfind("{(")
+        return prefix.count("[") != prefix.count("]") or (opening >= 0 and ")" not in prefix[opening:])
+
     def swap_add_subtract(text):
-        return re.sub(r" ([+-]) ", lambda m: " - " if m.group(1) == "+" else " + ", text, count=1)
+        for match in re.finditer(r" ([+-]) ", text):
+            if not in_width(text, match.start()):
+                swapped = " - " if match.group(1) == "+" else " + "
+                return text[:match.start()] + swapped + text[match.end():]
+        return text
 
     def change_comparison(text):
         table = {"==": "!=", "!=": "==", "<=": "<", ">=": ">", "<": "<=", ">": ">="}
@@ -29,7 +39,10 @@ def operators():
                       lambda m: table[m.group(1)], text, count=1)
 
     def off_by_one(text):
-        return re.sub(r"(?<![\w'.])(\d+)(?![\w'.])", lambda m: str(int(m.group(1)) + 1), text, count=1)
+        for match in re.finditer(r"(?<![\w'.])(\d+)(?![\w'.])", text):
+            if not in_width(text, match.start()):
+                return text[:match.start()] + str(int(match.group(1)) + 1) + text[match.end():]
+        return text
 
     def flip_reset_value(text):
         return re.sub(r"<= (\d*)'(b|d|h)?([01])\b",
@@ -45,6 +58,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="+", help="rtl/FILE.v=TEST")
     parser.add_argument("--count", type=int, required=True, help="rows for each unit")
+    parser.add_argument("--kind", choices=["control", "data"], help="draw only lines of this kind")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     args = parser.parse_args()
 
@@ -65,7 +79,9 @@ def main():
             with open(path) as handle:
                 lines = handle.read().split("\n")
             candidates = [f"{number}" for number, text in enumerate(lines, 1)
-                          if text.strip() and not SKIP.match(text) and (path, str(number)) not in taken]
+                          if text.strip() and not SKIP.match(text) and (path, str(number)) not in taken
+                          and (args.kind is None
+                               or (args.kind == "control") == bool(CONTROL.search(text)))]
             listing = os.path.join(scratch, "lines")
             with open(listing, "w") as handle:
                 handle.write("\n".join(candidates) + "\n")
