@@ -8,6 +8,7 @@ rtl/mw_disc_aid.v
 rtl/mw_disc_limits.v
 rtl/mw_disc_loop.v
 rtl/mw_disc_math.v
+rtl/mw_disc_meas.v
 rtl/mw_disc_shadow.v
 rtl/mw_disc_step.v
 rtl/mw_disc_trans.v
@@ -28,6 +29,7 @@ rtl/mw_sol_alu.v
 rtl/mw_sol_csmul.v
 rtl/mw_sol_math.v
 rtl/mw_sol_median.v
+rtl/mw_sol_offset.v
 rtl/mw_sol_pred.v
 rtl/mw_sol_step.v
 rtl/mw_sol_store.v

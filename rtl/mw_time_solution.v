@@ -60,13 +60,10 @@ module mw_time_solution (
   localparam [`MW_CH_W-1:0] LAST_CH = NCH - 1;
 
   localparam OP_ADD = 2'd0;
-  localparam OP_SUB = 2'd1;
 
   // arithmetic request kinds
   localparam KIND_ALU = 2'd0;
   localparam KIND_RESID = 2'd1;
-  localparam KIND_WMUL = 2'd2;
-  localparam KIND_MEAN = 2'd3;
 
   // sequencer steps
   localparam PC_IDLE = 6'd0;
@@ -80,22 +77,9 @@ module mw_time_solution (
   localparam PC_CONT = 6'd26;
   localparam PC_MC_CUR = 6'd27;
   localparam PC_MC_PREV = 6'd28;
-  localparam PC_ST_A = 6'd29;
-  localparam PC_ST_B = 6'd30;
-  localparam PC_ST_C = 6'd31;
-  localparam PC_ST_EMPTY = 6'd32;
-  localparam PC_SUM = 6'd33;
-  localparam PC_SLEW = 6'd34;
-  localparam PC_SLEW_OP = 6'd35;
-  localparam PC_BIAS = 6'd36;
+  localparam PC_OFFS = 6'd29;
   localparam PC_FINAL = 6'd37;
-  localparam PC_WM_INIT = 6'd40;
-  localparam PC_WM_CH = 6'd41;
-  localparam PC_WM_VAL = 6'd42;
-  localparam PC_WM_MUL = 6'd43;
-  localparam PC_WM_ACC = 6'd46;
-  localparam PC_WM_MEAN = 6'd47;
-  localparam PC_WM_CORR = 6'd51;
+  localparam PC_WM = 6'd40;
 
 
   // per-channel results of the epoch
@@ -109,8 +93,6 @@ module mw_time_solution (
   reg  [   `MW_BIAS_W-1:0] prev_raw_reg;
   reg                      any_valid_reg;
 
-  // weight of the channel being summed
-  reg  [ `MW_WEIGHT_W-1:0] weight_now;
 
   // holdover mark
   reg                      hold_d1_reg;
@@ -133,21 +115,13 @@ module mw_time_solution (
   reg  [    `MW_NCO_W-1:0] frac_reg;
   reg  [   `MW_TICK_W-1:0] tx_reg;
   reg  [            W-1:0] tmp_reg;
-  reg  [            W-1:0] acc_reg;
-  reg  [             31:0] wsum_reg;
-  reg  [   `MW_BIAS_W-1:0] val_reg;
   reg  [          NCH-1:0] wm_mask_reg;
   reg                      wm_prev_reg;
   reg  [   `MW_BIAS_W-1:0] raw_reg;
   reg  [   `MW_BIAS_W-1:0] mean_cur_reg;
   reg  [   `MW_BIAS_W-1:0] mean_prev_reg;
   reg  [   `MW_BIAS_W-1:0] praw_reg;
-  reg  [   `MW_BIAS_W-1:0] step_reg;
-  reg  [   `MW_BIAS_W-1:0] x_reg;
-  reg  [   `MW_BIAS_W-1:0] toffs_new_reg;
-  reg  [   `MW_BIAS_W-1:0] bias_new_reg;
   reg  [          NCH-1:0] common_reg;
-  reg                      slew_sub_reg;
 
   // outputs
   reg                      done_reg;
@@ -193,35 +167,59 @@ module mw_time_solution (
   );
 
   // median test, lent the arithmetic unit and the channel store while it runs
-  wire                med_run = (pc_reg == PC_MED);
-  wire                med_done;
+  wire med_run = (pc_reg == PC_MED);
+  wire med_done;
   wire [`MW_CH_W-1:0] med_ch;
-  wire                med_start;
-  wire [         1:0] med_op;
-  wire [       W-1:0] med_a;
-  wire [       W-1:0] med_b;
-  wire [         6:0] med_shift;
-  wire [     NCH-1:0] med_rej;
+  wire med_start;
+  wire [1:0] med_op;
+  wire [W-1:0] med_a;
+  wire [W-1:0] med_b;
+  wire [6:0] med_shift;
+  wire [NCH-1:0] med_rej;
+
+  // weighted mean, lent them in the same way
+  wire wm_run = (pc_reg == PC_WM);
+  wire wm_done;
+  wire [`MW_CH_W-1:0] wm_ch;
+  wire [`MW_STEP_W-1:0] wm_val_hi;
+  wire wm_start;
+  wire [1:0] wm_kind;
+  wire [W-1:0] wm_a;
+  wire [W-1:0] wm_b;
+  wire [W-1:0] wm_value;
+
+  // step, offset and output bias, lent them in the same way
+  wire offs_run = (pc_reg == PC_OFFS);
+  wire offs_first = !any_valid_reg;
+  wire offs_same = !mark_used_reg && (common_reg == used_reg) && (common_reg == prev_used_reg);
+  wire offs_empty = (common_reg == {NCH{1'b0}});
+  wire offs_done;
+  wire offs_start;
+  wire [1:0] offs_op;
+  wire [W-1:0] offs_a;
+  wire [W-1:0] offs_b;
+  wire [`MW_BIAS_W-1:0] toffs_new;
+  wire [`MW_BIAS_W-1:0] bias_new;
 
   // shared arithmetic
-  reg                 math_start;
-  reg  [         1:0] math_kind;
-  reg  [         1:0] math_op;
-  reg  [       W-1:0] math_a;
-  reg  [       W-1:0] math_b;
-  reg  [         6:0] math_shift;
-  wire                math_done;
-  wire [       W-1:0] math_result;
+  reg math_start;
+  reg [1:0] math_kind;
+  reg [1:0] math_op;
+  reg [W-1:0] math_a;
+  reg [W-1:0] math_b;
+  reg [6:0] math_shift;
+  wire math_done;
+  wire [W-1:0] math_result;
 
   mw_sol_math u_math (
       .clk   (clk),
       .rst_n (rst_n),
-      .start (med_run ? med_start : math_start),
-      .kind  (med_run ? KIND_ALU : math_kind),
-      .op    (med_run ? med_op : math_op),
-      .a     (med_run ? med_a : math_a),
-      .b     (med_run ? med_b : math_b),
-      .shift (med_run ? med_shift : math_shift),
+      .start (med_run ? med_start : wm_run ? wm_start : offs_run ? offs_start : math_start),
+      .kind  (med_run ? KIND_ALU : wm_run ? wm_kind : math_kind),
+      .op    (med_run ? med_op : wm_run ? OP_ADD : offs_run ? offs_op : math_op),
+      .a     (med_run ? med_a : wm_run ? wm_a : offs_run ? offs_a : math_a),
+      .b     (med_run ? med_b : wm_run ? wm_b : offs_run ? offs_b : math_b),
+      .shift (med_run ? med_shift : wm_run ? 7'd0 : math_shift),
       .done  (math_done),
       .result(math_result),
       .ts    (ts_reg),
@@ -233,39 +231,6 @@ module mw_time_solution (
       .c2    (sel_c2),
       .tref  (sel_tref)
   );
-
-  function [W-1:0] sext;
-    input [`MW_BIAS_W-1:0] value;
-    begin
-      sext = {{(W - `MW_BIAS_W) {value[`MW_BIAS_W-1]}}, value};
-    end
-  endfunction
-
-  function [`MW_BIAS_W-1:0] sat64;
-    input [W-1:0] value;
-    begin
-      if (value[W-1:63] == {(W - 63) {value[W-1]}}) sat64 = value[63:0];
-      else if (value[W-1]) sat64 = {1'b1, 63'd0};
-      else sat64 = {1'b0, {63{1'b1}}};
-    end
-  endfunction
-
-  // magnitude above a 48-bit limit: v > lim for v >= 0, -v > lim for v < 0
-  function over_limit;
-    input [W-1:0] value;
-    input [47:0] limit;
-    reg [W-1:0] mag;
-    begin
-      mag = value[W-1] ? ~value : value;
-      if (mag[W-1:48] != {(W - 48) {1'b0}}) over_limit = 1'b1;
-      else if (value[W-1])
-        over_limit = (mag[47:32] > limit[47:32]) ||
-            ((mag[47:32] == limit[47:32]) && (mag[31:0] >= limit[31:0]));
-      else
-        over_limit = (mag[47:32] > limit[47:32]) ||
-            ((mag[47:32] == limit[47:32]) && (mag[31:0] > limit[31:0]));
-    end
-  endfunction
 
   function [3:0] popcount;
     input [NCH-1:0] bits;
@@ -287,7 +252,6 @@ module mw_time_solution (
   wire [3:0] used_count = popcount(elig_reg & ~rej_reg);
 
   // limits with 16 fractional bits
-  wire [47:0] slew_ext = {cfg_slew_limit, 16'd0};
 
   // steps are registered first and summed over the epoch solved
   wire step_d1;
@@ -309,9 +273,9 @@ module mw_time_solution (
       .final_step  (pc_reg == PC_FINAL),
       .keep        (final_now && (used_reg != {NCH{1'b0}})),
       .raw_hi      (raw_reg[63:32]),
-      .bias_hi     (bias_new_reg[63:32]),
+      .bias_hi     (bias_new[63:32]),
       .prev_raw_hi (prev_raw_reg[63:32]),
-      .val_hi      (val_reg[63:32]),
+      .val_hi      (wm_val_hi),
       .step_pending(step_d1),
       .win         (win),
       .fix_ok      (fix_ok),
@@ -331,7 +295,7 @@ module mw_time_solution (
   mw_sol_store u_store (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ch         (med_run ? med_ch : ch_reg),
+      .ch         (med_run ? med_ch : wm_run ? wm_ch : ch_reg),
       .res_this   (res_this),
       .prev_this  (prev_this),
       .weight_this(weight_this),
@@ -374,6 +338,52 @@ module mw_time_solution (
       .rej        (med_rej)
   );
 
+  mw_sol_wmean u_wmean (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (wm_run),
+      .done       (wm_done),
+      .mask       (wm_mask_reg),
+      .prev       (wm_prev_reg),
+      .ch         (wm_ch),
+      .res_this   (res_this),
+      .prev_this  (prev_this),
+      .weight_this(weight_this),
+      .val_hi     (wm_val_hi),
+      .val_fix    (val_fix),
+      .math_start (wm_start),
+      .math_kind  (wm_kind),
+      .math_a     (wm_a),
+      .math_b     (wm_b),
+      .math_done  (math_done),
+      .math_result(math_result),
+      .value      (wm_value)
+  );
+
+  mw_sol_offset u_offset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (offs_run),
+      .done       (offs_done),
+      .first      (offs_first),
+      .same       (offs_same),
+      .empty      (offs_empty),
+      .raw        (raw_reg),
+      .praw       (praw_reg),
+      .mean_cur   (mean_cur_reg),
+      .mean_prev  (mean_prev_reg),
+      .toffs      (toffs_reg),
+      .slew_limit (cfg_slew_limit),
+      .math_start (offs_start),
+      .math_op    (offs_op),
+      .math_a     (offs_a),
+      .math_b     (offs_b),
+      .math_done  (math_done),
+      .math_result(math_result),
+      .toffs_new  (toffs_new),
+      .bias_new   (bias_new)
+  );
+
   // arithmetic requests of each step
   always @* begin
     math_start = !issued_reg;
@@ -385,53 +395,6 @@ module mw_time_solution (
     case (pc_reg)
       PC_RS: begin
         math_kind = KIND_RESID;
-      end
-      PC_ST_A: begin
-        math_op = OP_SUB;
-        math_a  = sext(raw_reg);
-        math_b  = sext(mean_cur_reg);
-      end
-      PC_ST_B: begin
-        math_op = OP_SUB;
-        math_a  = sext(mean_prev_reg);
-        math_b  = sext(praw_reg);
-      end
-      PC_ST_C: begin
-        math_a = sext(step_reg);
-        math_b = sext(tmp_reg[63:0]);
-      end
-      PC_ST_EMPTY: begin
-        math_op = OP_SUB;
-        math_a  = sext(raw_reg);
-        math_b  = sext(praw_reg);
-      end
-      PC_SUM: begin
-        math_a = sext(toffs_reg);
-        math_b = sext(step_reg);
-      end
-      PC_SLEW_OP: begin
-        math_op = slew_sub_reg ? OP_SUB : OP_ADD;
-        math_a  = sext(x_reg);
-        math_b  = {{(W - 48) {1'b0}}, slew_ext};
-      end
-      PC_BIAS: begin
-        math_op = OP_SUB;
-        math_a  = sext(raw_reg);
-        math_b  = sext(toffs_new_reg);
-      end
-      PC_WM_MUL: begin
-        math_kind = KIND_WMUL;
-        math_a    = {{(W - `MW_WEIGHT_W) {1'b0}}, weight_now};
-        math_b    = sext(val_reg);
-      end
-      PC_WM_ACC: begin
-        math_a = acc_reg;
-        math_b = tmp_reg;
-      end
-      PC_WM_MEAN: begin
-        math_kind = KIND_MEAN;
-        math_a    = acc_reg;
-        math_b    = {{(W - 32) {1'b0}}, wsum_reg};
       end
       default: begin
         math_start = 1'b0;
@@ -448,7 +411,6 @@ module mw_time_solution (
       prev_used_reg       <= {NCH{1'b0}};
       prev_raw_reg        <= {`MW_BIAS_W{1'b0}};
       any_valid_reg       <= 1'b0;
-      weight_now          <= {`MW_WEIGHT_W{1'b0}};
       hold_d1_reg         <= 1'b0;
       mark_reg            <= 1'b0;
       mark_used_reg       <= 1'b0;
@@ -465,21 +427,13 @@ module mw_time_solution (
       frac_reg            <= {`MW_NCO_W{1'b0}};
       tx_reg              <= {`MW_TICK_W{1'b0}};
       tmp_reg             <= {W{1'b0}};
-      acc_reg             <= {W{1'b0}};
-      wsum_reg            <= 32'd0;
-      val_reg             <= {`MW_BIAS_W{1'b0}};
       wm_mask_reg         <= {NCH{1'b0}};
       wm_prev_reg         <= 1'b0;
       raw_reg             <= {`MW_BIAS_W{1'b0}};
       mean_cur_reg        <= {`MW_BIAS_W{1'b0}};
       mean_prev_reg       <= {`MW_BIAS_W{1'b0}};
       praw_reg            <= {`MW_BIAS_W{1'b0}};
-      step_reg            <= {`MW_BIAS_W{1'b0}};
-      x_reg               <= {`MW_BIAS_W{1'b0}};
-      toffs_new_reg       <= {`MW_BIAS_W{1'b0}};
-      bias_new_reg        <= {`MW_BIAS_W{1'b0}};
       common_reg          <= {NCH{1'b0}};
-      slew_sub_reg        <= 1'b0;
       done_reg            <= 1'b0;
       valid_out_reg       <= 1'b0;
       bias_out_reg        <= {`MW_BIAS_W{1'b0}};
@@ -501,7 +455,7 @@ module mw_time_solution (
         mark_reg <= 1'b1;
       end
 
-      if (math_done && !med_run) begin
+      if (math_done && !med_run && !wm_run && !offs_run) begin
         issued_reg <= 1'b0;
       end else if (math_start) begin
         issued_reg <= 1'b1;
@@ -572,7 +526,7 @@ module mw_time_solution (
             wm_mask_reg <= elig_reg & ~rej_reg;
             wm_prev_reg <= 1'b0;
             ret_reg     <= PC_RAW;
-            pc_reg      <= PC_WM_INIT;
+            pc_reg      <= PC_WM;
           end
         end
 
@@ -589,20 +543,13 @@ module mw_time_solution (
 
         // continuity
         PC_CONT: begin
-          if (!any_valid_reg) begin
-            toffs_new_reg <= {`MW_BIAS_W{1'b0}};
-            pc_reg        <= PC_BIAS;
-          end else if (!mark_used_reg && (common_reg == used_reg) &&
-                       (common_reg == prev_used_reg)) begin
-            step_reg <= {`MW_BIAS_W{1'b0}};
-            pc_reg   <= PC_SUM;
-          end else if (common_reg == {NCH{1'b0}}) begin
-            pc_reg <= PC_ST_EMPTY;
+          if (offs_first || offs_same || offs_empty) begin
+            pc_reg <= PC_OFFS;
           end else begin
             wm_mask_reg <= common_reg;
             wm_prev_reg <= 1'b0;
             ret_reg     <= PC_MC_CUR;
-            pc_reg      <= PC_WM_INIT;
+            pc_reg      <= PC_WM;
           end
         end
 
@@ -611,63 +558,18 @@ module mw_time_solution (
           wm_mask_reg  <= common_reg;
           wm_prev_reg  <= 1'b1;
           ret_reg      <= PC_MC_PREV;
-          pc_reg       <= PC_WM_INIT;
+          pc_reg       <= PC_WM;
         end
 
         PC_MC_PREV: begin
           mean_prev_reg <= tmp_reg[63:0];
-          pc_reg        <= PC_ST_A;
+          pc_reg        <= PC_OFFS;
         end
 
-        PC_ST_A: begin
-          if (math_done) begin
-            step_reg <= math_result[63:0];
-            pc_reg   <= PC_ST_B;
-          end
-        end
-
-        PC_ST_B: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_ST_C;
-          end
-        end
-
-        PC_ST_C, PC_ST_EMPTY: begin
-          if (math_done) begin
-            step_reg <= math_result[63:0];
-            pc_reg   <= PC_SUM;
-          end
-        end
-
-        PC_SUM: begin
-          if (math_done) begin
-            x_reg  <= sat64(math_result);
-            pc_reg <= PC_SLEW;
-          end
-        end
-
-        PC_SLEW: begin
-          slew_sub_reg <= !x_reg[63];
-          if (over_limit(sext(x_reg), slew_ext)) begin
-            pc_reg <= PC_SLEW_OP;
-          end else begin
-            toffs_new_reg <= {`MW_BIAS_W{1'b0}};
-            pc_reg        <= PC_BIAS;
-          end
-        end
-
-        PC_SLEW_OP: begin
-          if (math_done) begin
-            toffs_new_reg <= math_result[63:0];
-            pc_reg        <= PC_BIAS;
-          end
-        end
-
-        PC_BIAS: begin
-          if (math_done) begin
-            bias_new_reg <= math_result[63:0];
-            pc_reg       <= PC_FINAL;
+        // step, transition offset and output bias
+        PC_OFFS: begin
+          if (offs_done) begin
+            pc_reg <= PC_FINAL;
           end
         end
 
@@ -679,8 +581,8 @@ module mw_time_solution (
             if (used_reg != {NCH{1'b0}}) begin
               valid_out_reg <= 1'b1;
               raw_out_reg   <= {raw_fix, raw_reg[31:0]};
-              bias_out_reg  <= {bias_fix, bias_new_reg[31:0]};
-              toffs_reg     <= toffs_new_reg;
+              bias_out_reg  <= {bias_fix, bias_new[31:0]};
+              toffs_reg     <= toffs_new;
               used_out_reg  <= used_reg;
               count_out_reg <= used_count;
               prev_used_reg <= used_reg;
@@ -699,59 +601,9 @@ module mw_time_solution (
         end
 
         // weighted mean over wm_mask into tmp
-        PC_WM_INIT: begin
-          acc_reg  <= {W{1'b0}};
-          wsum_reg <= 32'd0;
-          ch_reg   <= {`MW_CH_W{1'b0}};
-          pc_reg   <= PC_WM_CH;
-        end
-
-        PC_WM_CH: begin
-          if (wm_mask_reg[ch_reg]) begin
-            pc_reg <= PC_WM_VAL;
-          end else if (ch_reg == LAST_CH) begin
-            pc_reg <= PC_WM_MEAN;
-          end else begin
-            ch_reg <= ch_reg + 1'b1;
-          end
-        end
-
-        PC_WM_VAL: begin
-          val_reg    <= wm_prev_reg ? prev_this : res_this;
-          weight_now <= weight_this;
-          pc_reg     <= PC_WM_CORR;
-        end
-
-        PC_WM_CORR: begin
-          if (wm_prev_reg) begin
-            val_reg[63:32] <= val_fix;
-          end
-          wsum_reg <= wsum_reg + {{(32 - `MW_WEIGHT_W) {1'b0}}, weight_now};
-          pc_reg   <= PC_WM_MUL;
-        end
-
-        PC_WM_MUL: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_WM_ACC;
-          end
-        end
-
-        PC_WM_ACC: begin
-          if (math_done) begin
-            acc_reg <= math_result;
-            if (ch_reg == LAST_CH) begin
-              pc_reg <= PC_WM_MEAN;
-            end else begin
-              ch_reg <= ch_reg + 1'b1;
-              pc_reg <= PC_WM_CH;
-            end
-          end
-        end
-
-        PC_WM_MEAN: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
+        PC_WM: begin
+          if (wm_done) begin
+            tmp_reg <= wm_value;
             pc_reg  <= ret_reg;
           end
         end

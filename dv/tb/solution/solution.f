@@ -10,9 +10,11 @@ rtl/mw_sol_alu.v
 rtl/mw_sol_csmul.v
 rtl/mw_sol_math.v
 rtl/mw_sol_median.v
+rtl/mw_sol_offset.v
 rtl/mw_sol_pred.v
 rtl/mw_sol_step.v
 rtl/mw_sol_store.v
+rtl/mw_sol_wmean.v
 rtl/mw_time_solution.v
 rtl/chk/mw_div_iter_chk.sv
 rtl/chk/mw_time_solution_chk.sv
