@@ -61,14 +61,11 @@ module mw_discipline (
 
 
   localparam OP_ADD = 2'd0;
-  localparam OP_SUB = 2'd1;
   localparam OP_RND = 2'd3;
 
   // arithmetic request kinds
   localparam KIND_ALU = 3'd0;
   localparam KIND_DRIFT = 3'd2;
-  localparam KIND_RATE = 3'd3;
-  localparam KIND_FILT = 3'd4;
 
   // sequencer steps
   localparam PC_IDLE = 6'd0;
@@ -76,19 +73,12 @@ module mw_discipline (
   localparam PC_TRANS = 6'd2;
   localparam PC_PRESET = 6'd13;
   localparam PC_MEAS = 6'd14;
-  localparam PC_RT_SUB = 6'd15;
-  localparam PC_RT_FILT = 6'd16;
-  localparam PC_RT_WRITE = 6'd17;
-  localparam PC_AVG = 6'd18;
-  localparam PC_AVG_WRITE = 6'd19;
   localparam PC_LOOP = 6'd20;
   localparam PC_BOOK = 6'd34;
   localparam PC_IREF = 6'd36;
   localparam PC_IR_RND = 6'd37;
   localparam PC_IR_ADD = 6'd38;
   localparam PC_IR_BOUND = 6'd39;
-  localparam PC_RT_RATE = 6'd41;
-  localparam PC_AVG_FILT = 6'd42;
   localparam PC_IR_DP = 6'd46;
 
   // active copies of the shadow registers
@@ -126,7 +116,6 @@ module mw_discipline (
   reg  [   `MW_HOLD_N_W-1:0] miss_reg;
   reg  [     `MW_GAIN_W-1:0] kpeff_reg;
   reg  [     `MW_GAIN_W-1:0] kpeff_new_reg;
-  reg                        avg_init_reg;
   reg  [               31:0] quiet_reg;
 
   // results
@@ -183,6 +172,13 @@ module mw_discipline (
   wire [W-1:0] trans_b;
   wire [  6:0] trans_shift;
   wire [W-1:0] trans_value;
+  wire         meas_run = (pc_reg == PC_MEAS);
+  wire         meas_start;
+  wire [  2:0] meas_kind;
+  wire [  1:0] meas_op;
+  wire [W-1:0] meas_a;
+  wire [W-1:0] meas_b;
+  wire [  6:0] meas_shift;
   wire [ 33:0] loop_word;
   wire         math_done;
   wire [W-1:0] math_result;
@@ -190,12 +186,12 @@ module mw_discipline (
   mw_disc_math u_math (
       .clk   (clk),
       .rst_n (rst_n),
-      .start (loop_run ? loop_start : trans_run ? trans_start : main_start),
-      .kind  (loop_run ? loop_kind : trans_run ? trans_kind : main_kind),
-      .op    (loop_run ? loop_op : trans_run ? trans_op : main_op),
-      .a     (loop_run ? loop_a : trans_run ? trans_a : main_a),
-      .b     (loop_run ? loop_b : trans_run ? trans_b : main_b),
-      .shift (loop_run ? loop_shift : trans_run ? trans_shift : main_shift),
+      .start (loop_run ? loop_start : trans_run ? trans_start : meas_run ? meas_start : main_start),
+      .kind  (loop_run ? loop_kind : trans_run ? trans_kind : meas_run ? meas_kind : main_kind),
+      .op    (loop_run ? loop_op : trans_run ? trans_op : meas_run ? meas_op : main_op),
+      .a     (loop_run ? loop_a : trans_run ? trans_a : meas_run ? meas_a : main_a),
+      .b     (loop_run ? loop_b : trans_run ? trans_b : meas_run ? meas_b : main_b),
+      .shift (loop_run ? loop_shift : trans_run ? trans_shift : meas_run ? meas_shift : main_shift),
       .period(period_reg),
       .done  (math_done),
       .result(math_result)
@@ -255,16 +251,6 @@ module mw_discipline (
     end
   endfunction
 
-  // saturation to 64 bits
-  function [`MW_BIAS_W-1:0] sat64;
-    input [W-1:0] value;
-    begin
-      if (value[W-1:63] == {(W - 63) {value[W-1]}}) sat64 = value[63:0];
-      else if (value[W-1]) sat64 = {1'b1, 63'd0};
-      else sat64 = {1'b0, {63{1'b1}}};
-    end
-  endfunction
-
   // limits, integrator bound and drift clamp
   wire [ `MW_DAC_W-1:0] dac_center;
   wire [ `MW_DAC_W-1:0] dac_min;
@@ -309,6 +295,38 @@ module mw_discipline (
   wire [31:0] quiet_start = 32'd1 << drift_shift;
 
 
+
+  // measurement filter steps
+  wire meas_done;
+  wire rate_write;
+  wire bavg_write;
+  wire [`MW_BIAS_W-1:0] meas_value;
+
+  mw_disc_meas u_meas (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (meas_run),
+      .done       (meas_done),
+      .valid      (valid_reg),
+      .same_period(same_period),
+      .bias       (bin_reg),
+      .blast      (blast_reg),
+      .rate       (rate_reg),
+      .bavg       (bavg_reg),
+      .rate_shift (rate_shift),
+      .avg_shift  (avg_shift),
+      .math_start (meas_start),
+      .math_kind  (meas_kind),
+      .math_op    (meas_op),
+      .math_a     (meas_a),
+      .math_b     (meas_b),
+      .math_shift (meas_shift),
+      .math_done  (math_done),
+      .math_result(math_result),
+      .rate_write (rate_write),
+      .bavg_write (bavg_write),
+      .value      (meas_value)
+  );
 
   // gain transition steps
   wire trans_done;
@@ -418,24 +436,6 @@ module mw_discipline (
         main_a = sext(iref_reg);
         main_b = tmp_reg;
       end
-      PC_RT_SUB: begin
-        main_op = OP_SUB;
-        main_a  = sext(bin_reg);
-        main_b  = sext(blast_reg);
-      end
-      PC_RT_RATE: begin
-        main_kind = KIND_RATE;
-      end
-      PC_RT_FILT: begin
-        main_kind  = KIND_FILT;
-        main_b     = sext(rate_reg);
-        main_shift = {2'b00, rate_shift};
-      end
-      PC_AVG_FILT: begin
-        main_kind  = KIND_FILT;
-        main_b     = sext(bavg_reg);
-        main_shift = {2'b00, avg_shift};
-      end
       default: begin
         main_start = 1'b0;
       end
@@ -466,7 +466,6 @@ module mw_discipline (
       miss_reg        <= {`MW_HOLD_N_W{1'b0}};
       kpeff_reg       <= {`MW_GAIN_W{1'b0}};
       kpeff_new_reg   <= {`MW_GAIN_W{1'b0}};
-      avg_init_reg    <= 1'b0;
       quiet_reg       <= 32'd0;
       done_reg        <= 1'b0;
       dac_valid_reg   <= 1'b0;
@@ -485,7 +484,7 @@ module mw_discipline (
         bavg_reg[63:32]  <= bavg_step;
       end
 
-      if (math_done && !loop_run && !trans_run) begin
+      if (math_done && !loop_run && !trans_run && !meas_run) begin
         issued_reg <= 1'b0;
       end else if (main_start) begin
         issued_reg <= 1'b1;
@@ -500,6 +499,12 @@ module mw_discipline (
       end
       if (drift_write) begin
         drift_reg <= drift_clamped;
+      end
+      if (rate_write) begin
+        rate_reg <= meas_value;
+      end
+      if (bavg_write) begin
+        bavg_reg <= meas_value;
       end
 
       case (pc_reg)
@@ -552,62 +557,9 @@ module mw_discipline (
 
         // measurement filters
         PC_MEAS: begin
-          if (!valid_reg) begin
+          if (meas_done) begin
             pc_reg <= PC_LOOP;
-          end else if (same_period) begin
-            pc_reg <= PC_RT_SUB;
-          end else begin
-            pc_reg <= PC_AVG;
           end
-        end
-
-        PC_RT_SUB: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_RT_RATE;
-          end
-        end
-
-        PC_RT_RATE: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_RT_FILT;
-          end
-        end
-
-        PC_RT_FILT: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_RT_WRITE;
-          end
-        end
-
-        PC_RT_WRITE: begin
-          rate_reg <= tmp_reg[63:0];
-          pc_reg   <= PC_AVG;
-        end
-
-        PC_AVG: begin
-          if (!avg_init_reg) begin
-            bavg_reg     <= bin_reg;
-            avg_init_reg <= 1'b1;
-            pc_reg       <= PC_LOOP;
-          end else begin
-            tmp_reg <= sext(bin_reg);
-            pc_reg  <= PC_AVG_FILT;
-          end
-        end
-
-        PC_AVG_FILT: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_AVG_WRITE;
-          end
-        end
-
-        PC_AVG_WRITE: begin
-          bavg_reg <= tmp_reg[63:0];
-          pc_reg   <= PC_LOOP;
         end
 
         // integrator and word
