@@ -237,8 +237,9 @@ after a step. The ports hold until the next ``sol_done``.
 
 ``res_rd_data`` and ``res_rd_status`` are combinational. They change while an
 epoch is solved and are consistent from ``sol_done`` until the next
-``latch_done``. A ``latch_done`` that arrives while a solve is running is
-ignored. It cannot happen with periods of 10 ms or more.
+``latch_done``. A ``latch_done`` must not arrive while a solve is running,
+which cannot happen with periods of 10 ms or more. The unit ignores such a
+``latch_done`` and its bound checker reports it as an input error.
 
 Order within an epoch
 ---------------------
