@@ -237,8 +237,10 @@ Shadow registers
 own active copy in the clock of a pulse edge (``edge_stb``). A write that
 completes in that same clock is not copied and belongs to the following edge.
 Before the first edge after reset, the active copies hold the reset values,
-except that ``CTRL.RUN`` also copies ``PERIOD``, ``CABLE_PS``, ``USER_PS`` and
-``WIDTH`` (Time base and PPS). ``STEP_CTRL.ARM`` and ``PRESET_CTRL.ARM`` are
+except that a ``CTRL.RUN`` write that starts the schedule also copies every
+shadow register: ``PERIOD``, ``CABLE_PS``, ``USER_PS`` and ``WIDTH`` in the time
+base (Time base and PPS), and ``MODE``, ``KP``, ``KI``, ``FILTER`` and an armed
+preset in the disciplining loop and the time solution, which see it as an edge. ``STEP_CTRL.ARM`` and ``PRESET_CTRL.ARM`` are
 one-shot. The hardware clears ``STEP_CTRL.ARM`` in the edge clock that applies
 the step (``tstep_stb``) and ``PRESET_CTRL.ARM`` in the edge clock that takes
 the preset (``preset_evt``). A write of either register that completes in
@@ -881,6 +883,9 @@ holds until the next strobe of the same kind unless stated otherwise.
    * - ``edge_stb``
      - PPS, all
      - the clock whose T is the edge tick (the first clock with ``pps`` high)
+   * - ``shadow_stb``
+     - registers, disciplining loop and time solution (at their ``edge_stb`` inputs)
+     - ``edge_stb``, or the clock of a ``CTRL.RUN`` write while the schedule is not running, so the shadow registers written before the start apply from epoch 0
    * - ``tstep_stb``, ``tstep_ticks``
      - time base, all
      - in the ``edge_stb`` clock of an armed step; T in the next clock is T + 1 + D

@@ -44,6 +44,7 @@ module mw_gpsdo_top (
 
   // run control and shadow registers
   wire                            run_req;
+  wire                            shadow_stb;
   wire [          `MW_TICK_W-1:0] start_tick;
   wire                            running;
   wire                            run_err_evt;
@@ -428,7 +429,7 @@ module mw_gpsdo_top (
   mw_time_solution u_time_solution (
       .clk              (clk),
       .rst_n            (rst_n),
-      .edge_stb         (edge_stb),
+      .edge_stb         (shadow_stb),
       .tstep_stb        (tstep_stb),
       .tstep_ticks      (tstep_ticks),
       .latch_done       (latch_done),
@@ -476,7 +477,7 @@ module mw_gpsdo_top (
   mw_discipline u_discipline (
       .clk            (clk),
       .rst_n          (rst_n),
-      .edge_stb       (edge_stb),
+      .edge_stb       (shadow_stb),
       .tstep_stb      (tstep_stb),
       .tstep_ticks    (tstep_ticks),
       .act_period_ms  (act_period_ms),
@@ -552,6 +553,7 @@ module mw_gpsdo_top (
       .tick             (tick),
       .cadence_evt      (cadence_evt),
       .run_req          (run_req),
+      .shadow_stb       (shadow_stb),
       .start_tick       (start_tick),
       .running          (running),
       .run_err_evt      (run_err_evt),

@@ -18,6 +18,7 @@ module mw_regs (
 
     input  wire                       cadence_evt,
     output wire                       run_req,
+    output wire                       shadow_stb,
     output wire [     `MW_TICK_W-1:0] start_tick,
     input  wire                       running,
     input  wire                       run_err_evt,
@@ -278,6 +279,9 @@ module mw_regs (
 
   // run request
   assign run_req = write_global & (write_addr == `MW_REG_CTRL) & write_data[`MW_CTRL_RUN];
+
+  // shadow copy for the loop and solution units, also at an accepted start of the schedule
+  assign shadow_stb = edge_stb | (run_req & ~running);
 
   // interrupts
   reg  [`MW_IRQ_W-1:0] irq_status_reg;
