@@ -336,7 +336,7 @@ Interrupt status bits:
      - the dump FIFO level reached ``FIFO_THRESH``
    * - 9
      - ``START_ERR``
-     - a channel start was rejected because its start tick was in the past
+     - a channel start was rejected because its start tick was in the past or less than 64 ticks ahead
    * - 10
      - ``DEADLINE``
      - a channel reached its load epoch without a loop update
@@ -971,7 +971,7 @@ Errors
      - sample used, ``CADENCE`` set
    * - Loop update misses its load epoch
      - words kept for one more period, ``DEADLINE`` and channel status
-   * - Channel start tick in the past
+   * - Channel start tick in the past, or less than 64 ticks ahead
      - no start, ``START_ERR`` and channel status
    * - Channel loses lock
      - excluded from the solution, ``LOCK_LOST`` and channel status
