@@ -23,7 +23,10 @@ are kept in flops). While ``rst_n`` is low:
 
 * ``s_apb_pready`` is low, so no APB transfer completes,
 * ``s_sample_valid`` is ignored,
-* ``pps``, ``irq`` and ``m_spi_sclk`` are low and ``m_spi_cs_n`` is high.
+* ``irq`` is low,
+* ``pps`` and ``m_spi_sclk`` are low and ``m_spi_cs_n`` is high from the
+  clock after the first clock edge that samples ``rst_n`` low, because they
+  come straight from registers.
 
 The first clock after ``rst_n`` returns high accepts an APB transfer and a
 sample. There is no other reset domain. A channel's enable bit is a soft
