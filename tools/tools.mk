@@ -27,7 +27,7 @@ define SYNTH_RECIPE
 	  in_top && $$NF == "cells" && !cells { cells = $$1 } \
 	  /^timing: wns / { wns = $$3; tns = $$5; timed = 1 } \
 	  END { if (!timed || cells == "") { print "synth: no timing or cell count in the log"; exit 1 } \
-	        printf "WNS %s ns  TNS %s ns  cells %s\n", (wns < 0 ? wns : 0), tns, cells; \
+	        printf "worst slack %s ns  TNS %s ns  cells %s\n", wns, tns, cells; \
 	        if (wns < 0) { print "synth: negative slack"; exit 1 } }' $(BUILD)/synth/synth.log
 endef
 
