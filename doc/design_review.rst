@@ -1,0 +1,214 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before any RTL was written, by
+reviewers who had no part in it and who worked concrete cases through it. A
+second review of the plan followed. Every finding that held is listed here with
+the fix carried into the specification and the test or proof that covers it.
+The tests are those of ``make test`` and the proofs those of ``make formal``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - After the loop has steered, an acquisition bin holds the apparent Doppler with the steering aid in it (0.2 ppm is 315 Hz). The channel adds the aid again, so it starts up to 565 Hz off, outside the FLL pull-in range.
+     - high
+     - Aids are latched at the first captured sample and subtracted from the handover words. Init words from the host or acquisition exclude the aid.
+     - Channel side: ``track_aid`` (init words exclude the aid). Acquisition is not built, so the handover subtraction has no test yet.
+   * - R2
+     - Satellites A, B, C give +12, 0 and -3 ns (bias +3 ns). A sets. Comparing the new set with the old satellites still measured gives a step of 0, and the output jumps to -1.5 ns. A running transition offset was also counted twice when no old satellite remained.
+     - high
+     - Step = (new set at k minus common set at k) plus (common set at k-1 minus old set at k-1), on raw biases, with each channel's previous residual and used flag kept. With no common satellite, raw bias at k minus raw bias at k-1.
+     - ``sol_set_change``, ``sol_random``
+   * - R3
+     - Entering holdover dropped Kp b. A loop tracking 5e-10 per day of aging holds a steady bias, so the frequency stepped and cost 118 to 354 ns over 14,400 epochs.
+     - high
+     - Holdover entry is a bumpless switch to Kp = 0. The second review refined what is folded into I (S3 below).
+     - ``disc_holdover``, ``disc_holdover_cycle``
+   * - R4
+     - A cable delay of +200,000 ps was added to the target, while the cable already makes b late by the same amount. Pulses landed 400 ns late and a model written from the same rule agreed.
+     - high
+     - Offset = b + r P - d_cable + d_user, with the sign stated once. The test checks the pulse against truth with a nonzero cable delay.
+     - ``timing_cable_sign``
+   * - R5
+     - The carrier-aiding term and the code aid, each rounded after division by 1540, leave a code-rate error of up to half an LSB (1.9 ns/s), which a 0.1 Hz DLL turns into up to 9 ns of steady pseudorange error.
+     - medium
+     - Both carry their division remainders, so their mean rates are exact.
+     - ``track_aid`` (global code aid remainder), ``loop_random`` and ``loop_track`` (carrier-aiding remainder per channel)
+   * - R6
+     - A time step of +60 ms at P = 10 ms left boundaries k+1 to k+5 in the past, so the strobes fired back to back and the pulse train stopped. A -200 ms step at P = 1 s placed the next pulse 200 ms wrong, because the target used the bias from before the step.
+     - high
+     - Every stored bias used after a step is corrected by D in the step's clock, and the schedule skips boundaries until the next is a quarter period plus 1 ms ahead. Skipped boundaries give no epoch and no pulse.
+     - ``timing_steps_10ms``, ``timing_steps_1s``, ``sol_step_in_solve``, ``disc_time_step``
+   * - R7
+     - Drift learned at P = 10 ms and applied per 1 s epoch in holdover compensated 1% of the aging (594 ns after 14,400 epochs). The bias rate for pulse placement scaled the same way after a period change.
+     - high
+     - Drift and bias rate are held per ms and multiplied by the active period in ms where they are used.
+     - ``disc_period_change``
+   * - R8
+     - A channel disabled and restarted on a new satellite loaded the old satellite's pending loop words at its first code epoch (4.5 kHz off), so reacquisition failed every time.
+     - high
+     - A per-channel generation number advances at every start and enable clear. Stale dumps and results are dropped, pending words are cleared, the loop state is seeded from the init record, and the deadline check is armed from the second code epoch.
+     - ``track_restart``, ``loop_restart``
+   * - R9
+     - At 16 samples per chip and an IF of exactly fs/4 the replica sits on a fixed sample grid, so the discriminators are staircases (up to 30 ns of code error and 27 degrees of carrier phase error near zero Doppler).
+     - high
+     - A per-sample LFSR dither below one sample (code) and one table step (carrier) is added to the replica lookups only.
+     - ``track_lowdop``, ``track_csignal_lowdop``
+   * - R10
+     - One 4 ms search at 38 dB-Hz put the strongest cell on the signal in 61% of trials, so 9 of 10 could not be met.
+     - high
+     - A passing search is confirmed by a verification dwell on a fresh capture and retried up to a host count.
+     - Acquisition is not built; no test yet.
+   * - R11
+     - The noise figures need 100 s or more of receiver time per C/N0 point, hours at sample level, and a run of the loop engine on model dumps would skip the replica quantization where R9 lives.
+     - medium
+     - Noise runs close the loop engine RTL around a C channel-and-signal model, bit-exact to the channel RTL including the dither, which is checked against the RTL on short sample-level runs.
+     - The C model is checked against the channel RTL by ``track_cmodel_wrap``, ``track_cmodel_restart`` and ``track_csignal_basic``, and closed around the loop engine RTL by ``loop_closed``. The noise figures themselves have not been run.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The bias is 0 and the cable delay 50 ns, so edge k fires 4 ticks before boundary T(k). A step of +100 ticks at that edge skips T(k), so epoch k never comes, the next target waits for it, and the pulse train stops.
+     - high
+     - When a step skips the boundary of an edge that has already fired, epoch k counts as solved and the next target is formed from the kept bias corrected by D.
+     - ``timing_early_edge_step``, proof ``edge_target``
+   * - S2
+     - A step of -100 ticks at edge k, while epoch k is being solved on the old time scale, delivers +100 instead of 0 and moves pulse k+1 by 1.2 us. b_avg was also left uncorrected, so a later holdover entry folded a stale bias into I.
+     - high
+     - A step from an epoch's strobe up to its result is added to that epoch's results and to the values kept for the next epoch. b_avg and the last bias are corrected at the step.
+     - ``sol_step_in_solve``, ``disc_time_step``
+   * - S3
+     - Holdover entered while the loop is still removing a 300 ns error folds Kp b_avg into I, which makes a deliberate 1 ns/s pull-in permanent (about 14 us after 14,400 epochs).
+     - high
+     - Only the steady bias of the learned drift, drift P / Ki, is folded in. Drift learning rests after every loop event, and holdover starts from a reference integrator that follows I only while the drift is learned.
+     - ``disc_holdover_pullin`` (28.9 ns after 14,400 epochs)
+   * - S4
+     - At the first valid epoch after reset the previous raw bias is the reset value 0, so a 3 ms clock offset went into the transition offset and the output bias read 0.
+     - high
+     - The transition offset is zero at the first valid epoch since reset. After an outage the last valid raw bias, corrected for steps, stands for the previous one.
+     - ``sol_first_epoch``
+   * - S5
+     - A channel reused for another satellite between two epochs kept its residual history and, if the commit came late, the old satellite's prediction, so the bias stepped by the difference of the two prediction errors or by milliseconds.
+     - high
+     - Committed predictions and kept residuals carry the channel's generation. On a mismatch the channel has no prediction and counts as newly added.
+     - ``sol_channel_reuse``
+   * - S6
+     - A cold-started channel has no valid transmit-epoch tick, and the host had no way to correct a running channel's tick once the navigation data is decoded.
+     - medium
+     - A host command adds a signed tick count to a running channel's transmit-epoch tick at its next code epoch, only while the channel's generation matches. The handover's initial value is part of the acquisition chapter, which is not written yet.
+     - ``track_txc``
+
+Third review
+------------
+
+The specification as built was reviewed once more, against the requirements
+only, after the fixes above. Its budgets were recomputed and hold: a loop
+engine service takes 239 clocks, so twelve dumps take 2,868 clocks; an epoch
+reaches its posting within 3,196 clocks, 7.46 ms ahead of the 1 ms rule at a
+10 ms period; a code RAM read waits at most 15 clocks. The findings below have
+no fix yet unless stated, and each open one is in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - Reset, then tau = 1,000 s with an oscillator that needs 20,000 LSB. The reference integrator is set only when the first drift rest ends, so an outage before that enters holdover from 0 and the DAC falls to the centre (2e-8, 288 us after 14,400 epochs).
+     - high
+     - none yet; the reference should follow I until it has been set
+     - none
+   * - V2
+     - After a 300 ns outage error the transition offset slews out at 0.1 ns per epoch for 3,000 epochs, longer than a 1,024-epoch rest, so the reference integrator takes up the ramp and a second holdover ends 1.4 us off.
+     - high
+     - none yet; end the rest only once the transition offset is zero and the loop has settled
+     - none
+   * - V3
+     - Settled at tau = 1,000 s, then measure-only, then holdover: the fold uses the gain in force (0), so the command drops by Kp b_ss = 8.2 LSB, 118 ns to 1.18 us over 14,400 epochs.
+     - medium
+     - none yet; fold with the steering gain and move the reference with every transition
+     - none
+   * - V4
+     - MODE, KP, KI and PRESET written before ``CTRL.RUN`` were copied only at the first edge, so epoch 0 ran with the reset values and sent ``DAC_CENTER`` even in measure-only mode.
+     - medium
+     - The RUN request also acts as a copy strobe for the disciplining loop and the time solution.
+     - ``chain_measure`` (no DAC frame in measure-only mode)
+   * - V5
+     - P = 10 ms, a clamped offset of +Q and a step of -572,880 ticks at the edge: the next boundary is 368,278 ticks ahead and the schedule never moves back, so the train pauses for about the size of the step.
+     - medium
+     - none yet; move the pending boundary back by whole periods after a negative step
+     - none
+   * - V6
+     - WIDTH 100 ms at P = 1 s, then PERIOD 10 ms copied at edge k: pulse k keeps its 100 ms width and pulse k+1, 10 ms later, merges into it.
+     - medium
+     - none yet; limit the width by the period that follows the edge
+     - none
+   * - V7
+     - The front end stops samples for 3 s: no epoch is strobed, so no pulse, no invalid epoch and no holdover.
+     - medium
+     - none yet; strobe epochs from T when samples stop
+     - none
+   * - V8
+     - Weights 1, 1, 1 on +12, 0, -3 ns, then A's weight to 4: the set is unchanged, so the bias steps by 4.5 ns.
+     - medium
+     - none yet; treat a weight change as a set change
+     - none
+   * - V9
+     - A transmit-epoch correction of -24,552 ticks on a used channel moves its residual with no set change, so the output steps.
+     - medium
+     - none yet; treat a correction as a set change
+     - none
+   * - V10
+     - ``CH_CMD.TXCORR`` is stamped with the generation current at the write, so a correction computed for satellite A lands on satellite B after a restart.
+     - medium
+     - none yet; let the host give the generation in the command
+     - none
+   * - V11
+     - The 4-bit generation wraps after 16 advances, so an old prediction tag matches a new satellite.
+     - medium
+     - none yet; widen the generation or clear tags at the wrap
+     - none
+   * - V12
+     - ``START`` and ``COMMIT`` in one write with an epoch strobe in the next clock tag the prediction with the old generation.
+     - low
+     - none yet
+     - none
+   * - V13
+     - The prediction is evaluated at the receiver's tick, so the residual is b (1 - range rate): 25 ns after ten days of uncorrected bias in measure-only mode.
+     - low
+     - none yet; evaluate the prediction at the tick minus the bias
+     - none
+   * - V14
+     - With the dither spanning one carrier table step, the mean replica is still up to 4.07 degrees off (2.53 degrees rms), which the PLL tracks near zero Doppler: about 33% above the thermal jitter at 38 dB-Hz.
+     - medium
+     - none yet; the noise runs will measure it
+     - none
+   * - V15
+     - At zero code Doppler a signal with chip edges sharper than a sample carries no information on the edge position within the sample, so the code dither cannot remove that bias.
+     - medium
+     - none yet; the signal model must band-limit the signal as the front end does
+     - none

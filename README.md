@@ -1,0 +1,91 @@
+# Moonwort
+
+Moonwort is the baseband of a GPS L1 C/A timing receiver with a built-in
+oscillator disciplining loop, written in Verilog-2005 for IHP SG13G2 at
+81.84 MHz. The whole path from the correlators to the pulse is fixed-point
+hardware with stated word lengths: tracking channels, a time-shared loop
+engine, a time solution against the host's range predictions, a PI
+disciplining loop that steers a 20-bit DAC over SPI, and a PPS output placed
+on the nearest tick with a posted picosecond correction.
+
+```
+ s_sample_*  -> timebase --samples, tick, epoch--> track bank (12 ch, code RAM)
+                  |   ^                               |  dumps      ^ words
+               target | bias, rate                    v             |
+                  v   |                            loop engine ------+--> dump FIFO
+ pps <-------- pps    |                               | lock
+                      |                               v
+          SPI <- discipline <--- bias --- time solution <--- latched measurements
+                      | aid words to every NCO
+ APB3, irq <-> regs (all units' registers, channel windows, code RAM window)
+```
+
+## Features
+
+- 12 tracking channels with 32-bit carrier and code NCOs, early, prompt and
+  late complex correlators, 1 ms dumps and a per-sample replica dither.
+- Steering fed forward to every NCO as global carrier and code aid words,
+  the code aid carrying its division remainder.
+- One loop engine for all channels: FLL-assisted third-order PLL,
+  carrier-aided DLL, lock detector, C/N0 estimator, 20 ms bit sync and
+  navigation-bit records to a dump FIFO.
+- Time solution with median outlier rejection, weighted bias, single-satellite
+  mode and bias continuity across satellite-set changes.
+- Disciplining loop with drift estimation, holdover, bumpless gain switching,
+  anti-windup at the DAC limits and a measure-only mode.
+- PPS with periods from 10 ms to 1 s, cable delay and user offset in signed
+  picoseconds, time steps, and the correction posted at least 1 ms before the
+  edge.
+- APB3 register interface with a level interrupt. The C register header is
+  `sw/mw_regs.h`.
+
+Not built yet: the acquisition engine. Its register region is reserved and
+the tracking bank's handover and code-read ports are tied off, so channels
+are started warm by the host.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, the shared include `mw_defs.vh`, the shipped file list `mw_gpsdo.f`, bound checkers in `rtl/chk/` |
+| `dv/` | reference model (`dv/model/mwmodel`), testbenches (`dv/tb`), DPI-C models (`dv/c`), proofs (`dv/formal`), mutants (`dv/mutants`), scenario files (`dv/tests/cases`) |
+| `doc/` | specification: interface and registers, one chapter per unit, design review, known issues |
+| `syn/` | constraints and layout settings |
+| `sw/` | C register header and its generator |
+| `tools/` | commands of the synthesis, layout, simulation and equivalence tools; see `tools/README.rst` |
+
+## Building and testing
+
+The test command, run by CI, is:
+
+```
+make lint test elab formal mutants
+```
+
+`make lint` runs Verilator and slang on the shipped build, `make test` runs
+every self-checking test in `dv/tb/*/tests.list` on the simulator,
+`make elab` checks the whole design for latches, loops and undriven or
+multiply driven nets, `make formal` runs the SymbiYosys proofs and
+`make mutants` runs the mutant table. `make coverage`, `make synth` and
+`make pnr` run outside CI. Which tool runs each step is listed in
+`tools/README.rst`, and the tests in `dv/README.rst`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Largest difference of the fixed-point loop from the double-precision model over 20,000 epochs | 0.5 ns | 0.009 ns | `make loop-figure` |
+| Time error after 14,400 epochs of holdover at 5e-10 per day of aging | 300 ns | 26.65 ns | `make holdover-figure` |
+| Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
+| Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.96 ns, 235,137 cells | `make synth` |
+
+The warm-start chain test (`make test`, `chain_steer`, `chain_steer_seed5` and
+`chain_measure`) closes the whole block around a signal and oscillator model at
+50 dB-Hz with 10 ms periods. Its bias is within 4.0 ns of the true clock bias
+and its pulses within 3.4 ns of the true boundaries, against a stated tolerance
+of 14.1 ns, and every posted correction is within 0.45 ps of the exact value.
+
+Not measured yet: the acquisition detection figures (acquisition is not
+built), the PLL jitter and pseudorange noise against the thermal-noise
+formulas, and place and route (`make pnr` has not been run). The open items
+are listed in `doc/known_issues.rst`.
