@@ -81,7 +81,7 @@ multiply driven nets, `make formal` runs the SymbiYosys proofs and
 
 The warm-start chain test (`make test`, `chain_steer`, `chain_steer_seed5` and
 `chain_measure`) closes the whole block around a signal and oscillator model at
-50 dB-Hz with 10 ms periods. Its bias is within 4.0 ns of the true clock bias
+50 dB-Hz with 10 ms periods. Its bias is within 4.1 ns of the true clock bias
 and its pulses within 3.4 ns of the true boundaries, against a stated tolerance
 of 14.1 ns, and every posted correction is within 0.45 ps of the exact value.
 
