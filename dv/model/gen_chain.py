@@ -35,6 +35,8 @@ QUANT_LOSS_DB = 0.55
 # the specification allows pseudorange noise 20% above the thermal-noise formula
 NOISE_MARGIN = 1.2
 BIAS_SIGMAS = 5.0
+# testbench cycle watchdog unless a case sets its own run length
+WATCHDOG_CLOCKS = 40_000_000
 
 
 def disciplining_gains(dac_gain, time_constant, damping, period_ms):
@@ -95,6 +97,8 @@ def scenario(case, seed):
         lock_timeout_ms=case["run"]["lock_timeout_ms"],
         settle_ms=case["run"]["settle_ms"],
         valid_epochs=case["run"]["valid_epochs"],
+        watchdog_clocks=case["run"].get("watchdog_ms", 0) * TICKS_PER_MS or WATCHDOG_CLOCKS,
+        fifo_fill_ms=case.get("fifo", {}).get("fill_ms", 0),
         dll_sigma_ns=sigma,
         bias_tol_ns=BIAS_SIGMAS * NOISE_MARGIN * sigma,
     )

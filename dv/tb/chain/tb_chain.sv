@@ -7,6 +7,7 @@ module tb_chain;
   import "DPI-C" function void chain_dac(input longint tick, input int word);
   import "DPI-C" function real chain_bias(input longint tick);
   import "DPI-C" function real chain_freq_max();
+  import "DPI-C" function real chain_delay(input longint tick);
   import "DPI-C" function void chain_init(
     input longint tick, output int chip, output int fraction, output longint transmit_epoch,
     output int carrier_word, output int code_word);
@@ -24,7 +25,6 @@ module tb_chain;
     input longint bias, input int kp, input int ki, input int center, input int low, input int high);
   import "DPI-C" function int mw_ca_word(input int prn, input int word);
 
-  localparam longint WATCHDOG = 64'd40_000_000;
   localparam int TICKS_PER_MS = 81840;
   localparam int CLOCKS_PER_SAMPLE = 5;
   localparam real TICK_NS = 1e3 / 81.84;
@@ -82,6 +82,10 @@ module tb_chain;
   localparam logic [15:0] A_DLL_K = 16'h0414;
   localparam logic [15:0] A_LOCK_CFG = 16'h0418;
   localparam logic [15:0] A_CN0_CFG = 16'h041C;
+  localparam logic [15:0] A_NAV_RAW = 16'h0420;
+  localparam logic [15:0] A_FIFO_DATA = 16'h0600;
+  localparam logic [15:0] A_FIFO_LEVEL = 16'h0604;
+  localparam logic [15:0] A_FIFO_DROPS = 16'h0608;
   localparam logic [15:0] A_CODE_RAM = 16'h4000;
 
   // channel window offsets
@@ -113,6 +117,7 @@ module tb_chain;
   localparam int IRQ_PPS_CLAMP = 2;
   localparam int IRQ_PPS_LATE = 3;
   localparam int IRQ_EPOCH = 4;
+  localparam int IRQ_FIFO_DROP = 7;
   localparam int IRQ_HOLDOVER = 5;
   localparam int IRQ_DAC_SAT = 6;
   localparam int IRQ_START_ERR = 9;
@@ -120,6 +125,13 @@ module tb_chain;
   localparam int IRQ_LOCK_LOST = 11;
   localparam int IRQ_OVERRUN = 12;
   localparam int IRQ_RUN_ERR = 16;
+
+  // dump FIFO and raw records
+  localparam int FIFO_WORDS = 256;
+  localparam int RAW_WORDS = 8;
+  localparam int NAV_WORDS = 4;
+  localparam int TYPE_NAV = 1;
+  localparam int TYPE_RAW = 2;
   localparam logic [31:0] IRQ_FAULTS = (32'd1 << IRQ_CADENCE) | (32'd1 << IRQ_PPS_CLAMP) |
       (32'd1 << IRQ_PPS_LATE) | (32'd1 << IRQ_HOLDOVER) | (32'd1 << IRQ_DAC_SAT) |
       (32'd1 << IRQ_START_ERR) | (32'd1 << IRQ_DEADLINE) | (32'd1 << IRQ_LOCK_LOST) |
@@ -178,6 +190,7 @@ module tb_chain;
       .pslverr(pslverr)
   );
 
+  longint watchdog = 64'd40_000_000;
   string scenario_name;
   string out_dir;
   int checks = 0;
@@ -198,6 +211,7 @@ module tb_chain;
   int aid_ref;
   int spi_cmd;
   int valid_epochs;
+  int fifo_fill_ms;
   real bias_tol_ns;
   real pulse_tol_ns;
   longint period_ticks;
@@ -283,7 +297,7 @@ module tb_chain;
   // clock count and watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d clocks", cycle);
+    if (cycle > watchdog) $fatal(1, "watchdog: %0d clocks", cycle);
   end
 
   // samples on ticks that are multiples of five, from the signal and oscillator model
@@ -400,6 +414,8 @@ module tb_chain;
     spi_cmd = int'(chain_param("spi_cfg")) >> 8;
     valid_epochs = int'(chain_param("valid_epochs"));
     bias_tol_ns = chain_real("bias_tol_ns");
+    watchdog = chain_param("watchdog_clocks");
+    fifo_fill_ms = int'(chain_param("fifo_fill_ms"));
     period_ticks = longint'(period_ms) * TICKS_PER_MS;
     window = 16'h1000 + 16'(channel) * 16'h0100;
     width_expected = width == 0 ? 1 : width;
@@ -661,6 +677,167 @@ module tb_chain;
       fail($sformatf("fault interrupt status 0x%08h", irq_status & IRQ_FAULTS));
   endtask
 
+  // code period of the signal seen at a tick, and the position within it, from the truth
+  function automatic longint code_period(input longint tick);
+    real transmit;
+    transmit = real'(tick) - chain_delay(tick);
+    return longint'($floor(transmit / real'(TICKS_PER_MS)));
+  endfunction
+
+  function automatic real code_within(input longint tick);
+    real transmit;
+    transmit = real'(tick) - chain_delay(tick);
+    return transmit - $floor(transmit / real'(TICKS_PER_MS)) * real'(TICKS_PER_MS);
+  endfunction
+
+  // half a period from every code epoch, so no dump or record is in flight
+  task automatic wait_mid_period();
+    int delay_ticks;
+    delay_ticks = int'(real'(TICKS_PER_MS / 2) - code_within(tick_now()));
+    if (delay_ticks < 1000) delay_ticks += TICKS_PER_MS;
+    wait_clocks(delay_ticks);
+  endtask
+
+  task automatic drain_fifo(output logic [31:0] words[$]);
+    logic [31:0] level;
+    logic [31:0] word;
+    words.delete();
+    reg_read(A_FIFO_LEVEL, level);
+    repeat (int'(level)) begin
+      reg_read(A_FIFO_DATA, word);
+      words.push_back(word);
+    end
+  endtask
+
+  // whole records of the tracked channel; raw ones also carry consecutive transmit epochs
+  task automatic check_records(input logic [31:0] words[$], input int record_type,
+                               input logic [3:0] generation, input longint first_tx,
+                               output int records);
+    int index = 0;
+    int length;
+    int kind;
+    longint tx;
+    longint tx_expected;
+    int prompt_i;
+    int prompt_q;
+    records = 0;
+    while (index < words.size()) begin
+      kind = int'(words[index][31:28]);
+      length = int'(words[index][19:16]);
+      checks++;
+      if (words[index] == 0 || words[index][27:24] != 4'(channel) ||
+          words[index][23:20] != generation ||
+          !(kind == TYPE_RAW && length == RAW_WORDS || kind == TYPE_NAV && length == NAV_WORDS) ||
+          record_type != 0 && kind != record_type) begin
+        fail($sformatf("word %0d: record header 0x%08h, expected type %0d channel %0d generation %0d",
+                       index, words[index], record_type, channel, generation));
+        return;
+      end
+      if (index + length > words.size()) begin
+        fail($sformatf("word %0d: record of %0d words cut off at %0d words", index, length,
+                       words.size()));
+        return;
+      end
+      tx = {words[index][15:0], words[index+1]};
+      if (kind == TYPE_RAW) begin
+        tx_expected = (first_tx + longint'(records) * TICKS_PER_MS) & MASK48;
+        expect_that(tx == tx_expected,
+                    $sformatf("raw record %0d transmit epoch %0d, expected %0d", records, tx,
+                              tx_expected));
+        for (int word = 2; word < RAW_WORDS; word++)
+          expect_that($signed(words[index+word]) >= -131072 && $signed(words[index+word]) < 131072,
+                      $sformatf("raw record %0d word %0d 0x%08h is not an 18-bit sum", records,
+                                word, words[index+word]));
+        prompt_i = $signed(words[index+4]);
+        prompt_q = $signed(words[index+5]);
+        expect_that((prompt_i < 0 ? -prompt_i : prompt_i) > (prompt_q < 0 ? -prompt_q : prompt_q),
+                    $sformatf("raw record %0d of a locked channel: IP %0d QP %0d", records,
+                              prompt_i, prompt_q));
+      end
+      index += length;
+      records++;
+    end
+  endtask
+
+  // raw records with no host reads until the FIFO is full and drops them
+  task automatic fill_fifo();
+    logic [31:0] status;
+    logic [31:0] level;
+    logic [31:0] drops;
+    logic [31:0] irq_status;
+    logic [31:0] words[$];
+    logic [3:0] generation;
+    longint first_period;
+    longint periods;
+    int records = 0;
+    int records_read;
+    int level_expected = 0;
+    int drops_expected = 0;
+
+    reg_read(window + W_STATUS, status);
+    generation = status[7:4];
+    wait_mid_period();
+    reg_read(A_FIFO_DROPS, drops);
+    reg_read(A_IRQ_STATUS, irq_status);
+    expect_that(drops == 0 && !irq_status[IRQ_FIFO_DROP],
+                $sformatf("FIFO_DROPS %0d, IRQ_STATUS 0x%08h before the FIFO filled", drops,
+                          irq_status));
+
+    // navigation-bit records pushed so far leave before the raw ones start
+    reg_write(A_NAV_RAW, 32'd1 << channel);
+    first_period = code_period(tick_now());
+    drain_fifo(words);
+    check_records(words, TYPE_NAV, generation, 0, records_read);
+    reg_read(A_FIFO_LEVEL, level);
+    expect_that(level == 0, $sformatf("FIFO_LEVEL %0d after the drain", level));
+    expect_that(code_period(tick_now()) == first_period, "drain ran past a code epoch");
+    $display("fifo: raw records from code period %0d, %0d navigation-bit records drained first",
+             first_period, records_read);
+
+    // each code epoch pushes one 8-word record, accepted whole while 8 words are free
+    repeat (fifo_fill_ms) begin
+      wait_mid_period();
+      periods = code_period(tick_now()) - first_period;
+      while (records < periods) begin
+        records++;
+        if (FIFO_WORDS - level_expected >= RAW_WORDS) level_expected += RAW_WORDS;
+        else drops_expected++;
+      end
+      reg_read(A_FIFO_LEVEL, level);
+      reg_read(A_FIFO_DROPS, drops);
+      reg_read(A_IRQ_STATUS, irq_status);
+      expect_that(level == level_expected,
+                  $sformatf("FIFO_LEVEL %0d after %0d raw records, expected %0d", level, records,
+                            level_expected));
+      expect_that(drops == drops_expected,
+                  $sformatf("FIFO_DROPS %0d after %0d raw records, expected %0d", drops, records,
+                            drops_expected));
+      expect_that(irq_status[IRQ_FIFO_DROP] == (drops_expected > 0),
+                  $sformatf("IRQ_STATUS 0x%08h after %0d raw records, %0d dropped", irq_status,
+                            records, drops_expected));
+    end
+    expect_that(level_expected == FIFO_WORDS && drops_expected > 0,
+                $sformatf("%0d ms of raw records do not overfill the FIFO", fifo_fill_ms));
+    $display("fifo: %0d raw records, level %0d, %0d dropped", records, level, drops);
+
+    // drain with raw records off; the oldest records are the ones kept
+    reg_write(A_NAV_RAW, 32'd0);
+    drain_fifo(words);
+    expect_that(words.size() == level_expected,
+                $sformatf("%0d words drained, expected %0d", words.size(), level_expected));
+    check_records(words, TYPE_RAW, generation, (first_period * TICKS_PER_MS) & MASK48,
+                  records_read);
+    reg_read(A_FIFO_LEVEL, level);
+    expect_that(level == 0, $sformatf("FIFO_LEVEL %0d after draining the full FIFO", level));
+    reg_read(A_FIFO_DATA, status);
+    expect_that(status == 0, $sformatf("empty FIFO reads 0x%08h", status));
+    reg_write(A_IRQ_STATUS, 32'd1 << IRQ_FIFO_DROP);
+    reg_read(A_IRQ_STATUS, irq_status);
+    expect_that(!irq_status[IRQ_FIFO_DROP],
+                $sformatf("IRQ_STATUS 0x%08h after clearing FIFO_DROP", irq_status));
+    $display("fifo: %0d whole raw records drained, %0d words", records_read, words.size());
+  endtask
+
   initial begin
     logic [31:0] value;
     logic [31:0] irq_status;
@@ -687,6 +864,7 @@ module tb_chain;
     configure();
     warm_start();
     wait_lock();
+    if (fifo_fill_ms > 0) fill_fifo();
 
     // schedule, then the prediction once epoch 0 has been solved without one
     start_tick = (tick_now() + 2 * TICKS_PER_MS) & MASK48;
@@ -709,7 +887,7 @@ module tb_chain;
       if (irq_status[IRQ_PPS_POSTED]) handle_posting();
       if (epochs_checked >= valid_epochs && postings >= epochs_checked + 1) break;
     end
-    while (pulses < postings && cycle < WATCHDOG) @(negedge clk);
+    while (pulses < postings && cycle < watchdog) @(negedge clk);
 
     // last pulse's width, the counters and the aid
     wait_clocks(width_expected + 2);
