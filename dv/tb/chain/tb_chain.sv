@@ -490,6 +490,9 @@ module tb_chain;
     expect_that(status[0], "channel not running at lock");
     $display("phase lock after %.1f ms, channel status 0x%08h", lock_ms, status);
 
+    // the FIFO fill runs while the code loop settles
+    if (fifo_fill_ms > 0) fill_fifo();
+
     // the code loop starts exactly on the signal and needs a few tenths of a second to settle
     while (cycle - started < longint'(chain_param("settle_ms")) * TICKS_PER_MS) wait_clocks(1000);
   endtask
@@ -864,7 +867,6 @@ module tb_chain;
     configure();
     warm_start();
     wait_lock();
-    if (fifo_fill_ms > 0) fill_fifo();
 
     // schedule, then the prediction once epoch 0 has been solved without one
     start_tick = (tick_now() + 2 * TICKS_PER_MS) & MASK48;
