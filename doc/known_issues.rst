@@ -19,7 +19,7 @@ Targets not measured
 
 - PLL jitter and pseudorange noise against the thermal-noise formulas have not been measured. The harness exists (the loop engine closed around the C channel-and-signal model), but no run of 100 s of receiver time per C/N0 point has been made. Review finding V14 predicts that the residual carrier-table error left by the dither puts the PLL jitter about 33% above the formula at 38 dB-Hz near zero Doppler, against the 20% limit.
 - Place and route, equivalence of the routed netlist and the gate-level run (``make pnr``) have not been run. ``make synth`` meets the clock at the slow corner.
-- Line and branch coverage (``make coverage``) has not been run on the whole test list and is not yet part of CI.
+- Line and branch coverage (``make coverage``) gives no figure yet and is not part of CI: under Verilator on 8 shared cores the five chain tests run past the runner's 600 s limit, and the report refuses to merge without their data. The other 81 tests pass under Verilator.
 
 Open review findings
 --------------------
