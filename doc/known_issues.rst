@@ -46,6 +46,8 @@ Other weaknesses
 - A holdover entered during a pull-in that follows no loop event (for example a phase hit on the oscillator) still carries that pull-in into holdover, because the drift rest is not triggered.
 - A target is dropped, with no pulse and no interrupt, when the disciplining result arrives more than about three quarters of a period after its epoch.
 - ``disc_bias`` and ``stat_bavg`` show a time step up to three clocks after ``tstep_stb``, except at ``disc_done``.
+- Every chain run reports a C/N0 of 29.5 to 35.5 dB-Hz for a signal synthesized at 50 dB-Hz. No test checks the C/N0 at the top level and the cause has not been found.
+- The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
 - The recommended 10 Hz FLL does not hold lock below about 33 dB-Hz with 1 ms dumps, and the C/N0 estimate reads low for weak signals.
 - The bit-sync counter counts served dumps, so a dump lost to an overrun shifts bit sync until the channel restarts.
 - The time base meets timing only with ``keep`` attributes on its carry-select halves.
@@ -56,7 +58,7 @@ Other weaknesses
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. Its effect on the noise targets is known only once the noise runs are made.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
 - Not exercised in simulation: saturation of ``FIFO_DROPS`` at 2^32 - 1, the 2^48 wrap of T, a W1C write in the clock of its own event at the top level, a host code write and a channel fetch of the same word in one clock, and the worst-case solve of about 1,940 clocks.
-- ``timing_steps_1s`` and the chain tests run close to the runner's 600 s limit under Verilator on a loaded machine.
+- Under Verilator ``chain_long`` takes about 34 minutes, and ``timing_steps_1s`` and the other chain tests run close to the runner's 600 s limit on a loaded machine.
 - The ``pps_one_pulse`` proof holds the pulse width constant.
 - The mutant table carries four waivers against the limit of two. All four are flipped reset values of registers that are loaded before they are read (m003, m006) or recomputed in every clock with no channel running in the first clock after reset (m026, m027). No equivalence proof has been made for them.
 - The design-rule check (``make elab``) passes but warns that 4-bit channel indexes into 12-entry arrays in the loop engine and the time solution could read past the end. The indexes never exceed 11 in operation, but nothing in the RTL bounds them.
