@@ -79,11 +79,12 @@ multiply driven nets, `make formal` runs the SymbiYosys proofs and
 | Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
 | Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.96 ns, 235,137 cells | `make synth` |
 
-The warm-start chain test (`make test`, `chain_steer`, `chain_steer_seed5` and
-`chain_measure`) closes the whole block around a signal and oscillator model at
-50 dB-Hz with 10 ms periods. Its bias is within 4.1 ns of the true clock bias
-and its pulses within 3.4 ns of the true boundaries, against a stated tolerance
-of 14.1 ns, and every posted correction is within 0.45 ps of the exact value.
+The warm-start chain tests (`make test`, `chain_steer`, `chain_steer_seed5`,
+`chain_measure`, `chain_long` and `chain_fifo_full`) close the whole block
+around a signal and oscillator model at 50 dB-Hz, with 10 ms periods and one
+200 ms run. The bias is within 4.1 ns of the true clock bias against a stated
+tolerance of 14.1 ns, the pulses at 10 ms periods are within 3.4 ns of the true
+boundaries, and every posted correction is within 0.45 ps of the exact value.
 
 Not measured yet: the acquisition detection figures (acquisition is not
 built), the PLL jitter and pseudorange noise against the thermal-noise
