@@ -6,6 +6,9 @@ LAYOUT_TOOL ?= laypnr
 SIM_TOOL ?= poppy
 EQUIV_TOOL ?= eqcheck
 
+# the team's tools that the CI targets call
+CI_TOOLS = $(SYNTH_TOOL) $(SIM_TOOL)
+
 # simulation, as templates that dv/run_tests.py fills in
 MW_SIM_BUILD = $(SIM_TOOL) sim --lint-only -f {filelist} --top {top} --cache {out}/cache
 MW_SIM_RUN = $(SIM_TOOL) sim -f {filelist} --top {top} --seed {seed} --cache {out}/cache +out={out} {plusargs}
