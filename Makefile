@@ -36,8 +36,13 @@ export MW_VLT_BUILD MW_VLT_RUN MW_COV_BUILD MW_COV_RUN
 
 RUN_TESTS = python3 dv/run_tests.py $(if $(T),--only $(T))
 
-.PHONY: all lint test test-verilator elab formal coverage mutants synth pnr clean
+.PHONY: all check-tools lint test test-verilator elab formal coverage mutants synth pnr clean
 all: lint test elab
+
+check-tools:
+	@for tool in verilator verilator_coverage slang sby yosys $(CI_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
 
 need = @for input in $(1); do test -f $$input || { echo "missing input: $$input"; exit 1; }; done
 
