@@ -17,7 +17,7 @@ export MW_SIM_BUILD MW_SIM_RUN
 # design rules of the whole design
 define ELAB_RECIPE
 	$(SYNTH_TOOL) lint --top $(TOP) --rules chip --no-latches \
-	  $(foreach m,$(SRAM_MACROS),--ours dv/macros/$(m).v --blackbox $(m)) \
+	  $(foreach f,$(MACRO_MODELS),--ours $(f)) $(foreach m,$(SRAM_MACROS),--blackbox $(m)) \
 	  -f $(FILELIST) 2>&1 | tee $(BUILD)/elab/elab.log; test $${PIPESTATUS[0]} -eq 0
 endef
 
