@@ -8,7 +8,7 @@ SDC ?= syn/mw_gpsdo.sdc
 BUILD ?= build
 KIT = $(PDK_ROOT)/ihp-sg13g2/libs.ref
 SRAM_MACROS = RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist
-MACRO_MODELS = $(addprefix dv/macros/,$(addsuffix .v,$(SRAM_MACROS)))
+MACRO_MODELS = $(addprefix dv/macros/,$(addsuffix .v,$(SRAM_MACROS))) dv/macros/mw_sram_2p_model.v
 COVERAGE_MIN ?= 90
 FORMAL_PROOFS ?= $(wildcard dv/formal/*/*.sby)
 

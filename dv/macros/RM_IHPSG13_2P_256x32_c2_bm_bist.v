@@ -35,61 +35,44 @@ module RM_IHPSG13_2P_256x32_c2_bm_bist (
     input  wire [31:0] B_BIST_BM
 );
 
-  localparam WIDTH = 32;
-  localparam ADDR_WIDTH = 8;
-  localparam WORDS = 256;
-
-  reg  [     WIDTH-1:0] mem                                                       [0:WORDS-1];
-  reg  [     WIDTH-1:0] dout_a_reg;
-  reg  [     WIDTH-1:0] dout_b_reg;
-
-  // port a select
-  wire                  clock_a = A_BIST_EN ? A_BIST_CLK : A_CLK;
-  wire                  enable_a = A_BIST_EN ? A_BIST_MEN : A_MEN;
-  wire                  write_a = enable_a && (A_BIST_EN ? A_BIST_WEN : A_WEN);
-  wire                  read_a = enable_a && (A_BIST_EN ? A_BIST_REN : A_REN);
-  wire [ADDR_WIDTH-1:0] address_a = A_BIST_EN ? A_BIST_ADDR : A_ADDR;
-  wire [     WIDTH-1:0] data_a = A_BIST_EN ? A_BIST_DIN : A_DIN;
-  wire [     WIDTH-1:0] mask_a = A_BIST_EN ? A_BIST_BM : A_BM;
-  wire [     WIDTH-1:0] merged_a = (mem[address_a] & ~mask_a) | (data_a & mask_a);
-
-  // port b select
-  wire                  clock_b = B_BIST_EN ? B_BIST_CLK : B_CLK;
-  wire                  enable_b = B_BIST_EN ? B_BIST_MEN : B_MEN;
-  wire                  write_b = enable_b && (B_BIST_EN ? B_BIST_WEN : B_WEN);
-  wire                  read_b = enable_b && (B_BIST_EN ? B_BIST_REN : B_REN);
-  wire [ADDR_WIDTH-1:0] address_b = B_BIST_EN ? B_BIST_ADDR : B_ADDR;
-  wire [     WIDTH-1:0] data_b = B_BIST_EN ? B_BIST_DIN : B_DIN;
-  wire [     WIDTH-1:0] mask_b = B_BIST_EN ? B_BIST_BM : B_BM;
-  wire [     WIDTH-1:0] merged_b = (mem[address_b] & ~mask_b) | (data_b & mask_b);
-
-  // The macro has no conflict handling. An access on one port while the other
-  // port's clock is high and it writes the same word reads X, and two writes
-  // to one word leave X, so a test cannot depend on either order.
-  wire                  hit_a = clock_b && write_b && (address_b == address_a);
-  wire                  hit_b = clock_a && write_a && (address_a == address_b);
-
-  // port a
-  always @(posedge clock_a) begin
-    if (A_DLY !== 1'b1) begin
-      dout_a_reg <= {WIDTH{1'bx}};
-    end else begin
-      if (write_a) mem[address_a] <= (hit_a && write_b) ? {WIDTH{1'bx}} : merged_a;
-      if (read_a) dout_a_reg <= hit_a ? {WIDTH{1'bx}} : (write_a ? merged_a : mem[address_a]);
-    end
-  end
-
-  // port b
-  always @(posedge clock_b) begin
-    if (B_DLY !== 1'b1) begin
-      dout_b_reg <= {WIDTH{1'bx}};
-    end else begin
-      if (write_b && !hit_b) mem[address_b] <= merged_b;
-      if (read_b) dout_b_reg <= hit_b ? {WIDTH{1'bx}} : (write_b ? merged_b : mem[address_b]);
-    end
-  end
-
-  assign A_DOUT = dout_a_reg;
-  assign B_DOUT = dout_b_reg;
+  mw_sram_2p_model #(
+      .WIDTH(32),
+      .ADDR_WIDTH(8)
+  ) u_model (
+      .A_CLK(A_CLK),
+      .A_MEN(A_MEN),
+      .A_WEN(A_WEN),
+      .A_REN(A_REN),
+      .A_ADDR(A_ADDR),
+      .A_DIN(A_DIN),
+      .A_DLY(A_DLY),
+      .A_DOUT(A_DOUT),
+      .A_BM(A_BM),
+      .A_BIST_CLK(A_BIST_CLK),
+      .A_BIST_EN(A_BIST_EN),
+      .A_BIST_MEN(A_BIST_MEN),
+      .A_BIST_WEN(A_BIST_WEN),
+      .A_BIST_REN(A_BIST_REN),
+      .A_BIST_ADDR(A_BIST_ADDR),
+      .A_BIST_DIN(A_BIST_DIN),
+      .A_BIST_BM(A_BIST_BM),
+      .B_CLK(B_CLK),
+      .B_MEN(B_MEN),
+      .B_WEN(B_WEN),
+      .B_REN(B_REN),
+      .B_ADDR(B_ADDR),
+      .B_DIN(B_DIN),
+      .B_DLY(B_DLY),
+      .B_DOUT(B_DOUT),
+      .B_BM(B_BM),
+      .B_BIST_CLK(B_BIST_CLK),
+      .B_BIST_EN(B_BIST_EN),
+      .B_BIST_MEN(B_BIST_MEN),
+      .B_BIST_WEN(B_BIST_WEN),
+      .B_BIST_REN(B_BIST_REN),
+      .B_BIST_ADDR(B_BIST_ADDR),
+      .B_BIST_DIN(B_BIST_DIN),
+      .B_BIST_BM(B_BIST_BM)
+  );
 
 endmodule

@@ -4,6 +4,7 @@
 dv/macros/RM_IHPSG13_1P_1024x64_c2_bm_bist.v
 dv/macros/RM_IHPSG13_2P_512x32_c2_bm_bist.v
 dv/macros/RM_IHPSG13_2P_256x32_c2_bm_bist.v
+dv/macros/mw_sram_2p_model.v
 dv/c/mw_chan_model.c
 dv/c/mw_chain_signal.c
 dv/c/mw_chain_target.c

@@ -10,5 +10,6 @@ rtl/mw_loop_engine.v
 rtl/chk/mw_loop_engine_chk.sv
 dv/macros/RM_IHPSG13_2P_256x32_c2_bm_bist.v
 dv/macros/RM_IHPSG13_2P_512x32_c2_bm_bist.v
+dv/macros/mw_sram_2p_model.v
 dv/macros/RM_IHPSG13_1P_1024x64_c2_bm_bist.v
 dv/tb/loop/tb_loop.sv

@@ -4,5 +4,6 @@
 dv/macros/RM_IHPSG13_1P_1024x64_c2_bm_bist.v
 dv/macros/RM_IHPSG13_2P_512x32_c2_bm_bist.v
 dv/macros/RM_IHPSG13_2P_256x32_c2_bm_bist.v
+dv/macros/mw_sram_2p_model.v
 dv/tb/top/apb_master.sv
 dv/tb/top/tb_top_regs.sv
