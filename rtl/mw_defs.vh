@@ -176,6 +176,31 @@
 
 `define MW_REG_ACQ_BASE 16'h0500
 `define MW_REG_ACQ_LAST 16'h05fc
+`define MW_REG_ACQ_CMD 16'h0500
+`define MW_REG_ACQ_CFG 16'h0504
+`define MW_REG_ACQ_IF 16'h0508
+`define MW_REG_ACQ_DOPP 16'h050c
+`define MW_REG_ACQ_RATIO 16'h0510
+`define MW_REG_ACQ_DWELL 16'h0514
+`define MW_REG_ACQ_STATUS 16'h0518
+`define MW_REG_ACQ_PEAK 16'h051c
+`define MW_REG_ACQ_SECOND 16'h0520
+`define MW_REG_ACQ_CELL 16'h0524
+`define MW_REG_ACQ_NOISE_LO 16'h0528
+`define MW_REG_ACQ_NOISE_HI 16'h052c
+`define MW_REG_ACQ_DWELL_PEAK 16'h0530
+`define MW_REG_ACQ_DWELL_CELL 16'h0534
+`define MW_REG_ACQ_CAPT_LO 16'h0538
+`define MW_REG_ACQ_CAPT_HI 16'h053c
+`define MW_REG_ACQ_HO_CARR 16'h0540
+`define MW_REG_ACQ_HO_CODE 16'h0544
+`define MW_REG_ACQ_HO_CHIP 16'h0548
+`define MW_REG_ACQ_HO_FRAC 16'h054c
+`define MW_REG_ACQ_HO_START_LO 16'h0550
+`define MW_REG_ACQ_HO_START_HI 16'h0554
+`define MW_REG_ACQ_HO_TX_LO 16'h0558
+`define MW_REG_ACQ_HO_TX_HI 16'h055c
+`define MW_REG_ACQ_CLOCKS 16'h0560
 
 `define MW_REG_FIFO_DATA 16'h0600
 `define MW_REG_FIFO_LEVEL 16'h0604
@@ -286,5 +311,67 @@
 `define MW_CN0_WIN_W 3
 `define MW_CN0_BS_N_LSB 8
 `define MW_CN0_BS_N_W 8
+
+// acquisition sizes and formats
+`define MW_ACQ_GROUPS 16
+`define MW_ACQ_BINS 21
+`define MW_ACQ_MS 4
+`define MW_ACQ_TAPS 128
+`define MW_ACQ_TAP_W 7
+`define MW_ACQ_DECIM 8
+`define MW_ACQ_MS_SAMPLES 2046
+`define MW_ACQ_PHASES 2046
+`define MW_ACQ_PHASE_W 11
+`define MW_ACQ_BIN_W 5
+`define MW_ACQ_DBIN_W 6
+`define MW_ACQ_SMP_W 4
+`define MW_ACQ_SMP_MAX 7
+`define MW_ACQ_CAPT_AW 10
+`define MW_ACQ_CAPT_WORD_W 64
+`define MW_ACQ_WIPE_W 7
+`define MW_ACQ_ACC_W 18
+`define MW_ACQ_HOLD_SHIFT 6
+`define MW_ACQ_HOLD_W 12
+`define MW_ACQ_POWER_W 23
+`define MW_ACQ_CELL_W 25
+`define MW_ACQ_NOISE_W 48
+`define MW_ACQ_SCALE_W 3
+`define MW_ACQ_ATTEMPT_W 3
+`define MW_ACQ_THRESH_W 16
+`define MW_ACQ_THRESH_FRAC 8
+`define MW_ACQ_COUNT_W 32
+`define MW_ACQ_BIN_STEP 32'd131200
+`define MW_ACQ_CODE_RECIP 32'd2788940
+`define MW_ACQ_CODE_NOMINAL 32'h1000_0000
+`define MW_ACQ_HO_LEAD 1024
+`define MW_ACQ_TICKS_PER_CHIP 80
+
+// acquisition states as reported
+`define MW_ACQ_STATE_W 2
+`define MW_ACQ_IDLE 2'd0
+`define MW_ACQ_CAPTURE 2'd1
+`define MW_ACQ_SEARCH 2'd2
+`define MW_ACQ_DWELL 2'd3
+
+// acquisition register fields
+`define MW_ACQ_CMD_START 0
+`define MW_ACQ_CMD_ABORT 1
+`define MW_ACQ_CFG_CH_LSB 0
+`define MW_ACQ_CFG_SCALE_LSB 4
+`define MW_ACQ_CFG_ATTEMPTS_LSB 8
+`define MW_ACQ_CFG_HANDOVER 12
+`define MW_ACQ_ST_BUSY 0
+`define MW_ACQ_ST_DONE 1
+`define MW_ACQ_ST_DETECTED 2
+`define MW_ACQ_ST_ABORTED 3
+`define MW_ACQ_ST_HANDOVER 4
+`define MW_ACQ_ST_REFUSED 5
+`define MW_ACQ_ST_ATTEMPTS_LSB 8
+`define MW_ACQ_ST_STATE_LSB 12
+`define MW_ACQ_CELL_BIN_LSB 16
+`define MW_RST_ACQ_CFG 32'h0000_1430
+`define MW_RST_ACQ_IF 32'h4000_0000
+`define MW_RST_ACQ_RATIO 16'h0180
+`define MW_RST_ACQ_DWELL 16'h0300
 
 `endif
