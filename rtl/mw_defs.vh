@@ -313,9 +313,16 @@
 `define MW_CN0_BS_N_W 8
 
 // acquisition sizes and formats
+// a testbench may build the top with a smaller search
+`ifndef MW_ACQ_GROUPS
 `define MW_ACQ_GROUPS 16
+`endif
+`ifndef MW_ACQ_BINS
 `define MW_ACQ_BINS 21
+`endif
+`ifndef MW_ACQ_MS
 `define MW_ACQ_MS 4
+`endif
 `define MW_ACQ_TAPS 128
 `define MW_ACQ_TAP_W 7
 `define MW_ACQ_DECIM 8
