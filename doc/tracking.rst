@@ -335,14 +335,14 @@ A start record for a channel whose ``ch_enable`` bit is low in clock c + 2, or
 for a channel number above 11, is ignored without an event. A host record
 replaces a record still waiting on the same channel.
 
-A handover is dropped, with ``ho_drop_evt`` high in clock c + 3, when a host
-record for the same channel arrived in the same clock c, or when the channel
-is waiting on a host record in clock c + 2. Otherwise it is checked and taken
-like a host record, and it replaces a waiting handover. The enable and channel
-number rule comes first: a handover for a channel above 11 or with its enable
-bit low in clock c + 2 is ignored without an event, also beside a host record.
-A handover beside a host record that is rejected for its start tick is still
-dropped with the event.
+A handover is dropped, with the target channel's bit of ``ho_drop_evt`` high in
+clock c + 3, when a host record for the same channel arrived in the same clock
+c, or when the channel is waiting on a host record in clock c + 2. Otherwise it
+is checked and taken like a host record, and it replaces a waiting handover.
+The enable and channel number rule comes first: a handover for a channel above
+11 or with its enable bit low in clock c + 2 is ignored without an event, also
+beside a host record. A handover beside a host record that is rejected for its
+start tick is still dropped with the event.
 
 Enable and generation
 ---------------------
@@ -505,8 +505,7 @@ Port timing
    * - ``s_code_rd``, ``s_acq_rd``
      - read data at most 15 clocks later
 
-Every ``*_evt`` output is a one-clock pulse per channel (``ho_drop_evt`` is
-one bit for the bank).
+Every ``*_evt`` output is a one-clock pulse per channel.
 
 Proof and assertions
 --------------------

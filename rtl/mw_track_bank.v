@@ -28,7 +28,7 @@ module mw_track_bank (
     input  wire [ `MW_NCO_W-1:0] s_ho_frac,
     input  wire [`MW_TICK_W-1:0] s_ho_tx_tick,
     input  wire [`MW_TICK_W-1:0] s_ho_tick,
-    output wire                  ho_drop_evt,
+    output wire [   `MW_NCH-1:0] ho_drop_evt,
 
     input wire                  s_txc_valid,
     input wire [  `MW_CH_W-1:0] s_txc_ch,
@@ -240,14 +240,14 @@ module mw_track_bank (
   endgenerate
 
   reg [NCH-1:0] start_err_reg;
-  reg ho_drop_reg;
+  reg [NCH-1:0] ho_drop_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       start_err_reg <= {NCH{1'b0}};
-      ho_drop_reg   <= 1'b0;
+      ho_drop_reg   <= {NCH{1'b0}};
     end else begin
       start_err_reg <= start_err;
-      ho_drop_reg   <= |ho_drop_hit;
+      ho_drop_reg   <= ho_drop_hit;
     end
   end
 

@@ -446,7 +446,7 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
     int ch = handover->ch;
     int waiting_host = ch < NCH && channels[ch].mode == WAITING && channels[ch].waiting_host;
     if ((host->valid && host->ch == ch) || waiting_host) {
-      emit(OUT_HO_DROP, 0, none, 0);
+      emit(OUT_HO_DROP, ch, none, 0);
       handover->valid = 0;
     }
   }

@@ -168,7 +168,7 @@ class Run:
                                         bank.channels[ch].mode == bank_model.WAITING and
                                         bank.channels[ch].waiting_source == "host")
                         if ch in hosts or waiting_host:
-                            out.append(("ho_drop", 0, following))
+                            out.append(("ho_drop", ch, following))
                             continue
                     decisions.append(record)
                 for record in decisions:

@@ -17,6 +17,7 @@ module mw_track_bank_chk #(
 
     input logic epoch_stb,
     input logic latch_done,
+    input logic [`MW_NCH-1:0] ho_drop_evt,
 
     input logic [`MW_AID_REM_W-1:0] aid_rem_reg,
     input logic [`MW_AID_REM_W-1:0] rem_acc_reg
@@ -86,6 +87,8 @@ module mw_track_bank_chk #(
   // strobes and remainder
   a_latch_done :
   assert property (@(posedge clk) disable iff (!rst_n) epoch_stb |=> latch_done);
+  a_ho_drop_one_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ho_drop_evt));
   a_remainder_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       aid_rem_reg < `MW_AID_DIV && rem_acc_reg < `MW_AID_DIV |=> rem_acc_reg < `MW_AID_DIV);
@@ -104,6 +107,7 @@ bind mw_track_bank mw_track_bank_chk u_mw_track_bank_chk (
     .acq_req_reg  (acq_req_reg),
     .epoch_stb    (epoch_stb),
     .latch_done   (latch_done),
+    .ho_drop_evt  (ho_drop_evt),
     .aid_rem_reg  (aid_rem_reg),
     .rem_acc_reg  (rem_acc_reg)
 );

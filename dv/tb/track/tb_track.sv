@@ -177,7 +177,7 @@ module tb_track;
   logic [`MW_NCO_W-1:0] s_ho_frac = 0;
   logic [`MW_TICK_W-1:0] s_ho_tx_tick = 0;
   logic [`MW_TICK_W-1:0] s_ho_tick = 0;
-  wire ho_drop_evt;
+  wire [NCH-1:0] ho_drop_evt;
   logic s_txc_valid = 0;
   logic [`MW_CH_W-1:0] s_txc_ch = 0;
   logic [`MW_GEN_W-1:0] s_txc_gen = 0;
@@ -762,16 +762,10 @@ module tb_track;
           entry.kind = OUT_OVERRUN;
           observed.push_back(entry);
         end
-      end
-      if (ho_drop_evt) begin
-        record_t entry;
-        int offset;
-        entry.value = '{default: 0};
-        entry.ch = 0;
-        entry.kind = OUT_HO_DROP;
-        entry.sample = position(cycle, offset);
-        entry.offset = offset;
-        observed.push_back(entry);
+        if (ho_drop_evt[c]) begin
+          entry.kind = OUT_HO_DROP;
+          observed.push_back(entry);
+        end
       end
     end
   end
