@@ -21,9 +21,12 @@ rtl/mw_loop_record.v
 rtl/mw_loop_seq.v
 rtl/mw_pps.v
 rtl/mw_regs.v
+rtl/mw_regs_acq.v
 rtl/mw_regs_apb.v
 rtl/mw_regs_channel.v
 rtl/mw_regs_config.v
+rtl/mw_regs_status.v
+rtl/mw_regs_windows.v
 rtl/mw_sol_add.v
 rtl/mw_sol_alu.v
 rtl/mw_sol_csmul.v

@@ -153,12 +153,46 @@ module mw_regs (
     input wire [          `MW_NCH-1:0] start_err_evt,
     input wire [          `MW_NCH-1:0] deadline_evt,
     input wire [          `MW_NCH-1:0] overrun_evt,
-    input wire                         ho_drop_evt
+    input wire [          `MW_NCH-1:0] ho_drop_evt,
+
+    output wire                         acq_start,
+    output wire                         acq_abort,
+    output wire [         `MW_CH_W-1:0] cfg_acq_ch,
+    output wire [  `MW_ACQ_SCALE_W-1:0] cfg_acq_scale,
+    output wire [`MW_ACQ_ATTEMPT_W-1:0] cfg_acq_attempts,
+    output wire                         cfg_acq_handover,
+    output wire [        `MW_NCO_W-1:0] cfg_acq_if,
+    output wire [        `MW_NCO_W-1:0] cfg_acq_dopp,
+    output wire [ `MW_ACQ_THRESH_W-1:0] cfg_acq_ratio,
+    output wire [ `MW_ACQ_THRESH_W-1:0] cfg_acq_dwell,
+    input  wire                         acq_done_evt,
+    input  wire                         acq_stat_busy,
+    input  wire                         acq_stat_done,
+    input  wire                         acq_stat_detected,
+    input  wire                         acq_stat_aborted,
+    input  wire                         acq_stat_handover,
+    input  wire                         acq_stat_refused,
+    input  wire [`MW_ACQ_ATTEMPT_W-1:0] acq_stat_attempts,
+    input  wire [  `MW_ACQ_STATE_W-1:0] acq_stat_state,
+    input  wire [   `MW_ACQ_CELL_W-1:0] acq_res_peak,
+    input  wire [   `MW_ACQ_CELL_W-1:0] acq_res_second,
+    input  wire [  `MW_ACQ_PHASE_W-1:0] acq_res_peak_phase,
+    input  wire [    `MW_ACQ_BIN_W-1:0] acq_res_peak_bin,
+    input  wire [  `MW_ACQ_NOISE_W-1:0] acq_res_noise,
+    input  wire [   `MW_ACQ_CELL_W-1:0] acq_res_dwell_peak,
+    input  wire [  `MW_ACQ_PHASE_W-1:0] acq_res_dwell_phase,
+    input  wire [   `MW_ACQ_DBIN_W-1:0] acq_res_dwell_bin,
+    input  wire [       `MW_TICK_W-1:0] acq_res_capt_tick,
+    input  wire [  `MW_ACQ_COUNT_W-1:0] acq_res_clocks,
+    input  wire [        `MW_NCO_W-1:0] acq_ho_carr,
+    input  wire [        `MW_NCO_W-1:0] acq_ho_code,
+    input  wire [       `MW_CHIP_W-1:0] acq_ho_chip,
+    input  wire [        `MW_NCO_W-1:0] acq_ho_frac,
+    input  wire [       `MW_TICK_W-1:0] acq_ho_tx_tick,
+    input  wire [       `MW_TICK_W-1:0] acq_ho_tick
 );
 
   localparam CH_OFFSET_LAST = `MW_CH_TXCORR;
-  localparam CH_SLOTS = 1 << `MW_CH_W;
-  localparam CH_SPARE = CH_SLOTS - `MW_NCH;
   localparam [`MW_APB_AW-1:0] CH_REGION_END = `MW_REG_CH_BASE + `MW_NCH * `MW_REG_CH_STRIDE;
   localparam [`MW_APB_AW-1:0] CH_REGION_MASK = ~(`MW_REG_CH_BASE - 16'd1);
 
@@ -217,7 +251,6 @@ module mw_regs (
   wire [`MW_CODE_AW-1:0] write_code_index = write_addr[2+:`MW_CODE_AW];
   wire write_global = write_done & ~write_in_ch & ~write_in_code;
   wire write_window = write_done & write_in_ch;
-  wire cmd_write = write_window & (write_offset == `MW_CH_CMD);
 
   // configuration registers
   reg [`MW_IRQ_W-1:0] irq_enable_reg;
@@ -301,9 +334,9 @@ module mw_regs (
   assign irq_events[`MW_IRQ_DEADLINE]      = |deadline_evt;
   assign irq_events[`MW_IRQ_LOCK_LOST]     = |lock_lost_evt;
   assign irq_events[`MW_IRQ_OVERRUN]       = |overrun_evt;
-  assign irq_events[`MW_IRQ_ACQ_DONE]      = 1'b0;
+  assign irq_events[`MW_IRQ_ACQ_DONE]      = acq_done_evt;
   assign irq_events[`MW_IRQ_STEP]          = step_evt;
-  assign irq_events[`MW_IRQ_HANDOVER_DROP] = ho_drop_evt;
+  assign irq_events[`MW_IRQ_HANDOVER_DROP] = |ho_drop_evt;
   assign irq_events[`MW_IRQ_RUN_ERR]       = run_err_evt;
 
   wire write_irq_status = write_global & (write_addr == `MW_REG_IRQ_STATUS);
@@ -326,103 +359,106 @@ module mw_regs (
 
   assign irq = irq_reg & rst_n;
 
-  // hardware-kept status
-  reg clamp_reg;
-  reg [31:0] sol_epochs_reg;
+  // unit status
+  wire        read_global = capture_read & ~bus_in_ch & ~bus_in_code;
+  wire [31:0] status_data;
+  wire        status_hit;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      clamp_reg      <= 1'b0;
-      sol_epochs_reg <= 32'd0;
-    end else begin
-      clamp_reg <= clamp_evt | (clamp_reg & ~target_valid);
-      if (sol_done) begin
-        sol_epochs_reg <= sol_epochs_reg + 32'd1;
-      end
-    end
-  end
+  mw_regs_status u_status (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .read_addr      (bus_addr),
+      .read_capture   (read_global),
+      .read_data      (status_data),
+      .read_hit       (status_hit),
+      .tick           (tick),
+      .running        (running),
+      .target_valid   (target_valid),
+      .clamp_evt      (clamp_evt),
+      .act_period_ms  (act_period_ms),
+      .epoch_count    (epoch_count),
+      .corr_ps        (corr_ps),
+      .edge_tick      (edge_tick),
+      .pps_count      (pps_count),
+      .spi_busy       (spi_busy),
+      .act_steer      (act_steer),
+      .holdover       (holdover),
+      .disc_rate      (disc_rate),
+      .stat_integ     (stat_integ),
+      .stat_drift     (stat_drift),
+      .stat_bavg      (stat_bavg),
+      .stat_dac_word  (stat_dac_word),
+      .sat_hi         (sat_hi),
+      .sat_lo         (sat_lo),
+      .carr_aid       (carr_aid),
+      .code_aid       (code_aid),
+      .sol_done       (sol_done),
+      .sol_valid      (sol_valid),
+      .sol_bias       (sol_bias),
+      .sol_raw_bias   (sol_raw_bias),
+      .sol_toffs      (sol_toffs),
+      .sol_used       (sol_used),
+      .sol_count      (sol_count),
+      .sol_tick       (sol_tick),
+      .m_pop_empty    (m_pop_empty),
+      .m_pop_data     (m_pop_data),
+      .fifo_level     (fifo_level),
+      .fifo_drop_count(fifo_drop_count)
+  );
 
-  // low-word snapshots
-  reg  [  `MW_TICK_W-33:0] tick_hi_reg;
-  reg  [  `MW_TICK_W-33:0] edge_hi_reg;
-  reg  [`MW_CORR_PS_W-1:0] corr_reg;
-  reg  [             31:0] integ_hi_reg;
-  reg  [             31:0] drift_hi_reg;
-  reg  [             31:0] bavg_hi_reg;
-  reg  [             31:0] rate_hi_reg;
-  reg  [             31:0] raw_bias_hi_reg;
-  reg  [             31:0] bias_hi_reg;
-  reg  [             31:0] toffs_hi_reg;
-  reg  [  `MW_TICK_W-33:0] sol_tick_hi_reg;
+  // acquisition registers
+  wire [31:0] acq_data;
+  wire        acq_hit;
+  wire        acq_ro;
+  wire        acq_wo;
 
-  wire                     read_global = capture_read & ~bus_in_ch & ~bus_in_code;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tick_hi_reg     <= {(`MW_TICK_W - 32) {1'b0}};
-      edge_hi_reg     <= {(`MW_TICK_W - 32) {1'b0}};
-      corr_reg        <= {`MW_CORR_PS_W{1'b0}};
-      integ_hi_reg    <= 32'd0;
-      drift_hi_reg    <= 32'd0;
-      bavg_hi_reg     <= 32'd0;
-      rate_hi_reg     <= 32'd0;
-      raw_bias_hi_reg <= 32'd0;
-      bias_hi_reg     <= 32'd0;
-      toffs_hi_reg    <= 32'd0;
-      sol_tick_hi_reg <= {(`MW_TICK_W - 32) {1'b0}};
-    end else if (read_global) begin
-      case (bus_addr)
-        `MW_REG_TICK_LO:     tick_hi_reg <= tick[`MW_TICK_W-1:32];
-        `MW_REG_EDGE_LO: begin
-          edge_hi_reg <= edge_tick[`MW_TICK_W-1:32];
-          corr_reg    <= corr_ps;
-        end
-        `MW_REG_INTEG_LO:    integ_hi_reg <= stat_integ[`MW_BIAS_W-1:32];
-        `MW_REG_DRIFT_LO:    drift_hi_reg <= stat_drift[`MW_RATE_W-1:32];
-        `MW_REG_BAVG_LO:     bavg_hi_reg <= stat_bavg[`MW_BIAS_W-1:32];
-        `MW_REG_RATE_LO:     rate_hi_reg <= disc_rate[`MW_RATE_W-1:32];
-        `MW_REG_RAW_BIAS_LO: raw_bias_hi_reg <= sol_raw_bias[`MW_BIAS_W-1:32];
-        `MW_REG_BIAS_LO:     bias_hi_reg <= sol_bias[`MW_BIAS_W-1:32];
-        `MW_REG_TOFFS_LO:    toffs_hi_reg <= sol_toffs[`MW_BIAS_W-1:32];
-        `MW_REG_SOL_TICK_LO: sol_tick_hi_reg <= sol_tick[`MW_TICK_W-1:32];
-        default:             ;
-      endcase
-    end
-  end
-
-  // status words
-  wire [31:0] status_word;
-  assign status_word[`MW_STS_RUNNING] = running;
-  assign status_word[`MW_STS_HOLDOVER] = holdover;
-  assign status_word[`MW_STS_DAC_HIGH] = sat_hi;
-  assign status_word[`MW_STS_DAC_LOW] = sat_lo;
-  assign status_word[`MW_STS_FIFO_NOT_EMPTY] = |fifo_level;
-  assign status_word[`MW_STS_SPI_BUSY] = spi_busy;
-  assign status_word[`MW_STS_PERIOD_LSB-1:`MW_STS_SPI_BUSY+1] = {(`MW_STS_PERIOD_LSB - `MW_STS_SPI_BUSY - 1) {1'b0}};
-  assign status_word[`MW_STS_PERIOD_LSB+:`MW_PERIOD_MS_W] = act_period_ms;
-  assign status_word[31:`MW_STS_PERIOD_LSB+`MW_PERIOD_MS_W] = {(32 - `MW_STS_PERIOD_LSB - `MW_PERIOD_MS_W) {1'b0}};
-
-  reg [31:0] tb_status_word;
-  reg [31:0] disc_status_word;
-  reg [31:0] sol_status_word;
-
-  always @(*) begin
-    tb_status_word = 32'd0;
-    tb_status_word[`MW_TBS_PERIOD_LSB+:`MW_PERIOD_MS_W] = act_period_ms;
-    tb_status_word[`MW_TBS_CLAMP] = clamp_reg;
-
-    disc_status_word = 32'd0;
-    disc_status_word[`MW_DS_HOLDOVER] = holdover;
-    disc_status_word[`MW_DS_DAC_HIGH] = sat_hi;
-    disc_status_word[`MW_DS_DAC_LOW] = sat_lo;
-    disc_status_word[`MW_DS_AUTO_HOLDOVER] = holdover & (act_steer == `MW_STEER_NORMAL);
-    disc_status_word[`MW_DS_MEASURE] = (act_steer == `MW_STEER_MEASURE);
-
-    sol_status_word = 32'd0;
-    sol_status_word[`MW_SOLS_USED_LSB+:`MW_NCH] = sol_used;
-    sol_status_word[`MW_SOLS_COUNT_LSB+:`MW_CH_W] = sol_count;
-    sol_status_word[`MW_SOLS_VALID] = sol_valid;
-  end
+  mw_regs_acq u_acq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write_en       (write_global),
+      .write_addr     (write_addr),
+      .write_data     (write_data),
+      .read_addr      (bus_addr),
+      .read_capture   (read_global),
+      .read_data      (acq_data),
+      .read_hit       (acq_hit),
+      .read_only      (acq_ro),
+      .write_only     (acq_wo),
+      .acq_start      (acq_start),
+      .acq_abort      (acq_abort),
+      .cfg_ch         (cfg_acq_ch),
+      .cfg_scale      (cfg_acq_scale),
+      .cfg_attempts   (cfg_acq_attempts),
+      .cfg_handover   (cfg_acq_handover),
+      .cfg_if         (cfg_acq_if),
+      .cfg_dopp       (cfg_acq_dopp),
+      .cfg_ratio      (cfg_acq_ratio),
+      .cfg_dwell      (cfg_acq_dwell),
+      .stat_busy      (acq_stat_busy),
+      .stat_done      (acq_stat_done),
+      .stat_detected  (acq_stat_detected),
+      .stat_aborted   (acq_stat_aborted),
+      .stat_handover  (acq_stat_handover),
+      .stat_refused   (acq_stat_refused),
+      .stat_attempts  (acq_stat_attempts),
+      .stat_state     (acq_stat_state),
+      .res_peak       (acq_res_peak),
+      .res_second     (acq_res_second),
+      .res_peak_phase (acq_res_peak_phase),
+      .res_peak_bin   (acq_res_peak_bin),
+      .res_noise      (acq_res_noise),
+      .res_dwell_peak (acq_res_dwell_peak),
+      .res_dwell_phase(acq_res_dwell_phase),
+      .res_dwell_bin  (acq_res_dwell_bin),
+      .res_capt_tick  (acq_res_capt_tick),
+      .res_clocks     (acq_res_clocks),
+      .ho_carr        (acq_ho_carr),
+      .ho_code        (acq_ho_code),
+      .ho_chip        (acq_ho_chip),
+      .ho_frac        (acq_ho_frac),
+      .ho_tx_tick     (acq_ho_tx_tick),
+      .ho_tick        (acq_ho_tick)
+  );
 
   // global read mux and decode
   reg [31:0] global_data;
@@ -434,279 +470,86 @@ module mw_regs (
     global_mapped = 1'b1;
     global_ro     = 1'b0;
     case (bus_addr)
-      `MW_REG_ID: begin
-        global_data = `MW_ID_VALUE;
-        global_ro   = 1'b1;
-      end
-      `MW_REG_CTRL: global_data[`MW_CTRL_RUN] = running;
-      `MW_REG_STATUS: begin
-        global_data = status_word;
-        global_ro   = 1'b1;
-      end
+      `MW_REG_CTRL:       global_data[`MW_CTRL_RUN] = running;
       `MW_REG_IRQ_STATUS: global_data[`MW_IRQ_W-1:0] = irq_status_reg;
       `MW_REG_IRQ_ENABLE: global_data[`MW_IRQ_W-1:0] = irq_enable_reg;
-      `MW_REG_TICK_LO: begin
-        global_data = tick[31:0];
-        global_ro   = 1'b1;
-      end
-      `MW_REG_TICK_HI: begin
-        global_data[`MW_TICK_W-33:0] = tick_hi_reg;
-        global_ro = 1'b1;
-      end
-
-      `MW_REG_CORR_PS: begin
-        global_data = {{(32 - `MW_CORR_PS_W) {corr_reg[`MW_CORR_PS_W-1]}}, corr_reg};
-        global_ro   = 1'b1;
-      end
-      `MW_REG_EDGE_LO: begin
-        global_data = edge_tick[31:0];
-        global_ro   = 1'b1;
-      end
-      `MW_REG_EDGE_HI: begin
-        global_data[`MW_TICK_W-33:0] = edge_hi_reg;
-        global_ro = 1'b1;
-      end
-      `MW_REG_PPS_COUNT: begin
-        global_data = pps_count;
-        global_ro   = 1'b1;
-      end
-      `MW_REG_EPOCH_COUNT: begin
-        global_data = epoch_count;
-        global_ro   = 1'b1;
-      end
-      `MW_REG_TB_STATUS: begin
-        global_data = tb_status_word;
-        global_ro   = 1'b1;
-      end
-
-      `MW_REG_DAC_WORD: begin
-        global_data[`MW_DAC_W-1:0] = stat_dac_word;
-        global_ro = 1'b1;
-      end
-      `MW_REG_DISC_STATUS: begin
-        global_data = disc_status_word;
-        global_ro   = 1'b1;
-      end
-      `MW_REG_INTEG_LO: begin
-        global_data = stat_integ[31:0];
-        global_ro   = 1'b1;
-      end
-      `MW_REG_INTEG_HI: begin
-        global_data = integ_hi_reg;
-        global_ro   = 1'b1;
-      end
-      `MW_REG_DRIFT_LO: begin
-        global_data = stat_drift[31:0];
-        global_ro   = 1'b1;
-      end
-      `MW_REG_DRIFT_HI: begin
-        global_data = drift_hi_reg;
-        global_ro   = 1'b1;
-      end
-      `MW_REG_BAVG_LO: begin
-        global_data = stat_bavg[31:0];
-        global_ro   = 1'b1;
-      end
-      `MW_REG_BAVG_HI: begin
-        global_data = bavg_hi_reg;
-        global_ro   = 1'b1;
-      end
-      `MW_REG_RATE_LO: begin
-        global_data = disc_rate[31:0];
-        global_ro   = 1'b1;
-      end
-      `MW_REG_RATE_HI: begin
-        global_data = rate_hi_reg;
-        global_ro   = 1'b1;
-      end
-      `MW_REG_CARR_AID: begin
-        global_data = carr_aid;
-        global_ro   = 1'b1;
-      end
-      `MW_REG_CODE_AID: begin
-        global_data = code_aid;
-        global_ro   = 1'b1;
-      end
-
-      `MW_REG_RAW_BIAS_LO: begin
-        global_data = sol_raw_bias[31:0];
-        global_ro   = 1'b1;
-      end
-      `MW_REG_RAW_BIAS_HI: begin
-        global_data = raw_bias_hi_reg;
-        global_ro   = 1'b1;
-      end
-      `MW_REG_BIAS_LO: begin
-        global_data = sol_bias[31:0];
-        global_ro   = 1'b1;
-      end
-      `MW_REG_BIAS_HI: begin
-        global_data = bias_hi_reg;
-        global_ro   = 1'b1;
-      end
-      `MW_REG_TOFFS_LO: begin
-        global_data = sol_toffs[31:0];
-        global_ro   = 1'b1;
-      end
-      `MW_REG_TOFFS_HI: begin
-        global_data = toffs_hi_reg;
-        global_ro   = 1'b1;
-      end
-      `MW_REG_SOL_STATUS: begin
-        global_data = sol_status_word;
-        global_ro   = 1'b1;
-      end
-      `MW_REG_SOL_TICK_LO: begin
-        global_data = sol_tick[31:0];
-        global_ro   = 1'b1;
-      end
-      `MW_REG_SOL_TICK_HI: begin
-        global_data[`MW_TICK_W-33:0] = sol_tick_hi_reg;
-        global_ro = 1'b1;
-      end
-      `MW_REG_SOL_COUNT: begin
-        global_data = sol_epochs_reg;
-        global_ro   = 1'b1;
-      end
-
-
-      `MW_REG_FIFO_DATA: begin
-        global_data = m_pop_empty ? 32'd0 : m_pop_data;
-        global_ro   = 1'b1;
-      end
-      `MW_REG_FIFO_LEVEL: begin
-        global_data[`MW_FIFO_LEVEL_W-1:0] = fifo_level;
-        global_ro = 1'b1;
-      end
-      `MW_REG_FIFO_DROPS: begin
-        global_data = fifo_drop_count;
-        global_ro   = 1'b1;
-      end
-
       default: begin
-        global_data   = config_data;
-        global_mapped = config_hit;
+        if (status_hit) begin
+          global_data = status_data;
+          global_ro   = 1'b1;
+        end else if (acq_hit) begin
+          global_data = acq_data;
+          global_ro   = acq_ro;
+        end else begin
+          global_data   = config_data;
+          global_mapped = config_hit;
+        end
       end
     endcase
   end
 
   // channel windows
-  // vectors cover every channel number so that a select never runs past
-  // the end; the slots above the last channel read as zero
-  wire [CH_SLOTS*32-1:0] ch_read_data;
-  wire [CH_SLOTS*`MW_NCO_W-1:0] ch_init_carr;
-  wire [CH_SLOTS*`MW_NCO_W-1:0] ch_init_code;
-  wire [CH_SLOTS*`MW_CHIP_W-1:0] ch_init_chip;
-  wire [CH_SLOTS*`MW_NCO_W-1:0] ch_init_frac;
-  wire [CH_SLOTS*`MW_TICK_W-1:0] ch_init_tx_tick;
-  wire [CH_SLOTS*`MW_TICK_W-1:0] ch_init_start_tick;
-  wire [CH_SLOTS*`MW_STEP_W-1:0] ch_txcorr;
-  wire [CH_SLOTS*`MW_GEN_W-1:0] ch_gen_slots;
+  wire [31:0] window_data;
+  wire        window_ro;
+  wire        window_wo;
 
-  assign ch_read_data[CH_SLOTS*32-1:`MW_NCH*32] = {(CH_SPARE * 32) {1'b0}};
-  assign ch_init_carr[CH_SLOTS*`MW_NCO_W-1:`MW_NCH*`MW_NCO_W] = {(CH_SPARE * `MW_NCO_W) {1'b0}};
-  assign ch_init_code[CH_SLOTS*`MW_NCO_W-1:`MW_NCH*`MW_NCO_W] = {(CH_SPARE * `MW_NCO_W) {1'b0}};
-  assign ch_init_chip[CH_SLOTS*`MW_CHIP_W-1:`MW_NCH*`MW_CHIP_W] = {(CH_SPARE * `MW_CHIP_W) {1'b0}};
-  assign ch_init_frac[CH_SLOTS*`MW_NCO_W-1:`MW_NCH*`MW_NCO_W] = {(CH_SPARE * `MW_NCO_W) {1'b0}};
-  assign ch_init_tx_tick[CH_SLOTS*`MW_TICK_W-1:`MW_NCH*`MW_TICK_W] = {(CH_SPARE * `MW_TICK_W) {1'b0}};
-  assign ch_init_start_tick[CH_SLOTS*`MW_TICK_W-1:`MW_NCH*`MW_TICK_W] = {(CH_SPARE * `MW_TICK_W) {1'b0}};
-  assign ch_txcorr[CH_SLOTS*`MW_STEP_W-1:`MW_NCH*`MW_STEP_W] = {(CH_SPARE * `MW_STEP_W) {1'b0}};
-  assign ch_gen_slots = {{(CH_SPARE * `MW_GEN_W) {1'b0}}, ch_gen};
-
-  genvar ch;
-  generate
-    for (ch = 0; ch < `MW_NCH; ch = ch + 1) begin : g_ch
-      mw_regs_channel u_channel (
-          .clk(clk),
-          .rst_n(rst_n),
-          .write_en(write_window & (write_ch == ch)),
-          .write_offset(write_offset),
-          .write_data(write_data),
-          .read_offset(bus_offset),
-          .read_data(ch_read_data[ch*32+:32]),
-          .resid_capture  (capture_read & bus_in_ch & (bus_ch == ch) & (bus_offset == `MW_CH_RESID_LO)),
-          .resid_hi(res_rd_data[`MW_BIAS_W-1:32]),
-          .running(ch_running[ch]),
-          .lock(ch_lock[ch]),
-          .fll(ch_fll[ch]),
-          .bitsync(ch_bitsync[ch]),
-          .gen(ch_gen[ch*`MW_GEN_W+:`MW_GEN_W]),
-          .cn0(ch_cn0[ch*`MW_CN0_W+:`MW_CN0_W]),
-          .start_err_evt(start_err_evt[ch]),
-          .deadline_evt(deadline_evt[ch]),
-          .overrun_evt(overrun_evt[ch]),
-          .pred_committed(pred_committed[ch]),
-          .enable(ch_enable[ch]),
-          .init_carr(ch_init_carr[ch*`MW_NCO_W+:`MW_NCO_W]),
-          .init_code(ch_init_code[ch*`MW_NCO_W+:`MW_NCO_W]),
-          .init_chip(ch_init_chip[ch*`MW_CHIP_W+:`MW_CHIP_W]),
-          .init_frac(ch_init_frac[ch*`MW_NCO_W+:`MW_NCO_W]),
-          .init_tx_tick(ch_init_tx_tick[ch*`MW_TICK_W+:`MW_TICK_W]),
-          .init_start_tick(ch_init_start_tick[ch*`MW_TICK_W+:`MW_TICK_W]),
-          .weight(ch_weight[ch*`MW_WEIGHT_W+:`MW_WEIGHT_W]),
-          .txcorr(ch_txcorr[ch*`MW_STEP_W+:`MW_STEP_W])
-      );
-    end
-  endgenerate
-
-  // prediction fields by window offset
-  function [`MW_PRED_FIELD_W-1:0] pred_field;
-    input [7:0] offset;
-    begin
-      case (offset)
-        `MW_CH_PRED_C0_HI:   pred_field = `MW_PRED_C0_HI;
-        `MW_CH_PRED_C1:      pred_field = `MW_PRED_C1;
-        `MW_CH_PRED_C2:      pred_field = `MW_PRED_C2;
-        `MW_CH_PRED_TREF_LO: pred_field = `MW_PRED_TREF_LO;
-        `MW_CH_PRED_TREF_HI: pred_field = `MW_PRED_TREF_HI;
-        default:             pred_field = `MW_PRED_C0_LO;
-      endcase
-    end
-  endfunction
-
-  function is_pred;
-    input [7:0] offset;
-    begin
-      is_pred = (offset >= `MW_CH_PRED_C0_LO) && (offset <= `MW_CH_PRED_TREF_HI);
-    end
-  endfunction
-
-  // window read mux and decode
-  reg [31:0] window_data;
-  reg        window_ro;
-  reg        window_wo;
-
-  always @(*) begin
-    window_data = ch_read_data[bus_ch*32+:32];
-    window_ro   = 1'b0;
-    window_wo   = 1'b0;
-    if (is_pred(bus_offset)) begin
-      window_data = m_pred_rdata;
-    end
-    case (bus_offset)
-      `MW_CH_CMD: window_wo = 1'b1;
-      `MW_CH_STATUS, `MW_CH_CN0, `MW_CH_RESID_HI: window_ro = 1'b1;
-      `MW_CH_RESID_LO: begin
-        window_data = res_rd_data[31:0];
-        window_ro   = 1'b1;
-      end
-      `MW_CH_RESID_STATUS: begin
-        window_data = {{(32 - `MW_RES_STATUS_W) {1'b0}}, res_rd_status};
-        window_ro   = 1'b1;
-      end
-      default: ;
-    endcase
-  end
-
-  assign m_pred_rd_ch    = bus_ch;
-  assign m_pred_rd_field = pred_field(bus_offset);
-  assign res_rd_ch       = bus_ch;
+  mw_regs_windows u_windows (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write_en        (write_window),
+      .write_ch        (write_ch),
+      .write_offset    (write_offset),
+      .write_data      (write_data),
+      .read_capture    (capture_read & bus_in_ch),
+      .read_ch         (bus_ch),
+      .read_offset     (bus_offset),
+      .read_data       (window_data),
+      .read_only       (window_ro),
+      .write_only      (window_wo),
+      .ch_weight       (ch_weight),
+      .m_pred_wr       (m_pred_wr),
+      .m_pred_ch       (m_pred_ch),
+      .m_pred_field    (m_pred_field),
+      .m_pred_wdata    (m_pred_wdata),
+      .m_pred_commit   (m_pred_commit),
+      .m_pred_commit_ch(m_pred_commit_ch),
+      .m_pred_rd_ch    (m_pred_rd_ch),
+      .m_pred_rd_field (m_pred_rd_field),
+      .m_pred_rdata    (m_pred_rdata),
+      .pred_committed  (pred_committed),
+      .res_rd_ch       (res_rd_ch),
+      .res_rd_data     (res_rd_data),
+      .res_rd_status   (res_rd_status),
+      .ch_lock         (ch_lock),
+      .ch_fll          (ch_fll),
+      .ch_bitsync      (ch_bitsync),
+      .ch_cn0          (ch_cn0),
+      .ch_enable       (ch_enable),
+      .m_start_valid   (m_start_valid),
+      .m_start_ch      (m_start_ch),
+      .m_start_carr    (m_start_carr),
+      .m_start_code    (m_start_code),
+      .m_start_chip    (m_start_chip),
+      .m_start_frac    (m_start_frac),
+      .m_start_tx_tick (m_start_tx_tick),
+      .m_start_tick    (m_start_tick),
+      .m_txc_valid     (m_txc_valid),
+      .m_txc_ch        (m_txc_ch),
+      .m_txc_gen       (m_txc_gen),
+      .m_txc_ticks     (m_txc_ticks),
+      .ch_running      (ch_running),
+      .ch_gen          (ch_gen),
+      .start_err_evt   (start_err_evt),
+      .deadline_evt    (deadline_evt),
+      .overrun_evt     (overrun_evt),
+      .ho_drop_evt     (ho_drop_evt)
+  );
 
   // transfer decode
   wire period_ok = (s_apb_pwdata >= `MW_PERIOD_MS_MIN) && (s_apb_pwdata <= `MW_PERIOD_MS_MAX);
   wire mapped = bus_in_code | bus_in_ch | (global_mapped & ~bus_in_ch & ~bus_in_code);
   wire read_only = bus_in_ch ? window_ro : (~bus_in_code & global_ro);
-  wire write_only = bus_in_ch & window_wo;
+  wire write_only = (bus_in_ch & window_wo) | (acq_hit & acq_wo);
 
   assign access_error = ~mapped | (s_apb_pwrite & read_only) | (~s_apb_pwrite & write_only)
                         | (s_apb_pwrite & ~bus_in_ch & (bus_addr == `MW_REG_PERIOD) & ~period_ok);
@@ -721,31 +564,7 @@ module mw_regs (
   end
 
   // fifo pop on a read of the data word
-  assign m_pop            = read_global & (bus_addr == `MW_REG_FIFO_DATA) & ~m_pop_empty;
-
-  // channel commands
-  assign m_start_valid    = cmd_write & write_data[`MW_CMD_START];
-  assign m_start_ch       = write_ch;
-  assign m_start_carr     = ch_init_carr[write_ch*`MW_NCO_W+:`MW_NCO_W];
-  assign m_start_code     = ch_init_code[write_ch*`MW_NCO_W+:`MW_NCO_W];
-  assign m_start_chip     = ch_init_chip[write_ch*`MW_CHIP_W+:`MW_CHIP_W];
-  assign m_start_frac     = ch_init_frac[write_ch*`MW_NCO_W+:`MW_NCO_W];
-  assign m_start_tx_tick  = ch_init_tx_tick[write_ch*`MW_TICK_W+:`MW_TICK_W];
-  assign m_start_tick     = ch_init_start_tick[write_ch*`MW_TICK_W+:`MW_TICK_W];
-
-  assign m_pred_commit    = cmd_write & write_data[`MW_CMD_COMMIT];
-  assign m_pred_commit_ch = write_ch;
-
-  assign m_txc_valid      = cmd_write & write_data[`MW_CMD_TXCORR];
-  assign m_txc_ch         = write_ch;
-  assign m_txc_gen        = ch_gen_slots[write_ch*`MW_GEN_W+:`MW_GEN_W];
-  assign m_txc_ticks      = ch_txcorr[write_ch*`MW_STEP_W+:`MW_STEP_W];
-
-  // prediction staging writes
-  assign m_pred_wr        = write_window & is_pred(write_offset);
-  assign m_pred_ch        = write_ch;
-  assign m_pred_field     = pred_field(write_offset);
-  assign m_pred_wdata     = write_data;
+  assign m_pop = read_global & (bus_addr == `MW_REG_FIFO_DATA) & ~m_pop_empty;
 
   // code ram window; bit 31 of a channel's last word holds no chip
 

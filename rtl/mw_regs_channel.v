@@ -23,6 +23,7 @@ module mw_regs_channel (
     input wire                 start_err_evt,
     input wire                 deadline_evt,
     input wire                 overrun_evt,
+    input wire                 ho_drop_evt,
     input wire                 pred_committed,
 
     output wire                    enable,
@@ -48,6 +49,7 @@ module mw_regs_channel (
   reg start_err_reg;
   reg deadline_reg;
   reg overrun_reg;
+  reg ho_drop_reg;
   reg [31:0] resid_hi_reg;
 
   wire start_cmd = write_en & (write_offset == `MW_CH_CMD) & write_data[`MW_CMD_START];
@@ -88,10 +90,12 @@ module mw_regs_channel (
       start_err_reg <= 1'b0;
       deadline_reg  <= 1'b0;
       overrun_reg   <= 1'b0;
+      ho_drop_reg   <= 1'b0;
     end else begin
       start_err_reg <= start_err_evt | (start_err_reg & ~start_cmd);
       deadline_reg  <= deadline_evt | (deadline_reg & ~start_cmd);
       overrun_reg   <= overrun_evt | (overrun_reg & ~start_cmd);
+      ho_drop_reg   <= ho_drop_evt | (ho_drop_reg & ~start_cmd);
     end
   end
 
@@ -104,8 +108,7 @@ module mw_regs_channel (
     end
   end
 
-  // the handover-dropped bit stays zero because the bank reports drops
-  // without a channel
+  // status word
   wire [31:0] status_word;
   assign status_word[`MW_CHS_RUNNING] = running;
   assign status_word[`MW_CHS_LOCK] = lock;
@@ -115,7 +118,7 @@ module mw_regs_channel (
   assign status_word[`MW_CHS_START_ERR] = start_err_reg;
   assign status_word[`MW_CHS_DEADLINE] = deadline_reg;
   assign status_word[`MW_CHS_OVERRUN] = overrun_reg;
-  assign status_word[`MW_CHS_HO_DROP] = 1'b0;
+  assign status_word[`MW_CHS_HO_DROP] = ho_drop_reg;
   assign status_word[`MW_CHS_PRED] = pred_committed;
   assign status_word[31:`MW_CHS_PRED+1] = {(31 - `MW_CHS_PRED) {1'b0}};
 

@@ -196,6 +196,9 @@ def errors(script, rng):
     for channel in range(regs.NCH):
         script.read(regs.channel_address(channel, 0x04))
         script.write(regs.channel_address(channel, 0x04), 0)
+    acq_cmd = model.address_of("ACQ_CMD")
+    script.read(acq_cmd)
+    script.write(acq_cmd, 0)
 
     # out-of-range period, with an in-range value in place
     period = model.address_of("PERIOD")

@@ -20,7 +20,10 @@ module mw_regs_chk (
     input logic [`MW_IRQ_W-1:0] irq_clear,
 
     input logic m_code_rd,
-    input logic m_code_rvalid
+    input logic m_code_rvalid,
+
+    input logic acq_start,
+    input logic acq_abort
 );
 
   localparam logic [`MW_APB_AW-1:0] CMD_ADDR = `MW_REG_CH_BASE | {8'h00, `MW_CH_CMD};
@@ -28,13 +31,15 @@ module mw_regs_chk (
   logic [`MW_APB_AW-1:0] word_addr;
   logic setup;
   logic code_read;
-  logic acq_access;
+  logic acq_unmapped;
+  logic acq_cmd_done;
   logic code_read_open;
 
   assign word_addr = {s_apb_paddr[`MW_APB_AW-1:2], 2'b00};
   assign setup = s_apb_psel && !s_apb_penable;
   assign code_read = !s_apb_pwrite && (word_addr >= `MW_REG_CODE_BASE) && (word_addr <= `MW_REG_CODE_LAST);
-  assign acq_access = (word_addr >= `MW_REG_ACQ_BASE) && (word_addr <= `MW_REG_ACQ_LAST);
+  assign acq_unmapped = (word_addr > `MW_REG_ACQ_CLOCKS) && (word_addr <= `MW_REG_ACQ_LAST);
+  assign acq_cmd_done = s_apb_pready && s_apb_pwrite && !s_apb_pslverr && word_addr == `MW_REG_ACQ_CMD;
 
   // host code read waiting for the bank
   always_ff @(posedge clk) begin
@@ -68,8 +73,11 @@ module mw_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) setup && !code_read |=> s_apb_pready);
   a_code_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) setup && code_read |=> ##[0:15] s_apb_pready);
-  a_acq_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && acq_access |=> s_apb_pslverr);
+  a_acq_unmapped :
+  assert property (@(posedge clk) disable iff (!rst_n) setup && acq_unmapped |=> s_apb_pslverr);
+  a_acq_cmd_write_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup && !s_apb_pwrite && word_addr == `MW_REG_ACQ_CMD |=> s_apb_pslverr);
   a_id_read_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       setup && s_apb_pwrite && word_addr == `MW_REG_ID |=> s_apb_pslverr);
@@ -120,8 +128,14 @@ module mw_regs_chk (
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
-  a_acq_done_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !irq_status_reg[`MW_IRQ_ACQ_DONE]);
+
+  // acquisition commands in the completing clock of an ACQ_CMD write
+  a_acq_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_start == (acq_cmd_done && s_apb_pwdata[`MW_ACQ_CMD_START]));
+  a_acq_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_abort == (acq_cmd_done && s_apb_pwdata[`MW_ACQ_CMD_ABORT]));
 
 endmodule
 
@@ -142,5 +156,7 @@ bind mw_regs mw_regs_chk u_mw_regs_chk (
     .irq_events    (irq_events),
     .irq_clear     (irq_clear),
     .m_code_rd     (m_code_rd),
-    .m_code_rvalid (m_code_rvalid)
+    .m_code_rvalid (m_code_rvalid),
+    .acq_start     (acq_start),
+    .acq_abort     (acq_abort)
 );

@@ -21,6 +21,10 @@ PERIOD_MAX = 1000
 ACTIVE_PERIOD_RESET = 1000
 ACQ_BASE = 0x0500
 ACQ_LAST = 0x05FC
+ACQ_CMD_START = 0x1
+ACQ_CMD_ABORT = 0x2
+ACQ_CFG_CH_MASK = 0xF
+ACQ_STATUS_REFUSED = 5
 ADDRESS_SPACE = 0x1_0000
 # loop gains: 16-bit mantissa and 5-bit shift
 GAIN_MASK = 0x1F_FFFF
@@ -110,6 +114,31 @@ def _global_registers():
         ("LOCK_CFG", 0x0418, RW, 0, 0x0FFF_FFFF),
         ("CN0_CFG", 0x041C, RW, 0, 0xFF07),
         ("NAV_RAW", 0x0420, RW, 0, 0xFFF),
+        ("ACQ_CMD", 0x0500, WO, 0, 0x3),
+        ("ACQ_CFG", 0x0504, RW, 0x1430, 0x177F),
+        ("ACQ_IF", 0x0508, RW, 0x4000_0000, 0xFFFF_FFFF),
+        ("ACQ_DOPP", 0x050C, RW, 0, 0xFFFF_FFFF),
+        ("ACQ_RATIO", 0x0510, RW, 0x0180, 0xFFFF),
+        ("ACQ_DWELL", 0x0514, RW, 0x0300, 0xFFFF),
+        ("ACQ_STATUS", 0x0518, RO, 0, 0x373F),
+        ("ACQ_PEAK", 0x051C, RO, 0, 0x1FF_FFFF),
+        ("ACQ_SECOND", 0x0520, RO, 0, 0x1FF_FFFF),
+        ("ACQ_CELL", 0x0524, RO, 0, 0x1F_07FF),
+        ("ACQ_NOISE_LO", 0x0528, RO, 0, 0xFFFF_FFFF),
+        ("ACQ_NOISE_HI", 0x052C, RO, 0, 0xFFFF),
+        ("ACQ_DWELL_PEAK", 0x0530, RO, 0, 0x1FF_FFFF),
+        ("ACQ_DWELL_CELL", 0x0534, RO, 0, 0x3F_07FF),
+        ("ACQ_CAPT_LO", 0x0538, RO, 0, 0xFFFF_FFFF),
+        ("ACQ_CAPT_HI", 0x053C, RO, 0, 0xFFFF),
+        ("ACQ_HO_CARR", 0x0540, RO, 0, 0xFFFF_FFFF),
+        ("ACQ_HO_CODE", 0x0544, RO, 0, 0xFFFF_FFFF),
+        ("ACQ_HO_CHIP", 0x0548, RO, 0, 0x3FF),
+        ("ACQ_HO_FRAC", 0x054C, RO, 0, 0xFFFF_FFFF),
+        ("ACQ_HO_START_LO", 0x0550, RO, 0, 0xFFFF_FFFF),
+        ("ACQ_HO_START_HI", 0x0554, RO, 0, 0xFFFF),
+        ("ACQ_HO_TX_LO", 0x0558, RO, 0, 0xFFFF_FFFF),
+        ("ACQ_HO_TX_HI", 0x055C, RO, 0, 0xFFFF),
+        ("ACQ_CLOCKS", 0x0560, RO, 0, 0xFFFF_FFFF),
         ("FIFO_DATA", 0x0600, RO, 0, 0xFFFF_FFFF),
         ("FIFO_LEVEL", 0x0604, RO, 0, 0x1FF),
         ("FIFO_DROPS", 0x0608, RO, 0, 0xFFFF_FFFF),
@@ -156,6 +185,10 @@ PAIRS = [
     ("BIAS_LO", "BIAS_HI"),
     ("TOFFS_LO", "TOFFS_HI"),
     ("SOL_TICK_LO", "SOL_TICK_HI"),
+    ("ACQ_NOISE_LO", "ACQ_NOISE_HI"),
+    ("ACQ_CAPT_LO", "ACQ_CAPT_HI"),
+    ("ACQ_HO_START_LO", "ACQ_HO_START_HI"),
+    ("ACQ_HO_TX_LO", "ACQ_HO_TX_HI"),
 ]
 CHANNEL_PAIRS = [
     ("RESID_LO", "RESID_HI"),
@@ -193,7 +226,11 @@ def register_map():
 
 
 class RegisterModel:
-    """Host view of the register block while the epoch chain is idle (no samples, no run)."""
+    """Host view of the register block while the epoch chain is idle (no samples, no run).
+
+    Acquisition stays idle as well: the only command modelled is a start that the engine
+    refuses because ACQ_CFG.CH is above 11, and an abort while idle, which does nothing.
+    """
 
     def __init__(self):
         self.registers = register_map()
@@ -238,6 +275,8 @@ class RegisterModel:
             return 1
         if register.access == W1C:
             self.values[address] &= ~data & register.mask
+        elif register.name == "ACQ_CMD":
+            self._acq_command(data)
         elif register.access == WO:
             pass
         else:
@@ -262,6 +301,16 @@ class RegisterModel:
         mask = 0 if register.volatile else 0xFFFF_FFFF
         return value, mask, 0
 
+    def _acq_command(self, data):
+        start = data & ACQ_CMD_START
+        abort = data & ACQ_CMD_ABORT
+        if start and abort:
+            raise ValueError("start and abort in one write are not modelled")
+        if start:
+            if (self.values[self.address_of("ACQ_CFG")] & ACQ_CFG_CH_MASK) < NCH:
+                raise ValueError("an accepted acquisition start is not modelled")
+            self.values[self.address_of("ACQ_STATUS")] |= 1 << ACQ_STATUS_REFUSED
+
     def set_status(self, bit):
         self.values[self.address_of("IRQ_STATUS")] |= 1 << bit
 
@@ -285,7 +334,7 @@ def random_value(rng, register):
 
 def unmapped_addresses(rng, model, count):
     fixed = [0x0014, 0x0020, 0x00FC, 0x0138, 0x0268, 0x0330, 0x0424, 0x0610, 0x0FFC,
-             ACQ_BASE, ACQ_BASE + 4, ACQ_LAST, 0x1000 + 0x5C, 0x10FC, 0x1B5C,
+             ACQ_BASE, ACQ_BASE + 4, 0x0564, 0x0568, 0x0580, ACQ_LAST, 0x1000 + 0x5C, 0x10FC, 0x1B5C,
              0x1C00, 0x1FFC, 0x2000, 0x3FFC, 0x4600, 0xFFFC]
     chosen = [address for address in fixed if not model.mapped(address)]
     while len(chosen) < count:
