@@ -25,6 +25,13 @@ FIELDS = {
     "CHS_STICKY": ("CHS_STICKY_LSB", "CHS_STICKY_W"),
     "CN0_WIN": ("CN0_WIN_LSB", "CN0_WIN_W"),
     "CN0_BS_N": ("CN0_BS_N_LSB", "CN0_BS_N_W"),
+    "ACQ_CFG_CH": ("ACQ_CFG_CH_LSB", "CH_W"),
+    "ACQ_CFG_SCALE": ("ACQ_CFG_SCALE_LSB", "ACQ_SCALE_W"),
+    "ACQ_CFG_ATTEMPTS": ("ACQ_CFG_ATTEMPTS_LSB", "ACQ_ATTEMPT_W"),
+    "ACQ_ST_ATTEMPTS": ("ACQ_ST_ATTEMPTS_LSB", "ACQ_ATTEMPT_W"),
+    "ACQ_ST_STATE": ("ACQ_ST_STATE_LSB", "ACQ_STATE_W"),
+    "ACQ_CELL_BIN": ("ACQ_CELL_BIN_LSB", "ACQ_BIN_W"),
+    "ACQ_DWELL_CELL_BIN": ("ACQ_CELL_BIN_LSB", "ACQ_DBIN_W"),
 }
 
 # registers whose value field starts at bit 0: register -> width define
@@ -44,10 +51,16 @@ VALUE_MASKS = {
     "RES_STATUS": "RES_STATUS_W",
     "LOOP_GAIN": "LOOP_GAIN_USED_W",
     "LOCK_CFG": "LOCK_CFG_USED_W",
+    "ACQ_THRESH": "ACQ_THRESH_W",
+    "ACQ_VALUE": "ACQ_CELL_W",
+    "ACQ_PHASE": "ACQ_PHASE_W",
+    "ACQ_HO_CHIP": "CHIP_W",
 }
 
-BIT_PREFIXES = ("IRQ_", "CMD_", "CHS_", "CTRL_", "STS_", "TBS_", "DS_", "SOLS_", "RES_")
-BIT_NAMES = ("ARM", "MODE_SINGLE", "CH_CTRL_ENABLE")
+BIT_PREFIXES = ("IRQ_", "CMD_", "CHS_", "CTRL_", "STS_", "TBS_", "DS_", "SOLS_", "RES_", "ACQ_CMD_",
+                "ACQ_ST_")
+BIT_NAMES = ("ARM", "MODE_SINGLE", "CH_CTRL_ENABLE", "ACQ_CFG_HANDOVER")
+ACQ_STATES = ("ACQ_IDLE", "ACQ_CAPTURE", "ACQ_SEARCH", "ACQ_DWELL")
 CONSTANTS = (
     "NCH",
     "CODE_WORDS_PER_CH",
@@ -101,6 +114,8 @@ def emit(defines):
     for name in CONSTANTS:
         define(name, f"{value[name]:#x}u" if name == "ID_VALUE" else f"{value[name]}u")
     for name in sorted(n for n in value if n.startswith("STEER_") and n != "STEER_W"):
+        define(name, f"{value[name]}u")
+    for name in ACQ_STATES:
         define(name, f"{value[name]}u")
 
     lines += ["", "/* register addresses */"]

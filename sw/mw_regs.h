@@ -15,6 +15,10 @@
 #define MW_STEER_HOLDOVER 1u
 #define MW_STEER_MEASURE 2u
 #define MW_STEER_NORMAL 0u
+#define MW_ACQ_IDLE 0u
+#define MW_ACQ_CAPTURE 1u
+#define MW_ACQ_SEARCH 2u
+#define MW_ACQ_DWELL 3u
 
 /* register addresses */
 #define MW_REG_ID 0x0000u
@@ -87,6 +91,31 @@
 #define MW_REG_NAV_RAW 0x0420u
 #define MW_REG_ACQ_BASE 0x0500u
 #define MW_REG_ACQ_LAST 0x05fcu
+#define MW_REG_ACQ_CMD 0x0500u
+#define MW_REG_ACQ_CFG 0x0504u
+#define MW_REG_ACQ_IF 0x0508u
+#define MW_REG_ACQ_DOPP 0x050cu
+#define MW_REG_ACQ_RATIO 0x0510u
+#define MW_REG_ACQ_DWELL 0x0514u
+#define MW_REG_ACQ_STATUS 0x0518u
+#define MW_REG_ACQ_PEAK 0x051cu
+#define MW_REG_ACQ_SECOND 0x0520u
+#define MW_REG_ACQ_CELL 0x0524u
+#define MW_REG_ACQ_NOISE_LO 0x0528u
+#define MW_REG_ACQ_NOISE_HI 0x052cu
+#define MW_REG_ACQ_DWELL_PEAK 0x0530u
+#define MW_REG_ACQ_DWELL_CELL 0x0534u
+#define MW_REG_ACQ_CAPT_LO 0x0538u
+#define MW_REG_ACQ_CAPT_HI 0x053cu
+#define MW_REG_ACQ_HO_CARR 0x0540u
+#define MW_REG_ACQ_HO_CODE 0x0544u
+#define MW_REG_ACQ_HO_CHIP 0x0548u
+#define MW_REG_ACQ_HO_FRAC 0x054cu
+#define MW_REG_ACQ_HO_START_LO 0x0550u
+#define MW_REG_ACQ_HO_START_HI 0x0554u
+#define MW_REG_ACQ_HO_TX_LO 0x0558u
+#define MW_REG_ACQ_HO_TX_HI 0x055cu
+#define MW_REG_ACQ_CLOCKS 0x0560u
 #define MW_REG_FIFO_DATA 0x0600u
 #define MW_REG_FIFO_LEVEL 0x0604u
 #define MW_REG_FIFO_DROPS 0x0608u
@@ -222,6 +251,24 @@
 #define MW_RES_REJECTED (1u << 2u)
 #define MW_CH_CTRL_ENABLE_BIT 0u
 #define MW_CH_CTRL_ENABLE (1u << 0u)
+#define MW_ACQ_CMD_START_BIT 0u
+#define MW_ACQ_CMD_START (1u << 0u)
+#define MW_ACQ_CMD_ABORT_BIT 1u
+#define MW_ACQ_CMD_ABORT (1u << 1u)
+#define MW_ACQ_CFG_HANDOVER_BIT 12u
+#define MW_ACQ_CFG_HANDOVER (1u << 12u)
+#define MW_ACQ_ST_BUSY_BIT 0u
+#define MW_ACQ_ST_BUSY (1u << 0u)
+#define MW_ACQ_ST_DONE_BIT 1u
+#define MW_ACQ_ST_DONE (1u << 1u)
+#define MW_ACQ_ST_DETECTED_BIT 2u
+#define MW_ACQ_ST_DETECTED (1u << 2u)
+#define MW_ACQ_ST_ABORTED_BIT 3u
+#define MW_ACQ_ST_ABORTED (1u << 3u)
+#define MW_ACQ_ST_HANDOVER_BIT 4u
+#define MW_ACQ_ST_HANDOVER (1u << 4u)
+#define MW_ACQ_ST_REFUSED_BIT 5u
+#define MW_ACQ_ST_REFUSED (1u << 5u)
 
 /* multi-bit fields */
 #define MW_STS_PERIOD_SHIFT 8u
@@ -254,6 +301,20 @@
 #define MW_CN0_WIN_MASK (0x7u << 0u)
 #define MW_CN0_BS_N_SHIFT 8u
 #define MW_CN0_BS_N_MASK (0xffu << 8u)
+#define MW_ACQ_CFG_CH_SHIFT 0u
+#define MW_ACQ_CFG_CH_MASK (0xfu << 0u)
+#define MW_ACQ_CFG_SCALE_SHIFT 4u
+#define MW_ACQ_CFG_SCALE_MASK (0x7u << 4u)
+#define MW_ACQ_CFG_ATTEMPTS_SHIFT 8u
+#define MW_ACQ_CFG_ATTEMPTS_MASK (0x7u << 8u)
+#define MW_ACQ_ST_ATTEMPTS_SHIFT 8u
+#define MW_ACQ_ST_ATTEMPTS_MASK (0x7u << 8u)
+#define MW_ACQ_ST_STATE_SHIFT 12u
+#define MW_ACQ_ST_STATE_MASK (0x3u << 12u)
+#define MW_ACQ_CELL_BIN_SHIFT 16u
+#define MW_ACQ_CELL_BIN_MASK (0x1fu << 16u)
+#define MW_ACQ_DWELL_CELL_BIN_SHIFT 16u
+#define MW_ACQ_DWELL_CELL_BIN_MASK (0x3fu << 16u)
 
 /* value masks */
 #define MW_PERIOD_MASK 0x3ffu
@@ -271,6 +332,10 @@
 #define MW_RES_STATUS_MASK 0x7u
 #define MW_LOOP_GAIN_MASK 0x1fffffu
 #define MW_LOCK_CFG_MASK 0xfffffffu
+#define MW_ACQ_THRESH_MASK 0xffffu
+#define MW_ACQ_VALUE_MASK 0x1ffffffu
+#define MW_ACQ_PHASE_MASK 0x7ffu
+#define MW_ACQ_HO_CHIP_MASK 0x3ffu
 
 /* reset values */
 #define MW_RST_PERIOD 0x3e8u
@@ -284,5 +349,9 @@
 #define MW_RST_SPI_CMD 0x1u
 #define MW_RST_WEIGHT 0x1u
 #define MW_RST_FIFO_THRESH 0x1u
+#define MW_RST_ACQ_CFG 0x1430u
+#define MW_RST_ACQ_IF 0x40000000u
+#define MW_RST_ACQ_RATIO 0x180u
+#define MW_RST_ACQ_DWELL 0x300u
 
 #endif
