@@ -6,7 +6,7 @@ inter-unit signal below is given in that clock. Shared widths, fields,
 addresses and reset values are defined once in ``rtl/mw_defs.vh``, and the
 names here are the names used there without the ``MW_`` prefix. The
 arithmetic of each unit is given in its own chapter (Time base and PPS,
-Tracking bank, Loop engine, Time solution, Disciplining loop).
+Acquisition, Tracking bank, Loop engine, Time solution, Disciplining loop).
 
 Clock and reset
 ---------------
@@ -119,23 +119,24 @@ effect of a read (a FIFO pop, a snapshot, a code RAM request), are taken in
 that clock, so a read returns the value of the setup clock and ``prdata``
 changes only in reset or in a clock with ``pready`` high. A write takes
 effect at the end of the access clock that completes it, so its new value is
-seen from the next clock. A channel command, ``CTRL.RUN``, a prediction staging write and a code
-RAM write are passed to their unit in that completing clock. A transfer whose
+seen from the next clock. A channel command, an acquisition command, ``CTRL.RUN``, a prediction
+staging write and a code RAM write are passed to their unit in that completing clock. A transfer whose
 setup clock fell in reset is taken in its first access clock after reset and
 completes one clock later.
 
 ``pslverr`` is high with ``pready`` for an address that is not mapped, for a
 write to a read-only register, for a read of a write-only register and for a
 ``PERIOD`` write outside the range. Such a transfer changes nothing and has
-no side effect. Reserved addresses are unmapped. They include the acquisition
-region 0x0500 to 0x05FC, window offsets above 0x58, the windows of channels 12
-to 15 (0x1C00 to 0x1FFC) and 0x4600 to 0x4FFC.
+no side effect. Reserved addresses are unmapped. They include 0x0564 to 0x05FC
+after the acquisition registers, window offsets above 0x58, the windows of
+channels 12 to 15 (0x1C00 to 0x1FFC) and 0x4600 to 0x4FFC.
 
 Read-only values that hold more than 32 bits are read as a low and a high
 word. Reading the low word captures the rest of the value in a snapshot of its
 own, and reading the high word returns that snapshot. Each such register
 (``TICK``, ``EDGE``, ``INTEG``, ``DRIFT``, ``BAVG``, ``RATE``, ``RAW_BIAS``,
-``BIAS``, ``TOFFS``, ``SOL_TICK`` and each channel's ``RESID``) has its own
+``BIAS``, ``TOFFS``, ``SOL_TICK``, ``ACQ_NOISE``, ``ACQ_CAPT``,
+``ACQ_HO_START``, ``ACQ_HO_TX`` and each channel's ``RESID``) has its own
 snapshot, which is 0 after reset. Read-write multi-word registers
 (``START``, ``PRESET``, ``INIT_TX``, ``INIT_START``, ``PRED_C0``,
 ``PRED_TREF``) have no snapshot. Each word is read as it stands and written on
@@ -351,13 +352,13 @@ Interrupt status bits:
      - a channel dumped while its previous dump was still pending
    * - 13
      - ``ACQ_DONE``
-     - reserved for acquisition, never set
+     - an acquisition search ended, with or without a detection, or was aborted
    * - 14
      - ``STEP``
      - a time step was applied
    * - 15
      - ``HANDOVER_DROP``
-     - an acquisition handover lost to a host start on the same channel
+     - an acquisition handover lost to a host start on the same channel (the channel's ``CH_STATUS`` bit 11 is set as well)
    * - 16
      - ``RUN_ERR``
      - ``CTRL.RUN`` was written with ``START`` not at least 1 ms in the future; the schedule did not start
@@ -668,6 +669,137 @@ zero, so software must program them before it starts a channel.
      - RW
      - bits 11:0, one per channel: raw 1 ms records instead of navigation-bit records
 
+Acquisition
+~~~~~~~~~~~
+
+The engine and its results are described in the Acquisition chapter. An
+``ACQ_CMD.START`` write that is accepted copies ``ACQ_CFG``, ``ACQ_IF``,
+``ACQ_DOPP``, ``ACQ_RATIO`` and ``ACQ_DWELL`` in its completing clock, so a
+write to them during a search applies to the next search. The accepted start
+clears ``ACQ_STATUS`` and the search results (``ACQ_PEAK`` to ``ACQ_CAPT_HI``
+and ``ACQ_CLOCKS``) to zero. The ``ACQ_HO_*`` registers hold the last handover
+record until the next one is issued. A start while a search is running, or with
+``ACQ_CFG.CH`` above 11, is refused. It changes nothing except the sticky
+``ACQ_STATUS`` bit 5, which the next accepted start clears. ``ACQ_CMD.ABORT``
+during a search stops it in the completing clock. The engine is idle from the
+next clock, which carries the ``ACQ_DONE`` event with the aborted bit set, and
+no handover is issued. An abort while the engine is idle does nothing, and a
+write with both bits set is an abort.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0500
+     - ``ACQ_CMD``
+     - WO
+     -
+     - bit 0 ``START`` a search, bit 1 ``ABORT`` the search; issued in the clock where the write completes
+   * - 0x0504
+     - ``ACQ_CFG``
+     - RW
+     - 0x1430
+     - bits 3:0 ``CH`` target channel, bits 6:4 ``SCALE`` quantizer shift, bits 10:8 ``ATTEMPTS`` (0 acts as 1), bit 12 ``HANDOVER`` start the channel on a detection
+   * - 0x0508
+     - ``ACQ_IF``
+     - RW
+     - 0x4000_0000
+     - front-end carrier NCO word, without aid
+   * - 0x050C
+     - ``ACQ_DOPP``
+     - RW
+     - 0
+     - centre Doppler of the search, signed carrier NCO word units
+   * - 0x0510
+     - ``ACQ_RATIO``
+     - RW
+     - 0x0180
+     - bits 15:0 peak-to-second-peak ratio, unsigned with 8 fractional bits
+   * - 0x0514
+     - ``ACQ_DWELL``
+     - RW
+     - 0x0300
+     - bits 15:0 dwell threshold over the noise floor, unsigned with 8 fractional bits
+   * - 0x0518
+     - ``ACQ_STATUS``
+     - RO
+     - 0
+     - bit 0 busy, bit 1 done, bit 2 detected, bit 3 aborted, bit 4 handover issued, bit 5 start refused (sticky), bits 10:8 attempts begun, bits 13:12 state (0 idle, 1 capture, 2 search, 3 dwell)
+   * - 0x051C
+     - ``ACQ_PEAK``
+     - RO
+     - 0
+     - bits 24:0 peak P of the last main search
+   * - 0x0520
+     - ``ACQ_SECOND``
+     - RO
+     - 0
+     - bits 24:0 second peak Q of the last main search
+   * - 0x0524
+     - ``ACQ_CELL``
+     - RO
+     - 0
+     - bits 10:0 half-chip phase of P, bits 20:16 bin of P
+   * - 0x0528, 0x052C
+     - ``ACQ_NOISE_LO``, ``ACQ_NOISE_HI``
+     - RO
+     - 0
+     - 48-bit noise sum of the last main search; ``ACQ_NOISE_LO`` captures ``ACQ_NOISE_HI``
+   * - 0x0530
+     - ``ACQ_DWELL_PEAK``
+     - RO
+     - 0
+     - bits 24:0 largest cell V of the last dwell
+   * - 0x0534
+     - ``ACQ_DWELL_CELL``
+     - RO
+     - 0
+     - bits 10:0 half-chip phase of V, bits 21:16 bin of V (two's complement, -1 to ``BINS``)
+   * - 0x0538, 0x053C
+     - ``ACQ_CAPT_LO``, ``ACQ_CAPT_HI``
+     - RO
+     - 0
+     - tick of the first sample of the last capture; ``ACQ_CAPT_LO`` captures ``ACQ_CAPT_HI``
+   * - 0x0540
+     - ``ACQ_HO_CARR``
+     - RO
+     - 0
+     - carrier word of the last handover record, aid excluded
+   * - 0x0544
+     - ``ACQ_HO_CODE``
+     - RO
+     - 0
+     - code word of the last handover record, aid excluded
+   * - 0x0548
+     - ``ACQ_HO_CHIP``
+     - RO
+     - 0
+     - bits 9:0 chip index of the last handover record
+   * - 0x054C
+     - ``ACQ_HO_FRAC``
+     - RO
+     - 0
+     - chip fraction of the last handover record
+   * - 0x0550, 0x0554
+     - ``ACQ_HO_START_LO``, ``ACQ_HO_START_HI``
+     - RO
+     - 0
+     - start tick of the last handover record; the low word captures the high word
+   * - 0x0558, 0x055C
+     - ``ACQ_HO_TX_LO``, ``ACQ_HO_TX_HI``
+     - RO
+     - 0
+     - transmit-epoch tick of the last handover record; the low word captures the high word
+   * - 0x0560
+     - ``ACQ_CLOCKS``
+     - RO
+     - 0
+     - clocks from the accepted start to the end of the last search
+
 Dump FIFO
 ~~~~~~~~~
 
@@ -866,7 +998,7 @@ holds until the next strobe of the same kind unless stated otherwise.
      - tracking bank, all
      - 4-bit generation per channel, advanced at every start and every enable clear
    * - ``aid_valid`` and the aid words
-     - disciplining loop, tracking bank
+     - disciplining loop, tracking bank and acquisition
      - in the clock of ``spi_frame_done``; the words apply from the first sample after that clock
    * - ``spi_frame_start``, ``spi_frame_word``
      - DAC SPI master, disciplining loop
@@ -899,8 +1031,23 @@ holds until the next strobe of the same kind unless stated otherwise.
      - registers, tracking bank
      - a host start with its init record, in the clock where the ``CH_CMD`` write completes
    * - ``s_ho_*``
-     - acquisition, tracking bank
-     - a handover start; tied off until acquisition is built
+     - acquisition, tracking bank and registers
+     - a handover start, one clock of ``s_ho_valid`` with its record; the words hold until the next record and are read as ``ACQ_HO_*``
+   * - ``ho_drop_evt``
+     - tracking bank, registers
+     - one bit per channel, three clocks after the dropped handover; sets ``HANDOVER_DROP`` and the channel's ``CH_STATUS`` bit 11
+   * - ``s_acq_*`` (``m_code_*`` of acquisition)
+     - acquisition reads the tracking bank's code RAM
+     - as the host code read port: one request outstanding at a time, answered by ``s_acq_rvalid`` for one clock at most 15 clocks later
+   * - ``acq_start``, ``acq_abort``
+     - registers, acquisition
+     - in the clock where the ``ACQ_CMD`` write completes
+   * - ``cfg_acq_*``
+     - registers, acquisition
+     - ``ACQ_CFG``, ``ACQ_IF``, ``ACQ_DOPP``, ``ACQ_RATIO`` and ``ACQ_DWELL``, copied by the engine at an accepted start
+   * - ``acq_done_evt`` and the acquisition status and results
+     - acquisition, registers
+     - ``acq_done_evt`` at the end of every search, including an abort; status and results read as they stand
    * - ``s_txc_*``
      - registers, tracking bank
      - a transmit-epoch correction with the generation current at the command, in the clock where the ``CH_CMD`` write completes
@@ -936,7 +1083,13 @@ Where requests meet
    * - Epoch latch and a code epoch or word load at the same sample
      - the latch sees the state before the sample
    * - Host start and acquisition handover to one channel in one clock, or a handover while a host start is waiting for its start tick
-     - the host wins; the handover is dropped with ``HANDOVER_DROP``
+     - the host wins; the handover is dropped with ``HANDOVER_DROP`` and the channel's handover-dropped status bit
+   * - ``START`` and ``ABORT`` in one ``ACQ_CMD`` write
+     - an abort; the start is not taken
+   * - ``ACQ_CMD.START`` while a search is running
+     - refused; the search goes on and ``ACQ_STATUS`` bit 5 is set
+   * - ``ACQ_CFG``, ``ACQ_IF``, ``ACQ_DOPP``, ``ACQ_RATIO`` or ``ACQ_DWELL`` written during a search
+     - the write applies to the next search
    * - Host write and pulse edge in one clock
      - the write belongs to the following edge
    * - Prediction commit and epoch strobe in one clock
@@ -986,6 +1139,10 @@ Errors
      - clamped, ``PPS_CLAMP``
    * - Target closer than 1 ms to its edge when formed
      - posted anyway if the edge is still ahead, ``PPS_LATE``
+   * - Acquisition search whose last attempt fails the peak test or the dwell
+     - search ends without a handover, ``ACQ_DONE`` with ``ACQ_STATUS`` detected low
+   * - ``ACQ_CMD.START`` while busy, or with ``ACQ_CFG.CH`` above 11
+     - start refused, sticky ``ACQ_STATUS`` bit 5, no ``ACQ_DONE``
    * - Dump FIFO full at a record start
      - record dropped and counted, ``FIFO_DROP``
    * - Dump while the previous dump is pending
