@@ -1,0 +1,770 @@
+#!/usr/bin/env python3
+"""Stimulus and expected results for the acquisition testbench.
+
+The scenario is the test name (the last part of --out without the acq_
+prefix) unless --scenario is given. The sizes must match the file list of
+the test, which sets them by defines.
+"""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+from mwmodel import acq
+from mwmodel import signal
+from mwmodel.fixed import signed
+
+M32 = acq.M32
+M48 = acq.M48
+
+# plan operations
+OP_CFG, OP_SEND, OP_CADENCE, OP_START, OP_CAPTURE, OP_DWELL_END, OP_DONE = 1, 2, 3, 4, 5, 6, 7
+OP_ABORT, OP_WAIT, OP_WAIT_DUMPS, OP_RESET, OP_IDLE_CHECK, OP_START_ABORT, OP_WAIT_WORDS = (
+    8, 9, 10, 11, 12, 13, 14)
+
+# expected records
+REC_CAPTURE, REC_WORD, REC_DUMP, REC_MAX, REC_PEAK, REC_HANDOVER, REC_RESULT = 1, 2, 3, 4, 5, 6, 7
+
+# result check mask
+CHECK_MAIN, CHECK_DWELL, CHECK_REFUSED = 1, 2, 4
+
+SIZES = dict(small=(2, 3, 1), bins=(2, 5, 1), wide=(16, 1, 1), medium=(2, 3, 2), full=(16, 21, 4))
+SETTLE = 600
+
+
+def doppler_hz(word):
+    return signed(word, 32) * signal.SAMPLE_RATE / 2 ** 32
+
+
+class Bench:
+    def __init__(self, sizes, rng, tick0=None):
+        self.sizes = sizes
+        self.rng = rng
+        self.tick0 = int(rng.integers(1 << 20, 1 << 47)) if tick0 is None else tick0 & M48
+        self.stream = []
+        self.n = 0
+        self.plan = []
+        self.aids = []
+        self.records = []
+        self.captures = 0
+        self.search_id = 0
+        self.code_ram = [int(v) for v in rng.integers(0, 1 << 32, 384, dtype=np.uint64)]
+        self.chips = {}
+        self.background = []
+        self.cadence = 5
+        self.aid_words = (0, 0)
+        self.outcomes = []
+
+    def nonzero(self):
+        return int(self.rng.integers(1, 1 << 32, dtype=np.uint64))
+
+    # code of a channel, random chips; bit 31 of word 31 is set, as no chip uses it
+    def load_code(self, ch):
+        chips = signal.random_code(self.rng)
+        words = signal.code_words(chips)
+        words[31] |= 1 << 31
+        for w in range(32):
+            self.code_ram[32 * ch + w] = words[w]
+        self.chips[ch] = chips
+        return chips
+
+    def code_of(self, ch):
+        return self.code_ram[32 * ch: 32 * ch + 32]
+
+    def tick_of(self, n):
+        return (self.tick0 + acq.TICKS_PER_SAMPLE * n) & M48
+
+    def op(self, code, *args):
+        args = list(args) + [0] * (8 - len(args))
+        self.plan.append([code] + [int(a) for a in args])
+
+    def set_cadence(self, clocks):
+        self.cadence = clocks
+        self.op(OP_CADENCE, clocks)
+
+    def set_cfg(self, cfg):
+        self.op(OP_CFG, cfg.ch, cfg.scale, cfg.attempts, cfg.handover, cfg.if_word, cfg.dopp & M32,
+                cfg.ratio, cfg.dwell)
+
+    def garbage_cfg(self):
+        cfg = acq.Config(ch=int(self.rng.integers(0, 16)), scale=int(self.rng.integers(0, 8)),
+                         attempts=int(self.rng.integers(0, 8)), handover=int(self.rng.integers(0, 2)),
+                         if_word=self.nonzero(), dopp=self.nonzero(),
+                         ratio=int(self.rng.integers(0, 1 << 16)), dwell=int(self.rng.integers(0, 1 << 16)))
+        self.set_cfg(cfg)
+
+    # aid words loaded in the clock of sample n (with=1, the sample still uses the old words) or
+    # in a clock of their own before it
+    def aid(self, with_sample=0, index=None):
+        index = self.n if index is None else index
+        words = (self.nonzero(), self.nonzero())
+        self.aids.append((index, with_sample, words[0], words[1]))
+        return words
+
+    def aid_at(self, n):
+        words = self.aid_words
+        for index, with_sample, carr, code in sorted(self.aids, key=lambda a: (a[0], a[1])):
+            if index < n or (index == n and not with_sample):
+                words = (carr, code)
+        return words
+
+    def take(self, count, signals=()):
+        """count samples of noise and the given trajectories, sent as a plan step."""
+        samples = signal.synthesize(list(self.background) + list(signals), self.n, count, self.rng)
+        self.stream.append(samples)
+        first = self.n
+        self.n += count
+        self.op(OP_SEND, count)
+        return samples, first
+
+    def take_samples(self, samples):
+        self.stream.append(np.asarray(samples, dtype=np.uint8))
+        self.n += len(samples)
+        self.op(OP_SEND, len(samples))
+
+    def trajectory(self, ch, half_chip, doppler_word, at_sample, cn0, offset=1.0 / 32):
+        """A signal whose code phase is half_chip / 2 chips at sample at_sample."""
+        traj = signal.Trajectory(1, 0.0, doppler=doppler_hz(doppler_word), cn0_dbhz=cn0)
+        traj.code = self.chips[ch]
+        rate = (signal.CHIP_RATE + traj.code_doppler) / signal.SAMPLE_RATE
+        traj.chip0 = half_chip / 2.0 + offset - rate * at_sample
+        traj.carrier_phase0 = float(self.rng.uniform(0, 1))
+        return traj
+
+    def new_search(self, cfg):
+        self.search_id += 1
+        search = acq.Search(self.sizes, cfg, self.code_of(cfg.ch))
+        search.id = self.search_id
+        search.refused = 0
+        search.check = CHECK_MAIN | CHECK_DWELL | CHECK_REFUSED
+        search.aborted = 0
+        search.capture_ids = []
+        return search
+
+    def start(self, cfg, garbage=True):
+        self.set_cfg(cfg)
+        search = self.new_search(cfg)
+        self.op(OP_START, 1, search.id)
+        if garbage:
+            self.garbage_cfg()
+        return search
+
+    def refused_start(self, search=None):
+        self.op(OP_START, 0, 0)
+        if search is not None:
+            search.refused = 1
+
+    def capture(self, search, kind, signals, before=None):
+        self.op(OP_CAPTURE)
+        if before is not None:
+            before()
+        start = self.n
+        aids = self.aid_at(start)
+        tick = self.tick_of(start)
+        codes, _ = self.take(8 * self.sizes.samples, signals)
+        if kind == "main":
+            outcome = search.main(start, codes, tick, aids)
+        else:
+            outcome = search.dwell(start, codes, tick, aids)
+        search.capture_ids.append((self.captures, search.captures[-1], kind == "dwell"))
+        self.captures += 1
+        return outcome
+
+    def run(self, search, signals, gap=600, dwell_gap=300, after=400, aid_plan=None):
+        """Plan a search to its end. signals(kind, attempt) gives the trajectories of a capture."""
+        outcomes = []
+        while not search.done:
+            attempt = search.attempts
+            if search.next == "main":
+                before = aid_plan("main", attempt) if aid_plan else None
+                outcomes.append(("peak", self.capture(search, "main", signals("main", attempt), before)))
+                self.take(gap, signals("gap", attempt))
+            elif search.next == "dwell":
+                before = aid_plan("dwell", attempt) if aid_plan else None
+                outcomes.append(("dwell", self.capture(search, "dwell", signals("dwell", attempt - 1),
+                                                       before)))
+                self.take(dwell_gap, signals("gap", attempt - 1))
+            else:
+                self.op(OP_DWELL_END)
+                index = self.n
+                search.handover(index, self.tick_of(index))
+                self.take(after, signals("gap", attempt - 1))
+        self.op(OP_DONE)
+        self.finish(search)
+        self.outcomes.append(outcomes)
+        return outcomes
+
+    def finish(self, search, result=True):
+        """Expected records of a search."""
+        sid = search.id
+        for index, capture, dwell in search.capture_ids:
+            count = search.dwell_centre["count"] if dwell else 0
+            self.records.append([REC_CAPTURE, index, sid, capture["tick"], capture["carr_aid"],
+                                 capture["code_aid"], count, int(dwell), capture["attempt"]])
+            for address, word in enumerate(capture["words"]):
+                self.records.append([REC_WORD, index, address, word])
+        for item in search.passes:
+            for dump in item.dumps():
+                self.records.append([REC_DUMP, sid, dump["k0"], dump["tag"], dump["first"], dump["last"],
+                                     dump["main"], dump["ms_first"], dump["ms_last"]])
+                for a, b in zip(dump["a"], dump["b"]):
+                    self.records.append([a & 0x3FFFF, b & 0x3FFFF])
+        for entry in search.maxima:
+            self.records.append([REC_MAX, sid, entry["tap"], entry["phase"], entry["value"], entry["tag"],
+                                 entry["main"], entry["end"]])
+        for peak in search.peaks:
+            self.records.append([REC_PEAK, sid, peak["value"], peak["phase"], peak["bin"], peak["second"],
+                                 peak["noise"]])
+        for record in search.handovers:
+            self.records.append([REC_HANDOVER, sid, record["ch"], record["carr"], record["code"],
+                                 record["chip"], record["frac"], record["tx_tick"], record["tick"]])
+        if not result:
+            return
+        result = search.result
+        status = search.status()
+        self.records.append([REC_RESULT, sid, search.check, result["peak"], result["second"],
+                             result["peak_phase"], result["peak_bin"], result["noise"],
+                             result["dwell_peak"], result["dwell_phase"], result["dwell_bin"] & 0x3F,
+                             result["capt_tick"], status["detected"], status["handover"], search.aborted,
+                             search.refused, status["attempts"]])
+
+    def write(self, directory):
+        os.makedirs(directory, exist_ok=True)
+        samples = np.concatenate(self.stream) if self.stream else np.zeros(0, dtype=np.uint8)
+        with open(os.path.join(directory, "samples.hex"), "w") as handle:
+            handle.write(f"{len(samples)} {self.tick0:x}\n")
+            handle.write("\n".join(f"{int(v):x}" for v in samples))
+            handle.write("\n")
+        with open(os.path.join(directory, "sizes.txt"), "w") as handle:
+            handle.write(f"{self.sizes.groups} {self.sizes.bins} {self.sizes.ms}\n")
+        with open(os.path.join(directory, "code.hex"), "w") as handle:
+            handle.write("\n".join(f"{w:08x}" for w in self.code_ram) + "\n")
+        with open(os.path.join(directory, "aids.txt"), "w") as handle:
+            for index, with_sample, carr, code in sorted(self.aids, key=lambda a: (a[0], a[1])):
+                handle.write(f"{index} {with_sample} {carr:x} {code:x}\n")
+        with open(os.path.join(directory, "plan.txt"), "w") as handle:
+            for step in self.plan:
+                handle.write(" ".join(f"{v & ((1 << 64) - 1):x}" for v in step) + "\n")
+        with open(os.path.join(directory, "expected.txt"), "w") as handle:
+            for record in self.records:
+                handle.write(" ".join(f"{v & ((1 << 64) - 1):x}" for v in record) + "\n")
+
+
+def default_cfg(bench, ch=None, **fields):
+    cfg = acq.Config(ch=int(bench.rng.integers(0, 12)) if ch is None else ch)
+    for name, value in fields.items():
+        setattr(cfg, name, value)
+    if cfg.ch not in bench.chips:
+        bench.load_code(cfg.ch)
+    return cfg
+
+
+def bin_word(cfg, b, sizes):
+    return acq.bin_doppler(cfg.dopp, b, sizes.bins)
+
+
+def prologue(bench):
+    bench.op(OP_RESET, 4, 0)
+    bench.op(OP_WAIT, 3)
+    bench.aid()
+    bench.take(20)
+
+
+def planted(bench, cfg, half_chip, b, cn0=47.0, dwell=True, second=()):
+    """Signals of a satellite at half-chip phase half_chip at the next sample and bin b."""
+    word = bin_word(cfg, b, bench.sizes)
+    main = [bench.trajectory(cfg.ch, half_chip, word, bench.n, cn0)]
+    for phase, level in second:
+        main.append(bench.trajectory(cfg.ch, phase, word, bench.n, level))
+
+    def signals(kind, attempt):
+        if kind == "dwell" and not (dwell(attempt) if callable(dwell) else dwell):
+            return []
+        return main
+    return signals
+
+
+def expect(outcomes, wanted, name):
+    got = [(kind, bool(value)) for kind, value in outcomes]
+    if got != wanted:
+        sys.exit(f"{name}: the model gives {got}, the scenario needs {wanted}")
+
+
+# scenarios
+
+def scenario_basic(bench):
+    prologue(bench)
+    sizes = bench.sizes
+    for round_index, cadence in enumerate((5, 1)):
+        bench.set_cadence(cadence)
+        cfg = default_cfg(bench)
+        cfg.dopp = int(bench.rng.integers(-20, 21)) * 13000
+        b = int(bench.rng.integers(0, sizes.bins))
+        phase = int(bench.rng.integers(0, sizes.phases))
+        signals = planted(bench, cfg, phase, b)
+        search = bench.start(cfg)
+        bench.aid()
+        outcomes = bench.run(search, signals)
+        expect(outcomes, [("peak", True), ("dwell", True)], "basic")
+        bench.take(50)
+
+
+def scenario_cells_signal(bench):
+    prologue(bench)
+    bench.set_cadence(0)
+    cfg = default_cfg(bench, handover=0)
+    cfg.dopp = int(bench.rng.integers(-1000, 1000)) * 97
+    cfg.scale = 2
+    cfg.if_word = 0x40000000 + int(bench.rng.integers(-5000, 5000))
+    signals = planted(bench, cfg, int(bench.rng.integers(0, bench.sizes.phases)),
+                      int(bench.rng.integers(0, bench.sizes.bins)), cn0=44.0)
+    search = bench.start(cfg)
+    outcomes = bench.run(search, signals)
+    expect(outcomes, [("peak", True), ("dwell", True)], "cells_signal")
+
+
+def scenario_cells_noise(bench):
+    prologue(bench)
+    bench.set_cadence(1)
+    cfg = default_cfg(bench, attempts=2, ratio=0x0180, scale=4)
+    cfg.if_word = bench.nonzero()
+    search = bench.start(cfg)
+    outcomes = bench.run(search, lambda kind, attempt: [])
+    expect(outcomes, [("peak", False), ("peak", False)], "cells_noise")
+
+
+def scenario_fail_peak(bench):
+    """cfg_attempts 0 acts as 1: one main search, a peak test that fails, no detection."""
+    prologue(bench)
+    bench.set_cadence(1)
+    cfg = default_cfg(bench, attempts=0, ratio=0xFFFF, scale=0)
+    signals = planted(bench, cfg, 40, 1, cn0=40.0)
+    search = bench.start(cfg)
+    outcomes = bench.run(search, signals)
+    expect(outcomes, [("peak", False)], "fail_peak")
+
+
+def scenario_fail_all(bench):
+    """Every dwell fails: the signal is in the main captures only."""
+    prologue(bench)
+    bench.set_cadence(1)
+    cfg = default_cfg(bench, attempts=3, dwell=0x0600, ratio=0x0100)
+    signals = planted(bench, cfg, int(bench.rng.integers(0, bench.sizes.phases)),
+                      int(bench.rng.integers(0, bench.sizes.bins)), cn0=50.0, dwell=False)
+    search = bench.start(cfg)
+    outcomes = bench.run(search, signals)
+    expect(outcomes, [("peak", True), ("dwell", False)] * 3, "fail_all")
+
+
+def scenario_retry(bench):
+    """The first dwell capture has no signal and fails; the second attempt passes."""
+    prologue(bench)
+    bench.set_cadence(1)
+    cfg = default_cfg(bench, attempts=3, dwell=0x0600, ratio=0x0100)
+    signals = planted(bench, cfg, int(bench.rng.integers(0, bench.sizes.phases)),
+                      int(bench.rng.integers(0, bench.sizes.bins)), cn0=50.0,
+                      dwell=lambda attempt: attempt >= 1)
+    search = bench.start(cfg)
+    outcomes = bench.run(search, signals)
+    expect(outcomes, [("peak", True), ("dwell", False), ("peak", True), ("dwell", True)], "retry")
+
+
+def scenario_edge_bins(bench):
+    """Peaks in bin 0 and in bin BINS - 1, so the dwells use bins -1 and BINS."""
+    prologue(bench)
+    bench.set_cadence(1)
+    for b in (0, bench.sizes.bins - 1):
+        cfg = default_cfg(bench, dopp=int(bench.rng.integers(-3000, 3000)) * 100)
+        signals = planted(bench, cfg, int(bench.rng.integers(0, bench.sizes.phases)), b, cn0=50.0)
+        search = bench.start(cfg)
+        bench.aid()
+        outcomes = bench.run(search, signals)
+        expect(outcomes, [("peak", True), ("dwell", True)], "edge_bins")
+        if search.result["peak_bin"] != b or search.result["dwell_bin"] not in (b - 1, b, b + 1):
+            sys.exit(f"edge_bins: peak in bin {search.result['peak_bin']}, wanted {b}")
+        if not any(p.doppler == acq.bin_doppler(cfg.dopp, b - 1 if b == 0 else b + 1, bench.sizes.bins)
+                   for p in search.passes if not p.main):
+            sys.exit("edge_bins: the dwell does not reach past the outer bin")
+        bench.take(30)
+
+
+def wrap_scenario(bench, primary, secondary, neighbour):
+    prologue(bench)
+    bench.set_cadence(1)
+    cfg = default_cfg(bench, ratio=0x0100, handover=0)
+    k = bench.sizes.phases
+    signals = planted(bench, cfg, primary, 0, cn0=53.0, second=[(secondary, 50.0)])
+    search = bench.start(cfg)
+    outcomes = bench.run(search, signals)
+    expect(outcomes, [("peak", True), ("dwell", True)], "wrap")
+    peak = search.peaks[0]
+    values = [e["value"] for e in search.maxima if e["main"] and e["phase"] < k]
+    if peak["phase"] != primary:
+        sys.exit(f"wrap: peak at {peak['phase']}, wanted {primary}")
+    # the second peak is the neighbour across the wrap, and the excluded phase is larger
+    if peak["second"] != values[neighbour]:
+        sys.exit(f"wrap: second peak {peak['second']} is not phase {neighbour} ({values[neighbour]})")
+    if values[secondary % k] <= values[neighbour]:
+        sys.exit("wrap: the excluded phase is not larger than the second peak")
+
+
+def scenario_wrap_low(bench):
+    # peak at 1; phase K-1 at distance 2 is excluded, K-2 at distance 3 is the second peak
+    k = bench.sizes.phases
+    wrap_scenario(bench, 1, k - 1, k - 2)
+
+
+def scenario_wrap_high(bench):
+    # peak at K-1; phase 1 at distance 2 is excluded, phase 2 at distance 3 is the second peak
+    k = bench.sizes.phases
+    wrap_scenario(bench, k - 1, 1, 2)
+
+
+def designed(bench, ch, phases, base, count):
+    """Samples whose captured values are exactly the sum of replicas at the given half-chip
+    phases (at IF word 0 and shift 6, eight +1 give 1, eight +3 give 2, +1 -1 pairs give 0)."""
+    rep = acq.replica(bench.chips[ch])
+    index = np.arange(bench.n, bench.n + count)
+    group = (index - base) // 8
+    value = sum(rep[(h + group) % acq.HALF_CHIPS] for h in phases)
+    codes = np.select([value == 2, value == 1, value == -1, value == -2],
+                      [0b01, 0b00, 0b10, 0b11], (index & 1) << 1)
+    return codes.astype(np.uint8)
+
+
+def ratio_scenario(bench, offset):
+    """Two equal peaks, so P * 256 == cfg_ratio * Q at cfg_ratio 0x0100 (offset 0); one LSB
+    above it (offset 1) the test fails."""
+    prologue(bench)
+    bench.set_cadence(1)
+    sizes = bench.sizes
+    cfg = default_cfg(bench, attempts=1, ratio=0x0100 + offset, if_word=0, scale=6, dopp=0, handover=0)
+    phases = (int(bench.rng.integers(3, sizes.phases // 2)), int(bench.rng.integers(sizes.phases // 2 + 3,
+                                                                                       sizes.phases)))
+    search = bench.start(cfg)
+    base = bench.n
+    outcomes = []
+    for kind, follow in (("main", 600), ("dwell", 296)):
+        bench.op(OP_CAPTURE)
+        start = bench.n
+        codes = designed(bench, cfg.ch, phases, base, 8 * sizes.samples)
+        bench.take_samples(codes)
+        step = search.main if kind == "main" else search.dwell
+        outcomes.append(("peak" if kind == "main" else "dwell",
+                         step(start, codes, bench.tick_of(start), bench.aid_at(start))))
+        search.capture_ids.append((bench.captures, search.captures[-1], kind == "dwell"))
+        bench.captures += 1
+        bench.take_samples(designed(bench, cfg.ch, phases, base, follow))
+        if search.done:
+            break
+    bench.op(OP_DONE)
+    bench.finish(search)
+    peak = search.peaks[0]
+    if peak["value"] != peak["second"] or peak["phase"] != phases[0]:
+        sys.exit(f"ratio: peaks {peak} are not equal at {phases}")
+    expect(outcomes, [("peak", True), ("dwell", True)] if offset == 0 else [("peak", False)], "ratio")
+
+
+def scenario_ratio_equal(bench):
+    ratio_scenario(bench, 0)
+
+
+def scenario_ratio_over(bench):
+    ratio_scenario(bench, 1)
+
+
+def scenario_handover(bench):
+    """Nonzero aids that change around and inside the captures, latched at the first sample; the
+    code phase and the start tick wrap at the handover."""
+    sizes = bench.sizes
+    prologue(bench)
+    cfg = default_cfg(bench, ch=11, handover=1, ratio=0x0100)
+    cfg.dopp = -1050000 & M32
+    word = bin_word(cfg, 2, sizes)
+    length = 8 * sizes.samples
+    dwell_gap = 300
+    main_start = bench.n
+    rate = (signal.CHIP_RATE + doppler_hz(word) / 1540.0) / signal.SAMPLE_RATE
+
+    # the search gap puts chip 1.3 at the handover start sample, well past a wrap of the code
+    # phase of the main capture (about chip 60)
+    want = 60.0
+    fixed = 2 * length + dwell_gap + acq.HO_LEAD
+    turns = 0
+    while True:
+        gap = int(round(((1.3 - want) % 1023.0 + 1023.0 * turns) / rate - fixed))
+        if gap >= 400:
+            break
+        turns += 1
+    dwell_start = main_start + length + gap
+    handover = dwell_start + length + dwell_gap
+    traj = bench.trajectory(cfg.ch, 2 * want, word, main_start, 50.0)
+    # the start tick passes 2^48 between the handover sample and the start
+    bench.tick0 = (-(acq.TICKS_PER_SAMPLE * handover) - 5100) & M48
+
+    search = bench.start(cfg)
+    bench.set_cadence(5)
+    bench.op(OP_CAPTURE)
+    bench.aid(with_sample=0)
+    bench.aid(with_sample=1)
+    codes, _ = bench.take(length, [traj])
+    search.main(main_start, codes, bench.tick_of(main_start), bench.aid_at(main_start))
+    search.capture_ids.append((bench.captures, search.captures[-1], False))
+    bench.captures += 1
+    bench.set_cadence(1)
+    bench.take(gap, [traj])
+    bench.set_cadence(5)
+    bench.op(OP_CAPTURE)
+    # new words in the clock of the first sample: the sample keeps the old ones
+    bench.aid(with_sample=1)
+    bench.aid(with_sample=0, index=dwell_start + 5)
+    bench.aid(with_sample=1, index=dwell_start + 9000)
+    codes, _ = bench.take(length, [traj])
+    if search.next != "dwell":
+        sys.exit("handover: the peak test fails")
+    search.dwell(dwell_start, codes, bench.tick_of(dwell_start), bench.aid_at(dwell_start))
+    search.capture_ids.append((bench.captures, search.captures[-1], True))
+    bench.captures += 1
+    bench.take(dwell_gap, [traj])
+    if search.next != "handover":
+        sys.exit("handover: the dwell fails")
+    bench.op(OP_DWELL_END)
+    record = search.handover(handover, bench.tick_of(handover))
+    bench.take(400, [traj])
+    bench.op(OP_DONE)
+    bench.finish(search)
+    if (record["ph"] >> 32) < acq.CHIPS or record["chip"] > 3:
+        sys.exit(f"handover: chip {record['chip']} of {record['ph'] >> 32} does not wrap")
+    if record["tick"] > bench.tick_of(handover):
+        sys.exit("handover: the start tick does not wrap")
+    dwell_capture = search.captures[1]
+    if dwell_capture["carr_aid"] == bench.aid_at(dwell_start + 1)[0]:
+        sys.exit("handover: the dwell aid is not the one before the first sample")
+    print(f"handover: chip {record['chip']} frac {record['frac']:#010x} gap {gap} "
+          f"M {search.dwell_centre['count']} start tick {record['tick']:#x} tx {record['tx_tick']:#x}")
+
+
+def scenario_abort_capture(bench):
+    prologue(bench)
+    bench.set_cadence(1)
+    sizes = bench.sizes
+    cfg = default_cfg(bench)
+    search = bench.start(cfg)
+    bench.op(OP_CAPTURE)
+    start = bench.n
+    codes, _ = bench.take(8 * 40 + 3)
+    # abort in mid-capture; the rest of the stream reaches an idle engine
+    bench.op(OP_ABORT)
+    rest, _ = bench.take(8 * sizes.samples)
+    smp = acq.front_end(np.concatenate([codes, rest])[:8 * sizes.samples], cfg.if_word, cfg.scale)
+    capture = dict(start=start, tick=bench.tick_of(start), carr_aid=bench.aid_at(start)[0],
+                   code_aid=bench.aid_at(start)[1], words=acq.capture_words(*smp), attempt=1)
+    search.captures.append(capture)
+    search.capture_ids.append((bench.captures, capture, False))
+    bench.captures += 1
+    search.result["capt_tick"] = capture["tick"]
+    search.attempts = 1
+    search.aborted = 1
+    bench.op(OP_DONE)
+    bench.finish(search)
+    # an abort while idle does nothing
+    bench.op(OP_ABORT)
+    bench.op(OP_IDLE_CHECK, 300)
+    # the engine works after the abort
+    cfg = default_cfg(bench)
+    signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 1, cn0=50.0)
+    search = bench.start(cfg)
+    expect(bench.run(search, signals), [("peak", True), ("dwell", True)], "abort_capture")
+
+
+def scenario_abort_search(bench):
+    prologue(bench)
+    bench.set_cadence(1)
+    sizes = bench.sizes
+    # abort after the second dump of the main search
+    cfg = default_cfg(bench)
+    signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 1, cn0=50.0)
+    search = bench.start(cfg)
+    bench.capture(search, "main", signals("main", 0))
+    bench.take(200)
+    bench.op(OP_WAIT_DUMPS, 2)
+    bench.op(OP_ABORT)
+    search.result.update(peak=0, second=0, peak_phase=0, peak_bin=0, noise=0)
+    search.peaks = []
+    search.aborted = 1
+    search.detected = 0
+    bench.op(OP_DONE)
+    bench.take(100)
+    bench.finish(search)
+    # abort in the dwell, with a start in the same clock: an abort, and the start is not taken
+    cfg = default_cfg(bench)
+    signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 2, cn0=50.0)
+    search = bench.start(cfg)
+    bench.capture(search, "main", signals("main", 0))
+    bench.take(200)
+    bench.capture(search, "dwell", signals("dwell", 0))
+    bench.op(OP_WAIT_DUMPS, sizes.groups * sizes.bins * sizes.ms + 1)
+    bench.op(OP_START_ABORT)
+    search.result.update(dwell_peak=0, dwell_phase=0, dwell_bin=0)
+    search.check &= ~CHECK_REFUSED
+    search.aborted = 1
+    search.detected = 0
+    bench.op(OP_DONE)
+    bench.take(100)
+    bench.finish(search)
+    bench.op(OP_IDLE_CHECK, 200)
+    cfg = default_cfg(bench)
+    signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 0, cn0=50.0)
+    search = bench.start(cfg)
+    expect(bench.run(search, signals), [("peak", True), ("dwell", True)], "abort_search")
+
+
+def scenario_reset_search(bench):
+    prologue(bench)
+    bench.set_cadence(1)
+    sizes = bench.sizes
+    cfg = default_cfg(bench)
+    signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 1, cn0=50.0)
+    search = bench.start(cfg)
+    bench.capture(search, "main", signals("main", 0))
+    bench.take(100)
+    bench.op(OP_WAIT_DUMPS, 3)
+    bench.finish(search, result=False)
+    # reset for three clocks; the next search starts in the first clock after it
+    cfg = default_cfg(bench)
+    signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 2, cn0=50.0)
+    following = bench.new_search(cfg)
+    bench.set_cfg(cfg)
+    bench.op(OP_RESET, 3, following.id)
+    bench.garbage_cfg()
+    bench.aid()
+    expect(bench.run(following, signals), [("peak", True), ("dwell", True)], "reset_search")
+
+
+def scenario_refused_busy(bench):
+    """Starts while busy are refused and leave the search alone; the next start clears the flag."""
+    prologue(bench)
+    bench.set_cadence(1)
+    sizes = bench.sizes
+    cfg = default_cfg(bench)
+    signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 1, cn0=50.0)
+    search = bench.start(cfg)
+    bench.op(OP_CAPTURE)
+    start = bench.n
+    codes1, _ = bench.take(8 * 100, signals("main", 0))
+    bench.refused_start(search)
+    bench.garbage_cfg()
+    codes2, _ = bench.take(8 * sizes.samples - 8 * 100, signals("main", 0))
+    codes = np.concatenate([codes1, codes2])
+    search.main(start, codes, bench.tick_of(start), bench.aid_at(start))
+    search.capture_ids.append((bench.captures, search.captures[-1], False))
+    bench.captures += 1
+    bench.take(100)
+    bench.op(OP_WAIT_DUMPS, 2)
+    bench.refused_start(search)
+    bench.garbage_cfg()
+    outcomes = [("peak", True)]
+    bench.capture(search, "dwell", signals("dwell", 0))
+    bench.take(100)
+    bench.op(OP_WAIT_DUMPS, sizes.groups * sizes.bins * sizes.ms + 2)
+    bench.refused_start(search)
+    bench.op(OP_DWELL_END)
+    search.handover(bench.n, bench.tick_of(bench.n))
+    bench.take(300)
+    bench.op(OP_DONE)
+    bench.finish(search)
+    outcomes.append(("dwell", search.detected == 1))
+    expect(outcomes, [("peak", True), ("dwell", True)], "refused_busy")
+    # the next accepted start clears the flag
+    cfg = default_cfg(bench, handover=0)
+    signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 0, cn0=50.0)
+    search = bench.start(cfg)
+    expect(bench.run(search, signals), [("peak", True), ("dwell", True)], "refused_busy")
+
+
+def scenario_refused_ch(bench):
+    """A start with cfg_ch above 11 is refused while idle and while busy; channel 11 is taken."""
+    prologue(bench)
+    bench.set_cadence(1)
+    sizes = bench.sizes
+    for ch in (12, 15):
+        cfg = acq.Config(ch=ch)
+        bench.set_cfg(cfg)
+        bench.op(OP_START, 0, 0)
+        bench.op(OP_IDLE_CHECK, 100)
+    cfg = default_cfg(bench, ch=11)
+    signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 2, cn0=50.0)
+    search = bench.start(cfg, garbage=False)
+    bench.op(OP_CAPTURE)
+    start = bench.n
+    codes1, _ = bench.take(8 * 64, signals("main", 0))
+    bench.set_cfg(acq.Config(ch=13, attempts=1))
+    bench.refused_start(search)
+    codes2, _ = bench.take(8 * sizes.samples - 8 * 64, signals("main", 0))
+    search.main(start, np.concatenate([codes1, codes2]), bench.tick_of(start), bench.aid_at(start))
+    search.capture_ids.append((bench.captures, search.captures[-1], False))
+    bench.captures += 1
+    bench.take(100)
+    outcomes = [("peak", True)]
+    while not search.done:
+        if search.next == "dwell":
+            bench.capture(search, "dwell", signals("dwell", 0))
+            bench.take(100)
+        else:
+            bench.op(OP_DWELL_END)
+            search.handover(bench.n, bench.tick_of(bench.n))
+            bench.take(300)
+    bench.op(OP_DONE)
+    bench.finish(search)
+    if search.detected != 1:
+        sys.exit("refused_ch: no detection")
+
+
+def scenario_random_init(bench):
+    scenario_basic(bench)
+
+
+def scenario_full(bench):
+    prologue(bench)
+    bench.set_cadence(1)
+    cfg = default_cfg(bench)
+    b = int(bench.rng.integers(0, bench.sizes.bins))
+    signals = planted(bench, cfg, int(bench.rng.integers(0, bench.sizes.phases)), b, cn0=44.0)
+    search = bench.start(cfg)
+    expect(bench.run(search, signals, gap=3000, dwell_gap=1000), [("peak", True), ("dwell", True)], "full")
+
+
+SCENARIOS = dict(basic=(scenario_basic, "small"), cells_signal=(scenario_cells_signal, "small"),
+                 cells_noise=(scenario_cells_noise, "small"), fail_peak=(scenario_fail_peak, "small"),
+                 fail_all=(scenario_fail_all, "small"), retry=(scenario_retry, "small"),
+                 edge_bins=(scenario_edge_bins, "bins"), wrap_low=(scenario_wrap_low, "wide"),
+                 wrap_high=(scenario_wrap_high, "wide"), ratio_equal=(scenario_ratio_equal, "small"),
+                 ratio_over=(scenario_ratio_over, "small"), handover=(scenario_handover, "medium"),
+                 abort_capture=(scenario_abort_capture, "small"),
+                 abort_search=(scenario_abort_search, "small"),
+                 reset_search=(scenario_reset_search, "small"),
+                 refused_busy=(scenario_refused_busy, "small"), refused_ch=(scenario_refused_ch, "small"),
+                 random_init=(scenario_random_init, "small"), full=(scenario_full, "full"))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--scenario")
+    args = parser.parse_args()
+    name = args.scenario or os.path.basename(os.path.normpath(args.out))
+    if name.startswith("acq_"):
+        name = name[len("acq_"):]
+    if name not in SCENARIOS:
+        sys.exit(f"unknown scenario {name}")
+    builder, size_name = SCENARIOS[name]
+    rng = np.random.default_rng(args.seed)
+    bench = Bench(acq.Sizes(*SIZES[size_name]), rng)
+    builder(bench)
+    bench.write(args.out)
+
+
+if __name__ == "__main__":
+    main()
