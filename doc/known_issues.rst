@@ -6,7 +6,7 @@ Tests that fail, targets not met and features not yet built are listed here, one
 Failing tests
 -------------
 
-No test fails.
+- ``cold_wrap``: after the handover at chip 1,022 (carrier 37 Hz off the signal) the channel declares phase lock 99 ms after its start and loses it 31 ms later, so no epoch becomes valid. The same start at chip 500 loses lock the same way, so the code wrap is not the cause.
 
 Features not built
 ------------------

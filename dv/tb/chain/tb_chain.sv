@@ -25,6 +25,8 @@ module tb_chain;
     input longint bias, input int kp, input int ki, input int center, input int low, input int high);
   import "DPI-C" function int mw_ca_word(input int prn, input int word);
 
+`include "mw_defs.vh"
+
   localparam int TICKS_PER_MS = 81840;
   localparam int CLOCKS_PER_SAMPLE = 5;
   localparam real TICK_NS = 1e3 / 81.84;
@@ -110,6 +112,7 @@ module tb_chain;
   localparam logic [15:0] W_RESID_LO = 16'h4C;
   localparam logic [15:0] W_RESID_HI = 16'h50;
   localparam logic [15:0] W_RESID_STATUS = 16'h54;
+  localparam logic [15:0] W_TXCORR = 16'h58;
 
   // interrupt bits
   localparam int IRQ_CADENCE = 0;
@@ -244,6 +247,22 @@ module tb_chain;
   int frames_compared = 0;
   int expected_word[$];
 
+  // cold start
+  bit cold = 0;
+  bit pulse_tracking = 1;
+  int frame_skip = 0;
+  int first_valid_k = 1;
+  int last_epoch_k = 0;
+  int commit_k = 1;
+  bit acq_recording = 0;
+  longint acq_first_tick;
+  byte acq_samples[$];
+  int acq_searches = 0;
+  longint acq_start_offset = -1;
+  longint acq_span = -1;
+  real handover_error_ns = 0.0;
+  longint handover_tick = 0;
+
   function automatic longint tick_now();
     return cycle + tick_offset;
   endfunction
@@ -308,6 +327,10 @@ module tb_chain;
       if (next_tick % CLOCKS_PER_SAMPLE == 0) begin
         sample_valid = 1;
         sample_data = chain_sample(next_tick)[1:0];
+        if (acq_recording) begin
+          if (acq_samples.size() == 0) acq_first_tick = next_tick;
+          acq_samples.push_back(byte'(sample_data));
+        end
       end else begin
         sample_valid = 0;
       end
@@ -355,13 +378,15 @@ module tb_chain;
         pulses++;
         pps_rise_tick = tick_now();
         pps_high = 0;
-        checks++;
-        if (!posted_edge.exists(pulses))
-          fail($sformatf("pulse %0d at tick %0d without a posted edge", pulses, pps_rise_tick));
-        else if (posted_edge[pulses] != pps_rise_tick)
-          fail($sformatf("pulse %0d at tick %0d, posted edge %0d", pulses, pps_rise_tick,
-                         posted_edge[pulses]));
-        else check_pulse_truth(pulses);
+        if (pulse_tracking) begin
+          checks++;
+          if (!posted_edge.exists(pulses))
+            fail($sformatf("pulse %0d at tick %0d without a posted edge", pulses, pps_rise_tick));
+          else if (posted_edge[pulses] != pps_rise_tick)
+            fail($sformatf("pulse %0d at tick %0d, posted edge %0d", pulses, pps_rise_tick,
+                           posted_edge[pulses]));
+          else check_pulse_truth(pulses);
+        end
       end
       if (pps) pps_high++;
       if (!pps && prev_pps) begin
@@ -382,7 +407,8 @@ module tb_chain;
 
     // the bias tolerance, plus the bias rate over a period taken as wrong by up to twice the
     // largest true rate, plus 1 ns for the noise of the filtered rate
-    pulse_tol_ns = bias_tol_ns + 1.0 + 2.0 * chain_freq_max() * real'(period_ticks) * TICK_NS;
+    pulse_tol_ns = epoch_tolerance(posted_edge[k]) + 1.0 +
+        2.0 * chain_freq_max() * real'(period_ticks) * TICK_NS;
     true_time = real'(posted_edge[k]) + real'(posted_corr_ps[k]) / TICK_PS -
         chain_bias(posted_edge[k]);
     error_ns = (true_time - real'(boundary(k)) - real'(user_ps) / TICK_PS) * TICK_NS;
@@ -397,11 +423,21 @@ module tb_chain;
                      pulse_tol_ns));
   endtask
 
+  // after a cold start the code loop still holds part of the handover's code phase error, which
+  // a first-order loop of bandwidth B takes out as exp(-4 B t)
+  function automatic real epoch_tolerance(input longint at);
+    real elapsed_s;
+    if (!cold) return bias_tol_ns;
+    elapsed_s = real'(at - handover_tick) * TICK_NS * 1e-9;
+    return bias_tol_ns + handover_error_ns * $exp(-4.0 * chain_real("dll_bandwidth_hz") * elapsed_s);
+  endfunction
+
   task automatic load_scenario();
     if (!$value$plusargs("scenario=%s", scenario_name)) $fatal(1, "no +scenario= given");
     if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "no +out= given");
     if (chain_load($sformatf("%s/chain_%s.txt", out_dir, scenario_name)) != 0)
       $fatal(1, "cannot read %s/chain_%s.txt", out_dir, scenario_name);
+    cold = $test$plusargs("cold");
     channel = int'(chain_param("channel"));
     prn = int'(chain_param("prn"));
     mode = int'(chain_param("mode"));
@@ -435,7 +471,8 @@ module tb_chain;
     reg_write(A_CABLE_PS, 32'(cable_ps));
     reg_write(A_USER_PS, 32'(user_ps));
     reg_write(A_WIDTH, 32'(width));
-    reg_write(A_MODE, 32'(mode));
+    // a cold start waits for the handover in holdover, which sends the centre word every epoch
+    reg_write(A_MODE, cold ? 32'd1 : 32'(mode));
     reg_write(A_KP, 32'(chain_param("kp")));
     reg_write(A_KI, 32'(chain_param("ki")));
     reg_write(A_FILTER, 32'(chain_param("filter")));
@@ -445,7 +482,7 @@ module tb_chain;
     reg_write(A_IRQ_ENABLE, (32'd1 << IRQ_PPS_POSTED) | (32'd1 << IRQ_EPOCH));
     for (int word = 0; word < 32; word++)
       reg_write(A_CODE_RAM + 16'(4 * (32 * channel + word)), 32'(mw_ca_word(prn, word)));
-    reg_write(window + W_CTRL, 32'd1);
+    if (!cold) reg_write(window + W_CTRL, 32'd1);
   endtask
 
   // warm start from the truth at a sample tick a little ahead
@@ -494,11 +531,26 @@ module tb_chain;
     if (fifo_fill_ms > 0) fill_fifo();
 
     // the code loop starts exactly on the signal and needs a few tenths of a second to settle
-    while (cycle - started < longint'(chain_param("settle_ms")) * TICKS_PER_MS) wait_clocks(1000);
+    while (cycle - started < longint'(chain_param("settle_ms")) * TICKS_PER_MS) begin
+      wait_clocks(1000);
+      if (cold) begin
+        reg_read(window + W_STATUS, status);
+        expect_that(status[1], $sformatf("phase lock lost %.1f ms after the start (status 0x%08h)",
+                                         real'(cycle - started) / TICKS_PER_MS, status));
+      end
+    end
+  endtask
+
+  // schedule, then the prediction once an epoch has been solved without one
+  task automatic start_schedule();
+    start_tick = (tick_now() + 2 * TICKS_PER_MS) & MASK48;
+    reg_write(A_START_LO, start_tick[31:0]);
+    reg_write(A_START_HI, 32'(start_tick[47:32]));
+    reg_write(A_CTRL, 32'd1);
   endtask
 
   task automatic commit_prediction();
-    t_ref = boundary(1);
+    t_ref = boundary(commit_k);
     chain_prediction(t_ref, pred_c0, pred_c1, pred_c2);
     reg_write(window + W_PRED_C0_LO, pred_c0[31:0]);
     reg_write(window + W_PRED_C0_HI, pred_c0[63:32]);
@@ -526,6 +578,7 @@ module tb_chain;
     real error_ns;
     reg_read(A_SOL_COUNT, count);
     k = int'(count) - 1;
+    last_epoch_k = k;
     reg_read(A_SOL_STATUS, status);
     reg_read64(A_SOL_TICK_LO, sol_tick);
     reg_read64(A_BIAS_LO, bias);
@@ -537,8 +590,8 @@ module tb_chain;
     expect_that(sol_tick == expected_tick,
                 $sformatf("epoch %0d tick %0d, expected %0d", k, sol_tick, expected_tick));
     epoch_valid[k] = status[24];
-    if (k == 0) begin
-      expect_that(!status[24], "epoch 0 valid without a committed prediction");
+    if (k < first_valid_k) begin
+      expect_that(!status[24], $sformatf("epoch %0d valid without a committed prediction", k));
       return;
     end
     expect_that(status[24], $sformatf("epoch %0d not valid (SOL_STATUS 0x%08h)", k, status));
@@ -559,9 +612,9 @@ module tb_chain;
     $display("epoch %0d: tick %0d bias %.4f ticks, true %.4f ticks (clock %.3f ns), error %.3f ns",
              k, sol_tick, real'(bias) / 4294967296.0, truth, chain_bias(sol_tick) * TICK_NS,
              error_ns);
-    expect_that((error_ns < 0 ? -error_ns : error_ns) <= bias_tol_ns,
+    expect_that((error_ns < 0 ? -error_ns : error_ns) <= epoch_tolerance(sol_tick),
                 $sformatf("epoch %0d bias off truth by %.3f ns, tolerance %.3f ns", k, error_ns,
-                          bias_tol_ns));
+                          epoch_tolerance(sol_tick)));
 
     // DAC word of this epoch from the read-back bias and the reference integrator
     if (mode == 0) begin
@@ -572,10 +625,13 @@ module tb_chain;
   endtask
 
   task automatic compare_frames();
-    while (frames_compared < frame_word.size() && frames_compared < expected_word.size()) begin
-      expect_that(frame_word[frames_compared] == expected_word[frames_compared],
-                  $sformatf("frame %0d DAC word 0x%05h, expected 0x%05h", frames_compared + 1,
-                            frame_word[frames_compared], expected_word[frames_compared]));
+    while (frames_compared + frame_skip < frame_word.size() &&
+           frames_compared < expected_word.size()) begin
+      expect_that(frame_word[frames_compared+frame_skip] == expected_word[frames_compared],
+                  $sformatf("frame %0d DAC word 0x%05h, expected 0x%05h",
+                            frames_compared + frame_skip + 1,
+                            frame_word[frames_compared+frame_skip],
+                            expected_word[frames_compared]));
       frames_compared++;
     end
   endtask
@@ -841,6 +897,403 @@ module tb_chain;
     $display("fifo: %0d whole raw records drained, %0d words", records_read, words.size());
   endtask
 
+  // acquisition: one search through the registers, checked against the reference model
+  longint acq_result[string];
+  longint acq_expect[string];
+  longint acq_capture_tick[$];
+  string acq_capture_kind[$];
+  int acq_carr_aid;
+  int acq_code_aid;
+
+  task automatic acq_configure();
+    reg_write(`MW_REG_ACQ_CFG, 32'(channel) | (32'(chain_param("acq_scale")) << `MW_ACQ_CFG_SCALE_LSB) |
+              (32'(chain_param("acq_attempts")) << `MW_ACQ_CFG_ATTEMPTS_LSB) |
+              (32'd1 << `MW_ACQ_CFG_HANDOVER));
+    reg_write(`MW_REG_ACQ_IF, 32'(chain_param("acq_if")));
+    reg_write(`MW_REG_ACQ_DOPP, 32'(chain_param("acq_dopp")));
+    reg_write(`MW_REG_ACQ_RATIO, 32'(chain_param("acq_ratio")));
+    reg_write(`MW_REG_ACQ_DWELL, 32'(chain_param("acq_dwell")));
+  endtask
+
+  task automatic acq_read_results();
+    logic [31:0] value;
+    longint wide;
+    reg_read(`MW_REG_ACQ_STATUS, value);
+    acq_result["status"] = value;
+    reg_read(`MW_REG_ACQ_PEAK, value);
+    acq_result["peak"] = value;
+    reg_read(`MW_REG_ACQ_SECOND, value);
+    acq_result["second"] = value;
+    reg_read(`MW_REG_ACQ_CELL, value);
+    acq_result["cell"] = value;
+    reg_read64(`MW_REG_ACQ_NOISE_LO, wide);
+    acq_result["noise"] = wide;
+    reg_read(`MW_REG_ACQ_DWELL_PEAK, value);
+    acq_result["dwell_peak"] = value;
+    reg_read(`MW_REG_ACQ_DWELL_CELL, value);
+    acq_result["dwell_cell"] = value;
+    reg_read64(`MW_REG_ACQ_CAPT_LO, wide);
+    acq_result["capt"] = wide;
+    reg_read(`MW_REG_ACQ_HO_CARR, value);
+    acq_result["ho_carr"] = value;
+    reg_read(`MW_REG_ACQ_HO_CODE, value);
+    acq_result["ho_code"] = value;
+    reg_read(`MW_REG_ACQ_HO_CHIP, value);
+    acq_result["ho_chip"] = value;
+    reg_read(`MW_REG_ACQ_HO_FRAC, value);
+    acq_result["ho_frac"] = value;
+    reg_read64(`MW_REG_ACQ_HO_START_LO, wide);
+    acq_result["ho_start"] = wide;
+    reg_read64(`MW_REG_ACQ_HO_TX_LO, wide);
+    acq_result["ho_tx"] = wide;
+    reg_read(`MW_REG_ACQ_CLOCKS, value);
+    acq_result["clocks"] = value;
+  endtask
+
+  // samples fed since the start command, the capture ticks seen and the configuration, for the model
+  task automatic acq_write_capture(input string path);
+    int fd;
+    string line;
+    fd = $fopen(path, "w");
+    if (fd == 0) $fatal(1, "cannot write %s", path);
+    $fdisplay(fd, "prn %0d", prn);
+    $fdisplay(fd, "groups %0d", `MW_ACQ_GROUPS);
+    $fdisplay(fd, "bins %0d", `MW_ACQ_BINS);
+    $fdisplay(fd, "ms %0d", `MW_ACQ_MS);
+    $fdisplay(fd, "channel %0d", channel);
+    $fdisplay(fd, "scale %0d", chain_param("acq_scale"));
+    $fdisplay(fd, "attempts %0d", chain_param("acq_attempts"));
+    $fdisplay(fd, "handover 1");
+    $fdisplay(fd, "if_word %0d", chain_param("acq_if"));
+    $fdisplay(fd, "dopp %0d", chain_param("acq_dopp"));
+    $fdisplay(fd, "ratio %0d", chain_param("acq_ratio"));
+    $fdisplay(fd, "dwell %0d", chain_param("acq_dwell"));
+    $fdisplay(fd, "carr_aid %0d", acq_carr_aid);
+    $fdisplay(fd, "code_aid %0d", acq_code_aid);
+    $fdisplay(fd, "first_tick %0d", acq_first_tick);
+    foreach (acq_capture_tick[index])
+      $fdisplay(fd, "capture_%0d_%s %0d", index, acq_capture_kind[index], acq_capture_tick[index]);
+    $fdisplay(fd, "start_tick %0d", acq_result["ho_start"]);
+    $fdisplay(fd, "samples %0d", acq_samples.size());
+    line = "";
+    foreach (acq_samples[index]) begin
+      line = {line, string'(8'h30 + 8'(acq_samples[index]))};
+      if (line.len() == 64) begin
+        $fdisplay(fd, "%s", line);
+        line = "";
+      end
+    end
+    if (line.len() > 0) $fdisplay(fd, "%s", line);
+    $fclose(fd);
+  endtask
+
+  task automatic acq_model(input int search);
+    string capture_path;
+    string expect_path;
+    string key;
+    longint value;
+    int fd;
+    int status;
+    capture_path = $sformatf("%s/acq_search%0d.txt", out_dir, search);
+    expect_path = $sformatf("%s/acq_expect%0d.txt", out_dir, search);
+    acq_write_capture(capture_path);
+    status = $system($sformatf(
+        "PYTHONPATH=dv/model python3 dv/model/gen_cold.py --expect %s --result %s > %s/acq_model%0d.log 2>&1",
+        capture_path, expect_path, out_dir, search));
+    if (status != 0) $fatal(1, "acquisition model failed (%0d), see %s/acq_model%0d.log", status, out_dir, search);
+    acq_expect.delete();
+    fd = $fopen(expect_path, "r");
+    if (fd == 0) $fatal(1, "no model result %s", expect_path);
+    while ($fscanf(fd, "%s %h", key, value) == 2) acq_expect[key] = value;
+    $fclose(fd);
+    if (!acq_expect.exists("sequence") || acq_expect["sequence"] != 1)
+      fail($sformatf("search %0d: captures seen do not follow the model's decisions (see %s)", search,
+                     expect_path));
+  endtask
+
+  task automatic acq_compare(input int search, input string key);
+    checks++;
+    if (!acq_expect.exists(key)) begin
+      fail($sformatf("search %0d: the model gives no %s", search, key));
+      return;
+    end
+    if (acq_result[key] != acq_expect[key])
+      fail($sformatf("search %0d: %s 0x%0h, model 0x%0h", search, key, acq_result[key],
+                     acq_expect[key]));
+  endtask
+
+  task automatic acq_search(input longint write_tick, output longint write_at);
+    logic [31:0] status;
+    logic [31:0] irq_status;
+    logic [31:0] low;
+    logic [31:0] high;
+    longint capt;
+    longint last_capt = 0;
+    longint elapsed;
+    bit first_poll = 1;
+    string keys[$];
+    acq_searches++;
+    acq_capture_tick.delete();
+    acq_capture_kind.delete();
+    if (write_tick >= 0) begin
+      if (write_tick - tick_now() < 8) $fatal(1, "search start tick %0d already passed", write_tick);
+      wait_clocks(int'(write_tick - tick_now()));
+    end
+
+    // start, then follow the captures until the engine is idle
+    acq_samples.delete();
+    acq_recording = 1;
+    write_at = tick_now();
+    reg_write(`MW_REG_ACQ_CMD, 32'd1 << `MW_ACQ_CMD_START);
+    forever begin
+      wait_clocks(500);
+      reg_read(`MW_REG_ACQ_STATUS, status);
+      reg_read(`MW_REG_ACQ_CAPT_LO, low);
+      reg_read(`MW_REG_ACQ_CAPT_HI, high);
+      capt = {high[15:0], low};
+      if (first_poll)
+        expect_that(status[`MW_ACQ_ST_BUSY] && !status[`MW_ACQ_ST_DONE],
+                    $sformatf("search %0d: ACQ_STATUS 0x%08h after the start", acq_searches, status));
+      first_poll = 0;
+      if (capt != last_capt) begin
+        acq_capture_tick.push_back(capt);
+        acq_capture_kind.push_back(status[13:12] == `MW_ACQ_DWELL ? "dwell" : "main");
+        last_capt = capt;
+      end
+      if (!status[`MW_ACQ_ST_BUSY]) break;
+    end
+    acq_recording = 0;
+    elapsed = tick_now() - write_at;
+    acq_read_results();
+    reg_read(A_IRQ_STATUS, irq_status);
+    expect_that(irq_status[`MW_IRQ_ACQ_DONE],
+                $sformatf("search %0d: IRQ_STATUS 0x%08h without ACQ_DONE", acq_searches, irq_status));
+    reg_write(A_IRQ_STATUS, 32'd1 << `MW_IRQ_ACQ_DONE);
+    $display("search %0d: start at tick %0d, captures %p %p, ACQ_STATUS 0x%08h, %0d clocks",
+             acq_searches, write_at, acq_capture_kind, acq_capture_tick, acq_result["status"],
+             acq_result["clocks"]);
+    $display("search %0d: peak %0d second %0d cell 0x%08h noise %0d dwell %0d cell 0x%08h",
+             acq_searches, acq_result["peak"], acq_result["second"], acq_result["cell"],
+             acq_result["noise"], acq_result["dwell_peak"], acq_result["dwell_cell"]);
+    $display("search %0d: handover carrier 0x%08h code 0x%08h chip %0d fraction 0x%08h start %0d tx %0d",
+             acq_searches, acq_result["ho_carr"], acq_result["ho_code"], acq_result["ho_chip"],
+             acq_result["ho_frac"], acq_result["ho_start"], acq_result["ho_tx"]);
+
+    // captures: sample ticks after the start, the last one the register's
+    expect_that(acq_capture_tick.size() > 0, $sformatf("search %0d: no capture seen", acq_searches));
+    foreach (acq_capture_tick[index])
+      expect_that(acq_capture_tick[index] % CLOCKS_PER_SAMPLE == 0 &&
+                  acq_capture_tick[index] > write_at && acq_capture_tick[index] < tick_now(),
+                  $sformatf("search %0d: capture at tick %0d", acq_searches,
+                            acq_capture_tick[index]));
+    expect_that(acq_capture_tick.size() == 0 || acq_result["capt"] == acq_capture_tick[$],
+                $sformatf("search %0d: ACQ_CAPT %0d", acq_searches, acq_result["capt"]));
+    expect_that(acq_result["clocks"] > 0 && acq_result["clocks"] <= elapsed,
+                $sformatf("search %0d: ACQ_CLOCKS %0d for %0d clocks seen", acq_searches,
+                          acq_result["clocks"], elapsed));
+
+    // status and every result against the model on the same samples
+    acq_model(acq_searches);
+    expect_that(acq_result["status"][1:0] == 2'b10 && acq_result["status"][3] == 0 &&
+                acq_result["status"][5] == 0 && acq_result["status"][13:12] == `MW_ACQ_IDLE,
+                $sformatf("search %0d: ACQ_STATUS 0x%08h at the end", acq_searches,
+                          acq_result["status"]));
+    keys = '{"status", "peak", "second", "cell", "noise", "dwell_peak", "dwell_cell", "capt"};
+    foreach (keys[index]) acq_compare(acq_searches, keys[index]);
+    if (acq_expect.exists("handover") && acq_expect["handover"] != 0) begin
+      keys = '{"ho_carr", "ho_code", "ho_chip", "ho_frac", "ho_start", "ho_tx"};
+      foreach (keys[index]) acq_compare(acq_searches, keys[index]);
+    end
+  endtask
+
+  // handover words against the truth at the start tick
+  task automatic acq_check_truth();
+    longint start;
+    int chip;
+    int fraction;
+    longint transmit_epoch;
+    int carrier_word;
+    int code_word;
+    real error_chips;
+    longint carrier_error;
+    longint code_error;
+    start = acq_result["ho_start"];
+    chain_init(start, chip, fraction, transmit_epoch, carrier_word, code_word);
+    error_chips = real'(acq_result["ho_chip"]) + real'(acq_result["ho_frac"]) / 4294967296.0 -
+        real'(chip) - real'(unsigned'(fraction)) / 4294967296.0;
+    if (error_chips > 511.5) error_chips -= 1023.0;
+    if (error_chips < -511.5) error_chips += 1023.0;
+    carrier_error = longint'($signed(32'(acq_result["ho_carr"] + acq_carr_aid - carrier_word)));
+    code_error = longint'($signed(32'(acq_result["ho_code"] + acq_code_aid - code_word)));
+    $display("handover against truth at tick %0d: chip %0d.%08h true %0d.%08h, error %.3f chips, carrier %0d code %0d word units",
+             start, acq_result["ho_chip"], acq_result["ho_frac"], chip, fraction, error_chips,
+             carrier_error, code_error);
+    expect_that(acq_result["ho_tx"] == ((start - 80 * acq_result["ho_chip"]) & MASK48),
+                $sformatf("ACQ_HO_TX %0d for start %0d chip %0d", acq_result["ho_tx"], start,
+                          acq_result["ho_chip"]));
+    handover_tick = start;
+    handover_error_ns = (error_chips < 0 ? -error_chips : error_chips) * 1e9 / 1.023e6;
+    expect_that((error_chips < 0 ? -error_chips : error_chips) <= 0.5,
+                $sformatf("handover code phase %.3f chips off truth", error_chips));
+    expect_that((carrier_error < 0 ? -carrier_error : carrier_error) <= 131200,
+                $sformatf("handover carrier word %0d off truth, more than a bin", carrier_error));
+    expect_that((code_error < 0 ? -code_error : code_error) <= 90,
+                $sformatf("handover code word %0d off truth", code_error));
+  endtask
+
+  // host correction of the transmit epoch: the true transmit time of chip 0 of the handover's
+  // code period, from the true transmit time at the start tick
+  task automatic apply_txcorr();
+    real phase;
+    real truth;
+    real epoch;
+    longint true_epoch;
+    longint correction;
+    phase = 80.0 * (real'(acq_result["ho_chip"]) + real'(acq_result["ho_frac"]) / 4294967296.0);
+    truth = real'(acq_result["ho_start"]) - chain_delay(acq_result["ho_start"]);
+    epoch = (truth - phase) / real'(TICKS_PER_MS);
+    true_epoch = longint'($floor(epoch + 0.5)) * TICKS_PER_MS;
+    correction = true_epoch - acq_result["ho_tx"];
+    $display("transmit-epoch correction %0d ticks to epoch %0d (%.2f ticks of code phase error)",
+             correction, true_epoch, truth - phase - real'(true_epoch));
+    expect_that(correction >= -64'sh8000_0000 && correction <= 64'sh7FFF_FFFF,
+                $sformatf("transmit-epoch correction %0d does not fit TXCORR", correction));
+    reg_write(window + W_TXCORR, 32'(correction));
+    reg_write(window + W_CMD, 32'd4);
+  endtask
+
+  task automatic channel_status(output logic [31:0] status);
+    reg_read(window + W_STATUS, status);
+  endtask
+
+  // cold start: search with the aid in force, handover, lock, correction, then steering
+  task automatic cold_start();
+    logic [31:0] value;
+    logic [31:0] status_before;
+    logic [31:0] status_after;
+    logic [31:0] irq_status;
+    longint write_at;
+    longint probe_write;
+    longint probe_span;
+    longint base;
+    longint offset;
+    longint target_start;
+    real target_ticks;
+    real distance;
+    int count_before;
+    int count_now;
+
+    expect_that(chain_param("acq_groups") == `MW_ACQ_GROUPS &&
+                chain_param("acq_bins") == `MW_ACQ_BINS && chain_param("acq_ms") == `MW_ACQ_MS,
+                $sformatf("scenario sizes %0d/%0d/%0d, build %0d/%0d/%0d",
+                          chain_param("acq_groups"), chain_param("acq_bins"),
+                          chain_param("acq_ms"), `MW_ACQ_GROUPS, `MW_ACQ_BINS, `MW_ACQ_MS));
+
+    // a holdover word away from AID_REF puts a nonzero aid in force
+    while (frame_word.size() == 0) wait_clocks(1000);
+    wait_clocks(100);
+    check_frames();
+    reg_read(A_CARR_AID, value);
+    acq_carr_aid = int'(value);
+    reg_read(A_CODE_AID, value);
+    acq_code_aid = int'(value);
+    expect_that(acq_carr_aid != 0 && acq_code_aid != 0,
+                $sformatf("aid %0d/%0d in force for the search", acq_carr_aid, acq_code_aid));
+    acq_configure();
+
+    // a probe search on the disabled channel gives the timing of the handover
+    if (chain_param("acq_probe") != 0) begin
+      channel_status(status_before);
+      acq_search(-1, probe_write);
+      expect_that(acq_result["status"][4], "probe search issued no handover");
+      while (tick_now() < acq_result["ho_start"] + 200) wait_clocks(100);
+      channel_status(status_after);
+      expect_that(!status_after[0] && status_after[7:4] == status_before[7:4] && !status_after[11] && !status_after[8],
+                  $sformatf("disabled channel took the handover: CH_STATUS 0x%08h before 0x%08h",
+                            status_after, status_before));
+      probe_span = acq_result["ho_start"] - probe_write;
+
+      // time the next start so that the start tick finds the code near chip 1,022
+      target_ticks = chain_real("acq_target_chip") * 80.0;
+      base = tick_now() + 5000;
+      distance = target_ticks - code_within(base + probe_span);
+      if (distance < 0) distance += real'(TICKS_PER_MS);
+      target_start = base + longint'(distance);
+      offset = (probe_write - target_start) % CLOCKS_PER_SAMPLE;
+      if (offset < 0) offset += CLOCKS_PER_SAMPLE;
+      target_start += offset;
+      $display("probe: %0d ticks from the start command to the start tick; next start at %0d",
+               probe_span, target_start);
+    end else begin
+      target_start = -1;
+    end
+
+    // the search that hands over
+    reg_write(window + W_CTRL, 32'd1);
+    channel_status(status_before);
+    acq_search(target_start, write_at);
+    expect_that(acq_result["status"][2] && acq_result["status"][4],
+                $sformatf("no detection and handover: ACQ_STATUS 0x%08h", acq_result["status"]));
+    acq_check_truth();
+    if (chain_param("acq_probe") != 0) begin
+      $display("wrap: start tick %0d, predicted %0d, handover chip %0d", acq_result["ho_start"],
+               write_at + probe_span, acq_result["ho_chip"]);
+      expect_that(acq_result["ho_chip"] >= 1020 || acq_result["ho_chip"] <= 2,
+                  $sformatf("handover chip %0d is not near the wrap", acq_result["ho_chip"]));
+    end
+    while (tick_now() < acq_result["ho_start"] + 200) wait_clocks(100);
+    start_cycle = cycle - (tick_now() - acq_result["ho_start"]);
+    channel_status(status_after);
+    reg_read(A_IRQ_STATUS, irq_status);
+    expect_that(status_after[0] && status_after[7:4] == status_before[7:4] + 4'd1 && !status_after[11] && !status_after[8],
+                $sformatf("handover start: CH_STATUS 0x%08h, before 0x%08h", status_after, status_before));
+    expect_that(!irq_status[15] && !irq_status[IRQ_START_ERR],
+                $sformatf("handover start: IRQ_STATUS 0x%08h", irq_status));
+    wait_lock();
+    apply_txcorr();
+
+    // steering from the next edge, then the solution follows the pulses
+    reg_write(A_MODE, 32'(mode));
+    reg_read(A_SOL_COUNT, value);
+    count_before = int'(value);
+    do begin
+      wait_clocks(5000);
+      reg_read(A_SOL_COUNT, value);
+      count_now = int'(value);
+    end while (count_now < count_before + 3);
+    wait_clocks(3000);
+    reg_read(A_DISC_STATUS, value);
+    expect_that(value[0] == 0 && value[4] == 0,
+                $sformatf("DISC_STATUS 0x%08h three epochs after the mode write", value));
+    follow_pulses();
+    first_valid_k = 1 << 30;
+  endtask
+
+  // take over the pulses once the next edge is posted, so every later posting is handled
+  task automatic follow_pulses();
+    int pulse;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] irq_status;
+    longint edge_tick;
+    pulse = pulses;
+    while (pulses == pulse) wait_clocks(100);
+    pulse = pulses;
+    do begin
+      wait_clocks(1000);
+      reg_read(A_EDGE_LO, low);
+      reg_read(A_EDGE_HI, high);
+      edge_tick = {high[15:0], low};
+    end while (edge_tick <= pps_rise_tick);
+    reg_read(A_IRQ_STATUS, irq_status);
+    check_faults(irq_status);
+    reg_write(A_IRQ_STATUS, irq_status);
+    postings = pulse;
+    handle_posting();
+    pulse_tracking = 1;
+    $display("pulses followed from pulse %0d", pulse + 1);
+  endtask
+
   initial begin
     logic [31:0] value;
     logic [31:0] irq_status;
@@ -865,14 +1318,15 @@ module tb_chain;
     ticking = 1;
 
     configure();
-    warm_start();
-    wait_lock();
-
-    // schedule, then the prediction once epoch 0 has been solved without one
-    start_tick = (tick_now() + 2 * TICKS_PER_MS) & MASK48;
-    reg_write(A_START_LO, start_tick[31:0]);
-    reg_write(A_START_HI, 32'(start_tick[47:32]));
-    reg_write(A_CTRL, 32'd1);
+    if (cold) begin
+      pulse_tracking = 0;
+      start_schedule();
+      cold_start();
+    end else begin
+      warm_start();
+      wait_lock();
+      start_schedule();
+    end
 
     forever begin
       while (irq !== 1'b1) begin
@@ -884,10 +1338,17 @@ module tb_chain;
       check_faults(irq_status);
       if (irq_status[IRQ_EPOCH]) begin
         handle_epoch();
-        if (!pred_committed) commit_prediction();
+        if (!pred_committed) begin
+          if (cold) begin
+            commit_k = last_epoch_k + 1;
+            first_valid_k = commit_k;
+            frame_skip = frame_word.size();
+          end
+          commit_prediction();
+        end
       end
       if (irq_status[IRQ_PPS_POSTED]) handle_posting();
-      if (epochs_checked >= valid_epochs && postings >= epochs_checked + 1) break;
+      if (epochs_checked >= valid_epochs && postings >= last_epoch_k + 1) break;
     end
     while (pulses < postings && cycle < watchdog) @(negedge clk);
 
@@ -909,7 +1370,8 @@ module tb_chain;
     end else begin
       expect_that(frames > 0, "no DAC frame in steering mode");
       // the epoch after the last one handled may have sent its word by now
-      expect_that(frames_compared == expected_word.size() && frames <= frames_compared + 1,
+      expect_that(frames_compared == expected_word.size() &&
+                  frames - frame_skip <= frames_compared + 1,
                   $sformatf("%0d DAC frames for %0d valid steering epochs", frames,
                             expected_word.size()));
       expect_that(aid_changes > 0, "the aid never changed");
