@@ -10,3 +10,7 @@ rtl/chk/mw_time_solution_chk.sv
 rtl/chk/mw_timebase_chk.sv
 rtl/chk/mw_track_bank_chk.sv
 rtl/chk/mw_track_channel_chk.sv
+rtl/chk/mw_acq_code_chk.sv
+rtl/chk/mw_acq_search_chk.sv
+rtl/chk/mw_acq_noncoh_chk.sv
+rtl/chk/mw_acq_peak_chk.sv
