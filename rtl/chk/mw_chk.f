@@ -14,3 +14,4 @@ rtl/chk/mw_acq_code_chk.sv
 rtl/chk/mw_acq_search_chk.sv
 rtl/chk/mw_acq_noncoh_chk.sv
 rtl/chk/mw_acq_peak_chk.sv
+rtl/chk/mw_acq_front_chk.sv
