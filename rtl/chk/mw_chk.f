@@ -15,3 +15,5 @@ rtl/chk/mw_acq_search_chk.sv
 rtl/chk/mw_acq_noncoh_chk.sv
 rtl/chk/mw_acq_peak_chk.sv
 rtl/chk/mw_acq_front_chk.sv
+rtl/chk/mw_acq_ctrl_chk.sv
+rtl/chk/mw_acq_chk.sv
