@@ -228,8 +228,9 @@ Phase propagation) and rounded to the nearest half-chip k_c. The dwell makes
 three passes with k0 = (k_c - 64) mod 2,046 at the bins b - 1, b and b + 1 of
 the peak (tags 0, 1 and 2; the bins may be -1 or ``BINS``), so that
 correlators 63, 64 and 65 test the phases k_c - 1, k_c and k_c + 1. Its result
-is the largest of these 3 x 3 cells, V, with its phase and bin (on a tie, the
-lower correlator, then the lower bin). The dwell passes when
+is the largest of these 3 x 3 cells, V, with its phase (k0 + j mod 2,046 for
+correlator j) and bin (b - 1 + tag), on a tie the lower correlator, then the
+lower bin. The dwell passes when
 
     V * N * 256 > cfg_dwell * noise sum
 
@@ -239,8 +240,11 @@ noise sum of the same attempt's main search. That is V above ``cfg_dwell`` /
 
 A failed peak test or a failed dwell starts a new attempt with a new main
 capture, up to ``cfg_attempts`` attempts (0 acts as 1). When the last attempt
-fails, the search ends without a detection and starts nothing. The results of
-the last attempt stay readable.
+fails, the search ends without a detection and starts nothing. Every attempt
+begins by clearing the results of the one before (P, Q, their cell, the noise
+sum and the dwell results), so at the end of a search all results belong to its
+last attempt. The dwell results are zero when that attempt failed its peak
+test.
 
 Phase propagation
 -----------------
@@ -301,25 +305,39 @@ Control
 -------
 
 ``acq_start`` (``ACQ_CMD.START``) in a clock with the engine idle and
-``cfg_ch`` at most 11 starts a search. The configuration inputs (``cfg_ch``,
-``cfg_scale``, ``cfg_attempts``, ``cfg_handover``, ``cfg_if``, ``cfg_dopp``,
-``cfg_ratio``, ``cfg_dwell``) are copied in that clock, so a register write
-during a search applies to the next search. The accepted start clears the
-status bits and every result to zero. A start while the engine is busy, or
+``cfg_ch`` at most 11 starts a search. The engine is idle in the clock of
+``done_evt``, so a start in that clock is accepted. The configuration inputs
+(``cfg_ch``, ``cfg_scale``, ``cfg_attempts``, ``cfg_handover``, ``cfg_if``,
+``cfg_dopp``, ``cfg_ratio``, ``cfg_dwell``) are copied in the clock of the
+start, so a register write during a search applies to the next search. The
+accepted start clears the status bits and every result to zero. A start while the engine is busy, or
 with ``cfg_ch`` above 11, changes nothing but sets the sticky
 ``stat_refused``, which the next accepted start clears.
 
 ``acq_abort`` (``ACQ_CMD.ABORT``) in clock c while busy stops the search: the
 engine is idle from clock c + 1, ``done_evt`` is high in clock c + 1 with
 ``stat_aborted`` set, and no handover is issued after clock c. A code read
-still in flight is completed on the port and discarded. An abort while idle
-does nothing. An abort and a start in one clock (one ``ACQ_CMD`` write) are an
-abort, and the start is not taken.
+still in flight is completed on the port and discarded. An abort while idle,
+also in the clock of ``done_evt``, does nothing. An abort and a start in one
+clock (one ``ACQ_CMD`` write) are an abort, and the start is neither taken nor
+refused.
 
 ``done_evt`` is high for one clock at the end of every search (detection, no
 detection or abort) and sets ``ACQ_DONE``. ``stat_busy`` is high from the
-clock after an accepted start to the clock of ``done_evt``. ``res_clocks``
-counts the clocks from the accepted start to ``done_evt``.
+clock after an accepted start to the clock of ``done_evt``, and ``stat_done``
+is set in the clock of ``done_evt``, so both are high in that clock.
+``stat_detected`` is set in the clock after a passing dwell decision, and
+``stat_handover`` with ``m_ho_valid``, which comes in the clock of
+``done_evt``. ``stat_attempts`` is 1 from the clock after the start and counts
+up in the clock after each failed decision that begins a new attempt.
+``stat_state`` is 1 for the main capture and code read, 2 from the end of the
+main capture to the peak decision, and 3 from the dwell capture to the end of
+the handover. ``res_clocks`` is d - s for a search accepted in clock s and
+ended by ``done_evt`` in clock d. It reads t - s in a clock t between them and
+holds after d.
+
+The handover words on ``m_ho_*`` are not cleared by a start and hold the last
+record.
 
 ``rst_n`` stops a search at once and clears every status bit, result and
 sample counter. The capture RAM is not reset, and no capture word is read in a
@@ -469,4 +487,17 @@ The clock counts below are those of the RTL at the defaults.
    * - main search
      - to be stated with the RTL
    * - dwell
-     - a capture and three passes
+     - the capture request in the clock after the peak decision, the dwell
+       capture, and 25,107 clocks from the clock of its last sample to the dwell
+       decision (three passes and 171 clocks)
+   * - attempt
+     - the main capture, 2,792,979 clocks from the clock of its last sample to
+       the peak decision (336 passes and 147 clocks), and the dwell when the
+       peak test passes. A failed decision requests the next capture in the
+       clock after it.
+   * - whole search
+     - the first capture request in the clock after the accepted start and the
+       attempts back to back. ``done_evt`` comes in the clock after the last
+       decision, or with a handover 29 clocks after the handover sample. One
+       attempt with a handover takes 3,472,840 clocks (42.4 ms) at the nominal
+       cadence, give or take a few clocks with the phase of the samples.
