@@ -175,8 +175,8 @@ Bin maxima
 A 128-entry bank keeps, for each correlator, the largest cell over the bins of
 the group and its bin tag. The first pass of a group writes the entry, and a
 later pass replaces it only with a cell strictly larger, so a tie keeps the
-lower bin. After the last pass of the group the 128 entries are streamed out
-in correlator order.
+lower bin. The last pass of the group streams the 128 updated entries out in
+correlator order, one a clock, as its last millisecond completes the cells.
 
 Noise floor
 ~~~~~~~~~~~
@@ -193,13 +193,20 @@ The bin maxima of the main search reach the peak tracker in phase order, one
 group after the other, as values v[k] for k = 0 to K - 1 (phases at or above
 K are ignored). The tracker finds the peak P = v[p], the largest value, at
 the lowest phase p on a tie, and the second peak Q, the largest v[k] whose
-cyclic distance min(|k - p|, K - |k - p|) from the peak is more than 2. Q is 0
-when no such phase exists. The tracker works on the stream without a second
-pass. It keeps a running maximum over the phases from 2 up to the phase three
-behind the current one, which becomes the second peak when a new peak is
-found. It keeps v[0] and v[1] apart and folds them in at the end if they are
-far from the final peak. Phases K - 2 and K - 1 are far from a peak at 0 or 1
-only as the cyclic distance allows.
+cyclic distance ``min(|k - p|, K - |k - p|)`` from the peak is more than 2. Q is 0
+when no such phase exists.
+
+The tracker works on the stream without a second pass. Over the phases 2 to
+K - 1 it keeps the peak so far and a running maximum over the phases from 2 up
+to the phase three behind the current one, which becomes the second peak when
+a new peak is found. A later value more than two phases past the peak can
+raise the second peak. Because the distance of phases 0 and 1 to a late peak is
+known only at the end, the tracker keeps v[0] and v[1] apart, together with the
+maxima over the phases 3 to K - 3 and 4 to K - 2, which are the second peaks of
+a final peak at 0 and at 1. At the end v[0] wins a tie over v[1], and both win
+a tie over the peak of the phases from 2 up. For a final peak p of 2 or more,
+v[0] joins the second peak when 2 < p < K - 2, and v[1] when 3 < p < K - 1.
+The result is final two clocks after the entry of phase K - 1.
 
 Main search
 ~~~~~~~~~~~
@@ -483,9 +490,17 @@ The clock counts below are those of the RTL at the defaults.
    * - capture
      - 8 S input samples, 327,360 clocks at the nominal cadence
    * - pass
-     - to be stated with the RTL
+     - 128 + S (8,312) from the clock in which a pass is taken to the first
+       clock in which the next pass can be taken. Sample n is summed 129 + n
+       clocks, and millisecond m is dumped 129 + 2,046 (m + 1) clocks, after
+       the clock in which the pass is taken. The cells of a dump are written 5
+       to 132 clocks after it, and the maxima of the last pass of a group are
+       streamed 6 to 133 clocks after its last dump.
    * - main search
-     - to be stated with the RTL
+     - ``GROUPS`` ``BINS`` (128 + S) + 134 (2,792,966) from the clock in which
+       the first pass is taken to the clock in which the peak is final, with
+       every pass taken in the first clock it can be. With fewer than 16
+       groups the last phase is that of correlator 127, which adds 2.
    * - dwell
      - the capture request in the clock after the peak decision, the dwell
        capture, and 25,107 clocks from the clock of its last sample to the dwell
