@@ -614,6 +614,22 @@ def scenario_abort_search(bench):
     bench.take(100)
     bench.finish(search)
     bench.op(OP_IDLE_CHECK, 200)
+    # abort after a passing dwell, before the handover sample: no handover follows
+    cfg = default_cfg(bench)
+    signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 1, cn0=50.0)
+    search = bench.start(cfg)
+    bench.capture(search, "main", signals("main", 0))
+    bench.take(200)
+    if not bench.capture(search, "dwell", signals("dwell", 0)):
+        sys.exit("abort_search: the dwell fails")
+    bench.take(100)
+    bench.op(OP_DWELL_END)
+    bench.op(OP_ABORT)
+    bench.op(OP_DONE)
+    bench.take(300)
+    search.aborted = 1
+    bench.finish(search)
+    bench.op(OP_IDLE_CHECK, 200)
     cfg = default_cfg(bench)
     signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 0, cn0=50.0)
     search = bench.start(cfg)
@@ -721,6 +737,24 @@ def scenario_refused_ch(bench):
         sys.exit("refused_ch: no detection")
 
 
+def scenario_front_scales(bench):
+    """Shifts 1, 5 and 7 and random IF words at a random cadence; a centre Doppler whose outer
+    bins wrap past 2^31."""
+    prologue(bench)
+    bench.set_cadence(0)
+    sizes = bench.sizes
+    for scale, dopp in ((1, 0x7FFF8000), (5, -0x7FFFA000), (7, int(bench.rng.integers(-50, 50)) * 4000)):
+        cfg = default_cfg(bench, scale=scale, ratio=0, dwell=0x0200, attempts=1, handover=1)
+        cfg.dopp = dopp & M32
+        cfg.if_word = (0x40000000 + int(bench.rng.integers(-40000, 40000))) & M32
+        signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)),
+                          int(bench.rng.integers(0, sizes.bins)), cn0=48.0)
+        search = bench.start(cfg)
+        bench.aid()
+        bench.run(search, signals)
+        bench.take(40)
+
+
 def scenario_random_init(bench):
     scenario_basic(bench)
 
@@ -745,7 +779,8 @@ SCENARIOS = dict(basic=(scenario_basic, "small"), cells_signal=(scenario_cells_s
                  abort_search=(scenario_abort_search, "small"),
                  reset_search=(scenario_reset_search, "small"),
                  refused_busy=(scenario_refused_busy, "small"), refused_ch=(scenario_refused_ch, "small"),
-                 random_init=(scenario_random_init, "small"), full=(scenario_full, "full"))
+                 random_init=(scenario_random_init, "small"),
+                 front_scales=(scenario_front_scales, "small"), full=(scenario_full, "full"))
 
 
 def main():

@@ -636,6 +636,16 @@ module tb_acq;
       end
     end
 
+    // busy from the clock after the start to the done_evt clock
+    if (active && !result_pending && cycle >= start_cycle + 2 && !done_evt &&
+        !(aborting && cycle >= abort_cycle + 2)) begin
+      checks++;
+      if (!stat_busy) fail("stat_busy low during a search");
+    end else if (!active) begin
+      checks++;
+      if (stat_busy) fail("stat_busy high with no search");
+    end
+
     if (result_pending && cycle == done_cycle + 1) begin
       check_result();
       result_pending = 0;
