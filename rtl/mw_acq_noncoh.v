@@ -41,8 +41,6 @@ module mw_acq_noncoh #(
   localparam CELL_W = `MW_ACQ_CELL_W;
   localparam NOISE_W = `MW_ACQ_NOISE_W;
   localparam SHIFT = `MW_ACQ_HOLD_SHIFT;
-  localparam NOISE_LO_W = NOISE_W / 2;
-  localparam NOISE_HI_W = NOISE_W - NOISE_LO_W;
   localparam MAX_W = CELL_W + BIN_W;
   localparam [PHASE_W:0] K = (GROUPS == 16) ? `MW_ACQ_PHASES : TAPS * GROUPS;
   localparam [TAP_W-1:0] TAP_LAST = {TAP_W{1'b1}};
@@ -243,28 +241,14 @@ module mw_acq_noncoh #(
       .rd_data(max_rd_data)
   );
 
-  // noise sum, the upper half takes the carry one clock later
-  reg  [NOISE_LO_W-1:0] noise_lo_reg;
-  reg  [NOISE_HI_W-1:0] noise_hi_reg;
-  reg                   noise_carry_reg;
-
-  wire [  NOISE_LO_W:0] noise_lo_sum = {1'b0, noise_lo_reg} + {1'b0, cell5_reg[NOISE_LO_W-1:0]};
+  // noise sum
+  reg [NOISE_W-1:0] noise_reg;
 
   always @(posedge clk) begin
     if (!rst_n || noise_clear) begin
-      noise_lo_reg    <= {NOISE_LO_W{1'b0}};
-      noise_hi_reg    <= {NOISE_HI_W{1'b0}};
-      noise_carry_reg <= 1'b0;
-    end else begin
-      noise_hi_reg <= noise_hi_reg + {{(NOISE_HI_W - 1) {1'b0}}, noise_carry_reg} +
-          {{(NOISE_HI_W - CELL_W + NOISE_LO_W) {1'b0}}, noise_add5_reg ? cell5_reg[CELL_W-1:NOISE_LO_W] :
-                                                          {(CELL_W - NOISE_LO_W) {1'b0}}};
-      if (noise_add5_reg) begin
-        noise_lo_reg    <= noise_lo_sum[NOISE_LO_W-1:0];
-        noise_carry_reg <= noise_lo_sum[NOISE_LO_W];
-      end else begin
-        noise_carry_reg <= 1'b0;
-      end
+      noise_reg <= {NOISE_W{1'b0}};
+    end else if (noise_add5_reg) begin
+      noise_reg <= noise_reg + {{(NOISE_W - CELL_W) {1'b0}}, cell5_reg};
     end
   end
 
@@ -276,11 +260,11 @@ module mw_acq_noncoh #(
   assign m_max_tag   = max_tag5_reg;
   assign m_max_main  = main_reg;
   assign m_max_end   = tap5_reg == TAP_LAST;
-  assign noise_sum   = {noise_hi_reg, noise_lo_reg};
+  assign noise_sum   = noise_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_square = ^{round_a[0], round_b[0], sq_a[2*HOLD_W-1:POWER_W], sq_b[2*HOLD_W-1:POWER_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign busy = run_reg || v1_reg || v2_reg || v3_reg || v4_reg || v5_reg || noise_carry_reg;
+  assign busy = run_reg || v1_reg || v2_reg || v3_reg || v4_reg || v5_reg;
 
 endmodule

@@ -22,19 +22,14 @@ module mw_acq_noncoh_chk (
     input logic [`MW_ACQ_PHASE_W-1:0] k0_reg,
     input logic [ `MW_ACQ_CELL_W-1:0] cell4_reg,
     input logic [ `MW_ACQ_CELL_W-1:0] max_old,
-    input logic [ `MW_ACQ_CELL_W-1:0] max_value5_reg,
-    input logic                       noise_carry_reg
+    input logic [ `MW_ACQ_CELL_W-1:0] max_value5_reg
 );
 
   localparam int Taps = `MW_ACQ_TAPS;
-  localparam int LoW = `MW_ACQ_NOISE_W / 2;
 
-  logic [              7:0] entries_reg;
-  logic [              7:0] stream_reg;
-  logic                     owed_reg;
-  logic [`MW_ACQ_NOISE_W:0] noise_total;
-
-  assign noise_total = {1'b0, noise_sum} + ({{`MW_ACQ_NOISE_W{1'b0}}, noise_carry_reg} << LoW);
+  logic [7:0] entries_reg;
+  logic [7:0] stream_reg;
+  logic       owed_reg;
 
   // cells finished since the last dump, and the maxima stream in progress
   always_ff @(posedge clk) begin
@@ -100,32 +95,31 @@ module mw_acq_noncoh_chk (
   a_noise_grows :
   assert property (@(posedge clk) disable iff (!rst_n || noise_clear) $past(
       rst_n && !noise_clear
-  ) |-> noise_total >= $past(
-      noise_total
+  ) |-> noise_sum >= $past(
+      noise_sum
   ));
 
 endmodule
 
 bind mw_acq_noncoh mw_acq_noncoh_chk u_mw_acq_noncoh_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .abort          (abort),
-    .noise_clear    (noise_clear),
-    .dump_valid     (dump_valid),
-    .m_max_valid    (m_max_valid),
-    .m_max_tap      (m_max_tap),
-    .m_max_phase    (m_max_phase),
-    .m_max_end      (m_max_end),
-    .noise_sum      (noise_sum),
-    .busy           (busy),
-    .run_reg        (run_reg),
-    .v4_reg         (v4_reg),
-    .v5_reg         (v5_reg),
-    .ms_last_reg    (ms_last_reg),
-    .first_reg      (first_reg),
-    .k0_reg         (k0_reg),
-    .cell4_reg      (cell4_reg),
-    .max_old        (max_old),
-    .max_value5_reg (max_value5_reg),
-    .noise_carry_reg(noise_carry_reg)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .abort         (abort),
+    .noise_clear   (noise_clear),
+    .dump_valid    (dump_valid),
+    .m_max_valid   (m_max_valid),
+    .m_max_tap     (m_max_tap),
+    .m_max_phase   (m_max_phase),
+    .m_max_end     (m_max_end),
+    .noise_sum     (noise_sum),
+    .busy          (busy),
+    .run_reg       (run_reg),
+    .v4_reg        (v4_reg),
+    .v5_reg        (v5_reg),
+    .ms_last_reg   (ms_last_reg),
+    .first_reg     (first_reg),
+    .k0_reg        (k0_reg),
+    .cell4_reg     (cell4_reg),
+    .max_old       (max_old),
+    .max_value5_reg(max_value5_reg)
 );
