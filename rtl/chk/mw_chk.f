@@ -18,3 +18,4 @@ rtl/chk/mw_acq_front_chk.sv
 rtl/chk/mw_acq_ctrl_chk.sv
 rtl/chk/mw_acq_chk.sv
 rtl/chk/mw_acq_capture_chk.sv
+rtl/chk/mw_acq_prop_chk.sv
