@@ -14,6 +14,11 @@ Features not built
 - Acquisition (cold start) is not built. Its register region is unmapped, the tracking bank's handover and acquisition code-read ports are tied off, and channels start only from a host init record. The acquisition detection targets, the handover aid subtraction of review finding R1 and the verification dwell of R10 are therefore untested.
 - The handover's initial transmit-epoch tick (second review, S6) belongs to the acquisition chapter, which is not written.
 
+Targets not met
+---------------
+
+- Acquisition at 38 dB-Hz finds 5 of 10 seeded signals, against at least 9, with no detection in 10 noise-only captures (``make acq-figure``). The model gives the same decisions, and on its own runs the correct cell is the largest in only about half the searches, so 4 ms of noncoherent sums over 42,966 cells are short of the target at this C/N0.
+
 Targets not measured
 --------------------
 
