@@ -3,6 +3,15 @@ rtl/mw_ram_1p.v
 rtl/mw_ram_2p.v
 rtl/mw_div_iter.v
 rtl/mw_cn0_table.v
+rtl/mw_acq.v
+rtl/mw_acq_capture.v
+rtl/mw_acq_code.v
+rtl/mw_acq_ctrl.v
+rtl/mw_acq_front.v
+rtl/mw_acq_noncoh.v
+rtl/mw_acq_peak.v
+rtl/mw_acq_prop.v
+rtl/mw_acq_search.v
 rtl/mw_dac_spi.v
 rtl/mw_disc_aid.v
 rtl/mw_disc_limits.v

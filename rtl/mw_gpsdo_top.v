@@ -25,19 +25,6 @@ module mw_gpsdo_top (
     output wire pps
 );
 
-  // acquisition is not built yet, so its handover and code read ports are idle
-  localparam HANDOVER_IDLE = 1'b0;
-  localparam [`MW_CH_W-1:0] HANDOVER_CH = {`MW_CH_W{1'b0}};
-  localparam [`MW_NCO_W-1:0] HANDOVER_WORD = {`MW_NCO_W{1'b0}};
-  localparam [`MW_CHIP_W-1:0] HANDOVER_CHIP = {`MW_CHIP_W{1'b0}};
-  localparam [`MW_TICK_W-1:0] HANDOVER_TICK = {`MW_TICK_W{1'b0}};
-  localparam ACQ_READ_IDLE = 1'b0;
-  localparam [`MW_CODE_AW-1:0] ACQ_READ_ADDR = {`MW_CODE_AW{1'b0}};
-  localparam ACQ_EVENT_IDLE = 1'b0;
-  localparam [31:0] ACQ_RESULT_IDLE = 32'd0;
-  localparam [`MW_TICK_W-1:0] ACQ_TICK_IDLE = {`MW_TICK_W{1'b0}};
-  localparam [`MW_ACQ_NOISE_W-1:0] ACQ_NOISE_IDLE = {`MW_ACQ_NOISE_W{1'b0}};
-
   // samples and time
   wire                            smp_valid;
   wire [                     1:0] smp_data;
@@ -236,6 +223,49 @@ module mw_gpsdo_top (
   wire [             `MW_NCH-1:0] overrun_evt;
   wire [             `MW_NCH-1:0] ho_drop_evt;
 
+  // acquisition
+  wire                            acq_start;
+  wire                            acq_abort;
+  wire [            `MW_CH_W-1:0] cfg_acq_ch;
+  wire [     `MW_ACQ_SCALE_W-1:0] cfg_acq_scale;
+  wire [   `MW_ACQ_ATTEMPT_W-1:0] cfg_acq_attempts;
+  wire                            cfg_acq_handover;
+  wire [           `MW_NCO_W-1:0] cfg_acq_if;
+  wire [           `MW_NCO_W-1:0] cfg_acq_dopp;
+  wire [    `MW_ACQ_THRESH_W-1:0] cfg_acq_ratio;
+  wire [    `MW_ACQ_THRESH_W-1:0] cfg_acq_dwell;
+  wire                            acq_code_rd;
+  wire [         `MW_CODE_AW-1:0] acq_code_addr;
+  wire                            acq_code_rvalid;
+  wire [                    31:0] acq_code_rdata;
+  wire                            ho_valid;
+  wire [            `MW_CH_W-1:0] ho_ch;
+  wire [           `MW_NCO_W-1:0] ho_carr;
+  wire [           `MW_NCO_W-1:0] ho_code;
+  wire [          `MW_CHIP_W-1:0] ho_chip;
+  wire [           `MW_NCO_W-1:0] ho_frac;
+  wire [          `MW_TICK_W-1:0] ho_tx_tick;
+  wire [          `MW_TICK_W-1:0] ho_tick;
+  wire                            acq_done_evt;
+  wire                            acq_stat_busy;
+  wire                            acq_stat_done;
+  wire                            acq_stat_detected;
+  wire                            acq_stat_aborted;
+  wire                            acq_stat_handover;
+  wire                            acq_stat_refused;
+  wire [   `MW_ACQ_ATTEMPT_W-1:0] acq_stat_attempts;
+  wire [     `MW_ACQ_STATE_W-1:0] acq_stat_state;
+  wire [      `MW_ACQ_CELL_W-1:0] acq_res_peak;
+  wire [      `MW_ACQ_CELL_W-1:0] acq_res_second;
+  wire [     `MW_ACQ_PHASE_W-1:0] acq_res_peak_phase;
+  wire [       `MW_ACQ_BIN_W-1:0] acq_res_peak_bin;
+  wire [     `MW_ACQ_NOISE_W-1:0] acq_res_noise;
+  wire [      `MW_ACQ_CELL_W-1:0] acq_res_dwell_peak;
+  wire [     `MW_ACQ_PHASE_W-1:0] acq_res_dwell_phase;
+  wire [      `MW_ACQ_DBIN_W-1:0] acq_res_dwell_bin;
+  wire [          `MW_TICK_W-1:0] acq_res_capt_tick;
+  wire [     `MW_ACQ_COUNT_W-1:0] acq_res_clocks;
+
   mw_timebase u_timebase (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -323,14 +353,14 @@ module mw_gpsdo_top (
       .s_start_frac     (start_frac),
       .s_start_tx_tick  (start_tx_tick),
       .s_start_tick     (start_at_tick),
-      .s_ho_valid       (HANDOVER_IDLE),
-      .s_ho_ch          (HANDOVER_CH),
-      .s_ho_carr        (HANDOVER_WORD),
-      .s_ho_code        (HANDOVER_WORD),
-      .s_ho_chip        (HANDOVER_CHIP),
-      .s_ho_frac        (HANDOVER_WORD),
-      .s_ho_tx_tick     (HANDOVER_TICK),
-      .s_ho_tick        (HANDOVER_TICK),
+      .s_ho_valid       (ho_valid),
+      .s_ho_ch          (ho_ch),
+      .s_ho_carr        (ho_carr),
+      .s_ho_code        (ho_code),
+      .s_ho_chip        (ho_chip),
+      .s_ho_frac        (ho_frac),
+      .s_ho_tx_tick     (ho_tx_tick),
+      .s_ho_tick        (ho_tick),
       .ho_drop_evt      (ho_drop_evt),
       .s_txc_valid      (txc_valid),
       .s_txc_ch         (txc_ch),
@@ -346,12 +376,10 @@ module mw_gpsdo_top (
       .s_code_wdata     (code_wdata),
       .s_code_rvalid    (code_rvalid),
       .s_code_rdata     (code_rdata),
-      .s_acq_rd         (ACQ_READ_IDLE),
-      .s_acq_addr       (ACQ_READ_ADDR),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_acq_rvalid     (),
-      .s_acq_rdata      (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .s_acq_rd         (acq_code_rd),
+      .s_acq_addr       (acq_code_addr),
+      .s_acq_rvalid     (acq_code_rvalid),
+      .s_acq_rdata      (acq_code_rdata),
       .dump_pending     (dump_pending),
       .s_dump_sel       (dump_sel),
       .s_dump_ack       (dump_ack),
@@ -386,6 +414,58 @@ module mw_gpsdo_top (
       .start_err_evt    (start_err_evt),
       .deadline_evt     (deadline_evt),
       .overrun_evt      (overrun_evt)
+  );
+
+  mw_acq u_acq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .smp_valid      (smp_valid),
+      .smp_data       (smp_data),
+      .tick           (tick),
+      .aid_valid      (aid_valid),
+      .carr_aid       (carr_aid),
+      .code_aid       (code_aid),
+      .acq_start      (acq_start),
+      .acq_abort      (acq_abort),
+      .cfg_ch         (cfg_acq_ch),
+      .cfg_scale      (cfg_acq_scale),
+      .cfg_attempts   (cfg_acq_attempts),
+      .cfg_handover   (cfg_acq_handover),
+      .cfg_if         (cfg_acq_if),
+      .cfg_dopp       (cfg_acq_dopp),
+      .cfg_ratio      (cfg_acq_ratio),
+      .cfg_dwell      (cfg_acq_dwell),
+      .m_code_rd      (acq_code_rd),
+      .m_code_addr    (acq_code_addr),
+      .m_code_rvalid  (acq_code_rvalid),
+      .m_code_rdata   (acq_code_rdata),
+      .m_ho_valid     (ho_valid),
+      .m_ho_ch        (ho_ch),
+      .m_ho_carr      (ho_carr),
+      .m_ho_code      (ho_code),
+      .m_ho_chip      (ho_chip),
+      .m_ho_frac      (ho_frac),
+      .m_ho_tx_tick   (ho_tx_tick),
+      .m_ho_tick      (ho_tick),
+      .done_evt       (acq_done_evt),
+      .stat_busy      (acq_stat_busy),
+      .stat_done      (acq_stat_done),
+      .stat_detected  (acq_stat_detected),
+      .stat_aborted   (acq_stat_aborted),
+      .stat_handover  (acq_stat_handover),
+      .stat_refused   (acq_stat_refused),
+      .stat_attempts  (acq_stat_attempts),
+      .stat_state     (acq_stat_state),
+      .res_peak       (acq_res_peak),
+      .res_second     (acq_res_second),
+      .res_peak_phase (acq_res_peak_phase),
+      .res_peak_bin   (acq_res_peak_bin),
+      .res_noise      (acq_res_noise),
+      .res_dwell_peak (acq_res_dwell_peak),
+      .res_dwell_phase(acq_res_dwell_phase),
+      .res_dwell_bin  (acq_res_dwell_bin),
+      .res_capt_tick  (acq_res_capt_tick),
+      .res_clocks     (acq_res_clocks)
   );
 
   mw_loop_engine u_loop_engine (
@@ -682,43 +762,41 @@ module mw_gpsdo_top (
       .deadline_evt       (deadline_evt),
       .overrun_evt        (overrun_evt),
       .ho_drop_evt        (ho_drop_evt),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .acq_start          (),
-      .acq_abort          (),
-      .cfg_acq_ch         (),
-      .cfg_acq_scale      (),
-      .cfg_acq_attempts   (),
-      .cfg_acq_handover   (),
-      .cfg_acq_if         (),
-      .cfg_acq_dopp       (),
-      .cfg_acq_ratio      (),
-      .cfg_acq_dwell      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .acq_done_evt       (ACQ_EVENT_IDLE),
-      .acq_stat_busy      (ACQ_EVENT_IDLE),
-      .acq_stat_done      (ACQ_EVENT_IDLE),
-      .acq_stat_detected  (ACQ_EVENT_IDLE),
-      .acq_stat_aborted   (ACQ_EVENT_IDLE),
-      .acq_stat_handover  (ACQ_EVENT_IDLE),
-      .acq_stat_refused   (ACQ_EVENT_IDLE),
-      .acq_stat_attempts  (ACQ_RESULT_IDLE[`MW_ACQ_ATTEMPT_W-1:0]),
-      .acq_stat_state     (ACQ_RESULT_IDLE[`MW_ACQ_STATE_W-1:0]),
-      .acq_res_peak       (ACQ_RESULT_IDLE[`MW_ACQ_CELL_W-1:0]),
-      .acq_res_second     (ACQ_RESULT_IDLE[`MW_ACQ_CELL_W-1:0]),
-      .acq_res_peak_phase (ACQ_RESULT_IDLE[`MW_ACQ_PHASE_W-1:0]),
-      .acq_res_peak_bin   (ACQ_RESULT_IDLE[`MW_ACQ_BIN_W-1:0]),
-      .acq_res_noise      (ACQ_NOISE_IDLE),
-      .acq_res_dwell_peak (ACQ_RESULT_IDLE[`MW_ACQ_CELL_W-1:0]),
-      .acq_res_dwell_phase(ACQ_RESULT_IDLE[`MW_ACQ_PHASE_W-1:0]),
-      .acq_res_dwell_bin  (ACQ_RESULT_IDLE[`MW_ACQ_DBIN_W-1:0]),
-      .acq_res_capt_tick  (ACQ_TICK_IDLE),
-      .acq_res_clocks     (ACQ_RESULT_IDLE),
-      .acq_ho_carr        (HANDOVER_WORD),
-      .acq_ho_code        (HANDOVER_WORD),
-      .acq_ho_chip        (HANDOVER_CHIP),
-      .acq_ho_frac        (HANDOVER_WORD),
-      .acq_ho_tx_tick     (HANDOVER_TICK),
-      .acq_ho_tick        (HANDOVER_TICK)
+      .acq_start          (acq_start),
+      .acq_abort          (acq_abort),
+      .cfg_acq_ch         (cfg_acq_ch),
+      .cfg_acq_scale      (cfg_acq_scale),
+      .cfg_acq_attempts   (cfg_acq_attempts),
+      .cfg_acq_handover   (cfg_acq_handover),
+      .cfg_acq_if         (cfg_acq_if),
+      .cfg_acq_dopp       (cfg_acq_dopp),
+      .cfg_acq_ratio      (cfg_acq_ratio),
+      .cfg_acq_dwell      (cfg_acq_dwell),
+      .acq_done_evt       (acq_done_evt),
+      .acq_stat_busy      (acq_stat_busy),
+      .acq_stat_done      (acq_stat_done),
+      .acq_stat_detected  (acq_stat_detected),
+      .acq_stat_aborted   (acq_stat_aborted),
+      .acq_stat_handover  (acq_stat_handover),
+      .acq_stat_refused   (acq_stat_refused),
+      .acq_stat_attempts  (acq_stat_attempts),
+      .acq_stat_state     (acq_stat_state),
+      .acq_res_peak       (acq_res_peak),
+      .acq_res_second     (acq_res_second),
+      .acq_res_peak_phase (acq_res_peak_phase),
+      .acq_res_peak_bin   (acq_res_peak_bin),
+      .acq_res_noise      (acq_res_noise),
+      .acq_res_dwell_peak (acq_res_dwell_peak),
+      .acq_res_dwell_phase(acq_res_dwell_phase),
+      .acq_res_dwell_bin  (acq_res_dwell_bin),
+      .acq_res_capt_tick  (acq_res_capt_tick),
+      .acq_res_clocks     (acq_res_clocks),
+      .acq_ho_carr        (ho_carr),
+      .acq_ho_code        (ho_code),
+      .acq_ho_chip        (ho_chip),
+      .acq_ho_frac        (ho_frac),
+      .acq_ho_tx_tick     (ho_tx_tick),
+      .acq_ho_tick        (ho_tick)
   );
 
 endmodule
