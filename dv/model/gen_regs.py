@@ -200,6 +200,17 @@ def errors(script, rng):
     script.read(acq_cmd)
     script.write(acq_cmd, 0)
 
+    # an acquisition start for a channel above 11 is refused, and an abort while idle does nothing
+    acq_cfg = model.address_of("ACQ_CFG")
+    acq_status = model.address_of("ACQ_STATUS")
+    script.read(acq_status)
+    script.write(acq_cfg, (model.values[acq_cfg] & ~regs.ACQ_CFG_CH_MASK) | rng.randint(regs.NCH, 15))
+    script.write(acq_cmd, regs.ACQ_CMD_START)
+    script.read(acq_status)
+    script.write(acq_cmd, regs.ACQ_CMD_ABORT)
+    script.read(acq_status)
+    script.read(acq_cfg)
+
     # out-of-range period, with an in-range value in place
     period = model.address_of("PERIOD")
     script.write(period, rng.randint(regs.PERIOD_MIN, regs.PERIOD_MAX))
