@@ -57,6 +57,8 @@ Units
      - sample framing and cadence check, 48-bit tick counter, epoch schedule, active timing registers, PPS target
    * - ``mw_pps``
      - edge on the nearest tick, correction in ps, posting, pin
+   * - ``mw_acq``
+     - capture of 4 ms of decimated samples, 128-correlator search over 2,046 half-chip phases and 21 Doppler bins, peak test, verification dwell, handover to a channel
    * - ``mw_track_bank``, ``mw_track_channel``
      - twelve channels with carrier and code NCOs, E/P/L correlators and 1 ms dumps, code RAM and its arbiter, epoch latch
    * - ``mw_loop_engine``
@@ -70,7 +72,7 @@ Units
    * - ``mw_dump_fifo``
      - record FIFO to the host
    * - ``mw_regs``
-     - APB3 registers, per-channel windows, code RAM window, interrupts
+     - APB3 registers, acquisition registers, per-channel windows, code RAM window, interrupts
    * - ``mw_ram_1p``, ``mw_ram_2p``
      - RAM wrappers; arrays over 4,096 bits map to IHP SG13G2 SRAM macros
 

@@ -36,12 +36,12 @@ on the nearest tick with a posted picosecond correction.
 - PPS with periods from 10 ms to 1 s, cable delay and user offset in signed
   picoseconds, time steps, and the correction posted at least 1 ms before the
   edge.
+- Cold-start acquisition: 4 ms captured at 2.046 Msps, 2,046 half-chip phases
+  over 21 Doppler bins of 500 Hz with 128 parallel correlators and 4 ms
+  noncoherent sums, a peak-to-second-peak test, a verification dwell and a
+  handover with the code phase propagated across the search.
 - APB3 register interface with a level interrupt. The C register header is
   `sw/mw_regs.h`.
-
-Not built yet: the acquisition engine. Its register region is reserved and
-the tracking bank's handover and code-read ports are tied off, so channels
-are started warm by the host.
 
 ## Layout
 
