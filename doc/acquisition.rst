@@ -113,8 +113,11 @@ local 1,023-bit code register, one request outstanding at a time. The read
 overlaps the first capture. Chip c (0 to 1,022) is bit c mod 32 of word c /
 32. A half-chip index h (0 to 2,047) stands for chip floor(h / 2) mod 1,023,
 and its replica value is +1 for a chip bit of 0 and -1 for a chip bit of 1.
-The code is read once a search, so a code write during a search reaches the
-next search only.
+The code is read once a search. A code write to a word that the load has
+not read yet reaches this search, a write to a word already read reaches the
+next search only, and for a word read in the clock of the write the order is
+free, as for a channel. The code should therefore be written before the
+start.
 
 Search
 ------

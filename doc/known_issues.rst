@@ -1,18 +1,12 @@
 Known issues
 ============
 
-Tests that fail, targets not met and features not yet built are listed here, one line each with its reason.
+Tests that fail, targets not met and open findings are listed here, one line each with its reason.
 
 Failing tests
 -------------
 
 - ``cold_wrap``: after the handover at chip 1,022 (carrier 37 Hz off the signal) the channel declares phase lock 99 ms after its start and loses it 31 ms later, so no epoch becomes valid. The same start at chip 500 loses lock the same way, so the code wrap is not the cause.
-
-Features not built
-------------------
-
-- Acquisition (cold start) is not built. Its register region is unmapped, the tracking bank's handover and acquisition code-read ports are tied off, and channels start only from a host init record. The acquisition detection targets, the handover aid subtraction of review finding R1 and the verification dwell of R10 are therefore untested.
-- The handover's initial transmit-epoch tick (second review, S6) belongs to the acquisition chapter, which is not written.
 
 Targets not met
 ---------------
@@ -59,7 +53,6 @@ Other weaknesses
 - ``mw_time_solution.v`` and ``mw_discipline.v`` are about 640 lines, a little over the house guide of 600.
 - The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample, and an epoch strobe on such a sample marks every channel's latch invalid. The interface specification says such a sample is still used.
 - A forward time step within 48 clocks of a start record can delay the start until the channel's code words arrive. A transmit-epoch correction applies at a code epoch only if it was pending two clocks before that sample.
-- ``ho_drop_evt`` is one bit for all channels, so the per-channel handover-dropped status bit cannot be set from it. It matters only once acquisition is built.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. Its effect on the noise targets is known only once the noise runs are made.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
 - Not exercised in simulation: saturation of ``FIFO_DROPS`` at 2^32 - 1, the 2^48 wrap of T, a W1C write in the clock of its own event at the top level, a host code write and a channel fetch of the same word in one clock, and the worst-case solve of about 1,940 clocks.
@@ -67,4 +60,3 @@ Other weaknesses
 - The ``pps_one_pulse`` proof holds the pulse width constant.
 - The mutant table carries four waivers against the limit of two. All four are flipped reset values of registers that are loaded before they are read (m003, m006) or recomputed in every clock with no channel running in the first clock after reset (m026, m027). No equivalence proof has been made for them.
 - The design-rule check (``make elab``) passes but warns that 4-bit channel indexes into 12-entry arrays in the loop engine and the time solution could read past the end. The indexes never exceed 11 in operation, but nothing in the RTL bounds them.
-- A channel's handover-dropped status bit never sets, and ``ACQ_DONE`` is never set, until acquisition is built.
