@@ -327,7 +327,9 @@ with ``cfg_ch`` above 11, changes nothing but sets the sticky
 ``acq_abort`` (``ACQ_CMD.ABORT``) in clock c while busy stops the search: the
 engine is idle from clock c + 1, ``done_evt`` is high in clock c + 1 with
 ``stat_aborted`` set, and no handover is issued after clock c. A code read
-still in flight is completed on the port and discarded. An abort while idle,
+still in flight is completed on the port and discarded, and the first request
+of a following search waits until that reply has come back, so a discarded
+reply is never taken as code. An abort while idle,
 also in the clock of ``done_evt``, does nothing. An abort and a start in one
 clock (one ``ACQ_CMD`` write) are an abort, and the start is neither taken nor
 refused.
