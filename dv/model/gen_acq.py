@@ -396,8 +396,11 @@ def wrap_scenario(bench, primary, secondary, neighbour):
     k = bench.sizes.phases
     signals = planted(bench, cfg, primary, 0, cn0=53.0, second=[(secondary, 50.0)])
     search = bench.start(cfg)
-    outcomes = bench.run(search, signals)
+    # a gap of one code period keeps the dwell centre on the peak phase, near the wrap
+    outcomes = bench.run(search, signals, gap=signal.SAMPLES_PER_MS)
     expect(outcomes, [("peak", True), ("dwell", True)], "wrap")
+    if search.dwell_centre["centre"] != primary:
+        sys.exit(f"wrap: dwell centre {search.dwell_centre['centre']}, wanted {primary}")
     peak = search.peaks[0]
     values = [e["value"] for e in search.maxima if e["main"] and e["phase"] < k]
     if peak["phase"] != primary:
@@ -407,12 +410,16 @@ def wrap_scenario(bench, primary, secondary, neighbour):
         sys.exit(f"wrap: second peak {peak['second']} is not phase {neighbour} ({values[neighbour]})")
     if values[secondary % k] <= values[neighbour]:
         sys.exit("wrap: the excluded phase is not larger than the second peak")
+    return search
 
 
 def scenario_wrap_low(bench):
-    # peak at 1; phase K-1 at distance 2 is excluded, K-2 at distance 3 is the second peak
+    # peak at 1; phase K-1 at distance 2 is excluded, K-2 at distance 3 is the second peak; the
+    # dwell phase k0 + 64 is 2047 and reported as 1
     k = bench.sizes.phases
-    wrap_scenario(bench, 1, k - 1, k - 2)
+    search = wrap_scenario(bench, 1, k - 1, k - 2)
+    if search.dwell_centre["k0"] + 64 < acq.HALF_CHIPS or search.result["dwell_phase"] != 1:
+        sys.exit("wrap_low: the dwell phase does not wrap")
 
 
 def scenario_wrap_high(bench):
