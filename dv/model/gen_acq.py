@@ -20,8 +20,11 @@ M48 = acq.M48
 
 # plan operations
 OP_CFG, OP_SEND, OP_CADENCE, OP_START, OP_CAPTURE, OP_DWELL_END, OP_DONE = 1, 2, 3, 4, 5, 6, 7
-OP_ABORT, OP_WAIT, OP_WAIT_DUMPS, OP_RESET, OP_IDLE_CHECK, OP_START_ABORT, OP_WAIT_WORDS = (
+OP_ABORT, OP_WAIT, OP_WAIT_DUMPS, OP_RESET, OP_IDLE_CHECK, OP_START_ABORT, OP_AT_DONE = (
     8, 9, 10, 11, 12, 13, 14)
+
+# commands in the clock of done_evt
+AT_START, AT_ABORT = 1, 2
 
 # expected records
 REC_CAPTURE, REC_WORD, REC_DUMP, REC_MAX, REC_PEAK, REC_HANDOVER, REC_RESULT = 1, 2, 3, 4, 5, 6, 7
@@ -171,7 +174,7 @@ class Bench:
         self.captures += 1
         return outcome
 
-    def run(self, search, signals, gap=600, dwell_gap=300, after=400, aid_plan=None):
+    def run(self, search, signals, gap=600, dwell_gap=300, after=400, aid_plan=None, at_done=None):
         """Plan a search to its end. signals(kind, attempt) gives the trajectories of a capture."""
         outcomes = []
         while not search.done:
@@ -189,8 +192,15 @@ class Bench:
                 self.op(OP_DWELL_END)
                 index = self.n
                 search.handover(index, self.tick_of(index))
-                self.take(after, signals("gap", attempt - 1))
-        self.op(OP_DONE)
+                if at_done is None:
+                    self.take(after, signals("gap", attempt - 1))
+                else:
+                    # a command in the clock of done_evt; after a start no sample may follow
+                    self.take(1, signals("gap", attempt - 1))
+                    self.op(OP_AT_DONE, at_done[0], at_done[1])
+                    if not at_done[0] & AT_START:
+                        self.take(after, signals("gap", attempt - 1))
+        self.op(OP_DONE, search.id)
         self.finish(search)
         self.outcomes.append(outcomes)
         return outcomes
@@ -370,6 +380,24 @@ def scenario_retry(bench):
     expect(outcomes, [("peak", True), ("dwell", False), ("peak", True), ("dwell", True)], "retry")
 
 
+def scenario_fail_mixed(bench):
+    """A dwell that fails, then a main search that fails its peak test: the dwell results of the
+    first attempt are cleared by the second."""
+    prologue(bench)
+    bench.set_cadence(1)
+    cfg = default_cfg(bench, attempts=2, dwell=0x0600, ratio=0x0180)
+    planted_signals = planted(bench, cfg, int(bench.rng.integers(0, bench.sizes.phases)),
+                              int(bench.rng.integers(0, bench.sizes.bins)), cn0=50.0, dwell=False)
+
+    def signals(kind, attempt):
+        return planted_signals(kind, attempt) if attempt == 0 else []
+    search = bench.start(cfg)
+    outcomes = bench.run(search, signals)
+    expect(outcomes, [("peak", True), ("dwell", False), ("peak", False)], "fail_mixed")
+    if search.result["dwell_peak"] != 0:
+        sys.exit("fail_mixed: dwell results not cleared")
+
+
 def scenario_edge_bins(bench):
     """Peaks in bin 0 and in bin BINS - 1, so the dwells use bins -1 and BINS."""
     prologue(bench)
@@ -465,7 +493,7 @@ def ratio_scenario(bench, offset):
         bench.take_samples(designed(bench, cfg.ch, phases, base, follow))
         if search.done:
             break
-    bench.op(OP_DONE)
+    bench.op(OP_DONE, search.id)
     bench.finish(search)
     peak = search.peaks[0]
     if peak["value"] != peak["second"] or peak["phase"] != phases[0]:
@@ -539,7 +567,7 @@ def scenario_handover(bench):
     bench.op(OP_DWELL_END)
     record = search.handover(handover, bench.tick_of(handover))
     bench.take(400, [traj])
-    bench.op(OP_DONE)
+    bench.op(OP_DONE, search.id)
     bench.finish(search)
     if (record["ph"] >> 32) < acq.CHIPS or record["chip"] > 3:
         sys.exit(f"handover: chip {record['chip']} of {record['ph'] >> 32} does not wrap")
@@ -573,7 +601,7 @@ def scenario_abort_capture(bench):
     search.result["capt_tick"] = capture["tick"]
     search.attempts = 1
     search.aborted = 1
-    bench.op(OP_DONE)
+    bench.op(OP_DONE, search.id)
     bench.finish(search)
     # an abort while idle does nothing
     bench.op(OP_ABORT)
@@ -601,7 +629,7 @@ def scenario_abort_search(bench):
     search.peaks = []
     search.aborted = 1
     search.detected = 0
-    bench.op(OP_DONE)
+    bench.op(OP_DONE, search.id)
     bench.take(100)
     bench.finish(search)
     # abort in the dwell, with a start in the same clock: an abort, and the start is not taken
@@ -614,10 +642,9 @@ def scenario_abort_search(bench):
     bench.op(OP_WAIT_DUMPS, sizes.groups * sizes.bins * sizes.ms + 1)
     bench.op(OP_START_ABORT)
     search.result.update(dwell_peak=0, dwell_phase=0, dwell_bin=0)
-    search.check &= ~CHECK_REFUSED
     search.aborted = 1
     search.detected = 0
-    bench.op(OP_DONE)
+    bench.op(OP_DONE, search.id)
     bench.take(100)
     bench.finish(search)
     bench.op(OP_IDLE_CHECK, 200)
@@ -632,7 +659,7 @@ def scenario_abort_search(bench):
     bench.take(100)
     bench.op(OP_DWELL_END)
     bench.op(OP_ABORT)
-    bench.op(OP_DONE)
+    bench.op(OP_DONE, search.id)
     bench.take(300)
     search.aborted = 1
     bench.finish(search)
@@ -695,7 +722,7 @@ def scenario_refused_busy(bench):
     bench.op(OP_DWELL_END)
     search.handover(bench.n, bench.tick_of(bench.n))
     bench.take(300)
-    bench.op(OP_DONE)
+    bench.op(OP_DONE, search.id)
     bench.finish(search)
     outcomes.append(("dwell", search.detected == 1))
     expect(outcomes, [("peak", True), ("dwell", True)], "refused_busy")
@@ -738,7 +765,7 @@ def scenario_refused_ch(bench):
             bench.op(OP_DWELL_END)
             search.handover(bench.n, bench.tick_of(bench.n))
             bench.take(300)
-    bench.op(OP_DONE)
+    bench.op(OP_DONE, search.id)
     bench.finish(search)
     if search.detected != 1:
         sys.exit("refused_ch: no detection")
@@ -762,6 +789,45 @@ def scenario_front_scales(bench):
         bench.take(40)
 
 
+def scenario_done_meet(bench):
+    """Commands in the clock of done_evt: an abort does nothing, a start is taken, and a start
+    with an abort is neither taken nor refused."""
+    prologue(bench)
+    bench.set_cadence(1)
+    sizes = bench.sizes
+
+    def launch(cfg):
+        return planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)),
+                       int(bench.rng.integers(0, sizes.bins)), cn0=50.0)
+    cfg = default_cfg(bench)
+    signals = launch(cfg)
+    search = bench.start(cfg)
+    bench.aid()
+    expect(bench.run(search, signals, at_done=(AT_ABORT, 0)), [("peak", True), ("dwell", True)],
+           "done_meet")
+    bench.op(OP_IDLE_CHECK, 100)
+
+    cfg = default_cfg(bench)
+    signals = launch(cfg)
+    search = bench.start(cfg)
+    following_cfg = default_cfg(bench)
+    following = bench.new_search(following_cfg)
+    bench.aid(index=bench.n + 8 * sizes.samples + 700)
+    outcomes = bench.run(search, signals, at_done=(AT_START, following.id), aid_plan=None)
+    expect(outcomes, [("peak", True), ("dwell", True)], "done_meet")
+    # the configuration of the following search is in place before its start clock
+    at = max(i for i, step in enumerate(bench.plan) if step[0] == OP_AT_DONE)
+    saved = bench.plan
+    bench.plan = []
+    bench.set_cfg(following_cfg)
+    bench.plan = saved[:at - 2] + bench.plan + saved[at - 2:]
+    bench.aid()
+    signals = launch(following_cfg)
+    expect(bench.run(following, signals, at_done=(AT_START | AT_ABORT, 0)),
+           [("peak", True), ("dwell", True)], "done_meet")
+    bench.op(OP_IDLE_CHECK, 100)
+
+
 def scenario_random_init(bench):
     scenario_basic(bench)
 
@@ -778,7 +844,7 @@ def scenario_full(bench):
 
 SCENARIOS = dict(basic=(scenario_basic, "small"), cells_signal=(scenario_cells_signal, "small"),
                  cells_noise=(scenario_cells_noise, "small"), fail_peak=(scenario_fail_peak, "small"),
-                 fail_all=(scenario_fail_all, "small"), retry=(scenario_retry, "small"),
+                 fail_all=(scenario_fail_all, "small"), fail_mixed=(scenario_fail_mixed, "small"), retry=(scenario_retry, "small"),
                  edge_bins=(scenario_edge_bins, "bins"), wrap_low=(scenario_wrap_low, "wide"),
                  wrap_high=(scenario_wrap_high, "wide"), ratio_equal=(scenario_ratio_equal, "small"),
                  ratio_over=(scenario_ratio_over, "small"), handover=(scenario_handover, "medium"),
@@ -787,7 +853,8 @@ SCENARIOS = dict(basic=(scenario_basic, "small"), cells_signal=(scenario_cells_s
                  reset_search=(scenario_reset_search, "small"),
                  refused_busy=(scenario_refused_busy, "small"), refused_ch=(scenario_refused_ch, "small"),
                  random_init=(scenario_random_init, "small"),
-                 front_scales=(scenario_front_scales, "small"), full=(scenario_full, "full"))
+                 front_scales=(scenario_front_scales, "small"),
+                 done_meet=(scenario_done_meet, "small"), full=(scenario_full, "full"))
 
 
 def main():

@@ -259,6 +259,8 @@ class Search:
     def main(self, start, codes, tick, aids):
         assert self.next == "main"
         self.attempts += 1
+        self.result.update(peak=0, second=0, peak_phase=0, peak_bin=0, noise=0, dwell_peak=0,
+                           dwell_phase=0, dwell_bin=0)
         capture = self._capture(start, codes, tick, aids)
         self.main_capture = capture
         sizes = self.sizes

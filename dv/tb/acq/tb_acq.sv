@@ -38,6 +38,7 @@ module tb_acq;
   localparam OP_RESET = 11;
   localparam OP_IDLE_CHECK = 12;
   localparam OP_START_ABORT = 13;
+  localparam OP_AT_DONE = 14;
 
   localparam REC_CAPTURE = 1;
   localparam REC_WORD = 2;
@@ -172,6 +173,11 @@ module tb_acq;
   wire [31:0] cap_start_count = dut.u_capture.cap_start_count;
   wire search_rd = dut.u_search.ram_rd;
   wire [9:0] search_addr = dut.u_search.ram_addr;
+  wire pass_valid = dut.u_search.s_pass_valid;
+  wire pass_ready = dut.u_search.s_pass_ready;
+  wire [10:0] pass_k0 = dut.u_search.s_pass_k0;
+  wire pass_first = dut.u_search.s_pass_first;
+  wire pass_main = dut.u_search.s_pass_main;
   wire dump_valid = dut.u_search.dump_valid;
   wire [TAPS*2*ACC_W-1:0] dump_sums = dut.u_search.dump_sums;
   wire dump_ms_first = dut.u_search.dump_ms_first;
@@ -266,6 +272,7 @@ module tb_acq;
   logic [63:0] exp_word[MAX_CAPTURES*1024];
 
   int res_known[MAX_SEARCHES];
+  int checked[MAX_SEARCHES];
   logic [63:0] res_e[MAX_SEARCHES][16];
 
   // bookkeeping
@@ -364,7 +371,10 @@ module tb_acq;
     $fclose(fd);
 
     for (int c = 0; c < MAX_CAPTURES; c++) cap_known[c] = 0;
-    for (int s = 0; s < MAX_SEARCHES; s++) res_known[s] = 0;
+    for (int s = 0; s < MAX_SEARCHES; s++) begin
+      res_known[s] = 0;
+      checked[s] = 0;
+    end
     fd = $fopen({out_dir, "/expected.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/expected.txt", out_dir);
     while (!$feof(
@@ -494,6 +504,18 @@ module tb_acq;
   int reset_check_at = -1;
   int searches_begun = 0;
   ho_t last_ho;
+  int last_ho_valid = 0;
+  longint post_check_at = -1;
+  logic [255:0] post_status;
+  logic post_refused;
+  logic [31:0] post_clocks;
+  int deferred_sid = 0;
+  longint deferred_cycle = 0;
+  longint ho_sample_clock = 0;
+  int ho_armed = 0;
+  longint pass_taken[$];
+  longint main_first_pass = 0;
+  int dump_ms = 0;
   int sampled_now = 0;
 
   // code port responder
@@ -536,6 +558,25 @@ module tb_acq;
     };
   endfunction
 
+  function automatic logic [255:0] status_rest();
+    return {
+      stat_done,
+      stat_detected,
+      stat_aborted,
+      stat_handover,
+      stat_attempts,
+      res_peak,
+      res_second,
+      res_peak_phase,
+      res_peak_bin,
+      res_noise,
+      res_dwell_peak,
+      res_dwell_phase,
+      res_dwell_bin,
+      res_capt_tick
+    };
+  endfunction
+
   task automatic flush_search(input int which);
     while (exp_dump.size() > 0 && exp_dump[0].sid == which) begin
       void'(exp_dump.pop_front());
@@ -566,9 +607,8 @@ module tb_acq;
     if (!res_known[sid]) $fatal(1, "search %0d ended, but the model ends it by a reset", sid);
     for (int k = 0; k < 16; k++) e[k] = res_e[sid][k];
     mask = int'(e[1]);
-    check64("stat_busy after done", stat_busy, 0);
-    check64("stat_done", stat_done, 1);
-    check64("stat_state after done", stat_state, 0);
+    check64("stat_busy in the done_evt clock", stat_busy, 1);
+    check64("stat_done in the done_evt clock", stat_done, 1);
     check64("stat_detected", stat_detected, e[11]);
     check64("stat_handover", stat_handover, e[12]);
     check64("stat_aborted", stat_aborted, e[13]);
@@ -587,8 +627,7 @@ module tb_acq;
       check64("res_dwell_bin", res_dwell_bin, e[9]);
     end
     check64("res_capt_tick", res_capt_tick, e[10]);
-    check64("res_clocks", res_clocks, done_cycle - 1 - start_cycle);
-    check64("done_evt lasts one clock", done_evt, 0);
+    check64("res_clocks", res_clocks, done_cycle - start_cycle);
     check64("handover records", handovers_seen, e[12]);
     if (e[12] != 0 && handovers_seen == 1)
       check_wide("m_ho_* hold until the next record", {
@@ -602,6 +641,7 @@ module tb_acq;
       check_consumed(sid);
     end
     results_checked++;
+    checked[sid] = 1;
   endtask
 
   task automatic monitor();
@@ -624,8 +664,14 @@ module tb_acq;
                  res_peak, res_second, res_peak_phase, res_peak_bin, res_noise}, 0);
       check_wide("results cleared by start (dwell peak phase bin, capture tick)", {
                  res_dwell_peak, res_dwell_phase, res_dwell_bin, res_capt_tick}, 0);
-      // the clock count may run from the start on
-      check64("res_clocks cleared by start", res_clocks > 1, 0);
+      check64("res_clocks one clock after the start", res_clocks, 1);
+      if (last_ho_valid)
+        check_wide("m_ho_* hold across a start", {
+                   m_ho_ch, m_ho_carr, m_ho_code, m_ho_chip, m_ho_frac, m_ho_tx_tick, m_ho_tick}, {
+                   last_ho.ch, last_ho.carr, last_ho.code, last_ho.chip, last_ho.frac,
+                   last_ho.tx_tick, last_ho.start_tick});
+      checks++;
+      if (!cap_req) fail("no capture request in the clock after the start");
     end
     if (refused_check_at == cycle + 1 && refused_idle) snapshot = status_word();
     if (refused_check_at == cycle) begin
@@ -646,25 +692,17 @@ module tb_acq;
       if (stat_busy) fail("stat_busy high with no search");
     end
 
-    if (result_pending && cycle == done_cycle + 1) begin
-      check_result();
-      result_pending = 0;
-      active = 0;
+    // the clock after done_evt, unless a start came in the done_evt clock
+    if (post_check_at == cycle && !(active && start_cycle == done_cycle)) begin
+      check64("stat_busy after done", stat_busy, 0);
+      check64("stat_state after done", stat_state, 0);
+      check64("done_evt lasts one clock", done_evt, 0);
+      check_wide("status and results hold after done", status_rest(), post_status);
+      check64("stat_refused holds after done", stat_refused, post_refused);
+      check64("res_clocks holds after done", res_clocks, post_clocks);
     end
 
-    // done
-    if (done_evt) begin
-      if (!active || result_pending) fail("done_evt with no search running");
-      else begin
-        done_seen++;
-        done_cycle = cycle;
-        result_pending = 1;
-        if (aborting) begin
-          check64("done_evt in the clock after the abort", cycle, abort_cycle + 2);
-        end else check64("stat_busy in the done_evt clock", stat_busy, 1);
-      end
-    end
-    if (aborting && cycle == abort_cycle + 2 && !done_evt) fail("no done_evt after the abort");
+    if (aborting && active && cycle == abort_cycle + 2 && !done_evt) fail("no done_evt after the abort");
 
     // code port
     if (m_code_rd && (!active || (aborting && cycle > abort_cycle + 1)) && code_state == 0)
@@ -717,6 +755,14 @@ module tb_acq;
         int bad;
         e = exp_dump.pop_front();
         dumps_seen++;
+        if (dump_ms_first) dump_ms = 0;
+        else dump_ms++;
+        if (pass_taken.size() == 0) fail("dump of no pass");
+        else begin
+          check64("dump clock after its pass is taken", cycle - 1 - pass_taken[0],
+                  129 + 2046 * (dump_ms + 1));
+          if (dump_ms_last) void'(pass_taken.pop_front());
+        end
         check64($sformatf("dump %0d attributes (k0 tag first last main msf msl)", dumps_seen), {
                 dump_k0, dump_tag, dump_first, dump_last, dump_main, dump_ms_first, dump_ms_last}, {
                 e.k0, e.tag, e.first, e.last, e.main, e.ms_first, e.ms_last});
@@ -757,6 +803,8 @@ module tb_acq;
       else begin
         peak_t e;
         e = exp_peak.pop_front();
+        check64("clocks from the first pass to the final peak", cycle - 1 - main_first_pass,
+                GROUPS * BINS * (TAPS + SAMPLES) + 134 + (GROUPS < 16 ? 2 : 0));
         check64("peak P", peak_value, e.value);
         check64("peak phase", peak_phase, e.phase);
         check64("peak bin", peak_bin, e.bin);
@@ -773,6 +821,7 @@ module tb_acq;
         ho_t e;
         e = exp_ho.pop_front();
         last_ho = e;
+        last_ho_valid = 1;
         handovers_seen++;
         check64("m_ho_ch", m_ho_ch, e.ch);
         check64("m_ho_carr", m_ho_carr, e.carr);
@@ -782,6 +831,35 @@ module tb_acq;
         check64("m_ho_tx_tick", m_ho_tx_tick, e.tx_tick);
         check64("m_ho_tick", m_ho_tick, e.start_tick);
       end
+    end
+
+    // done, after the handover of its clock
+    if (done_evt) begin
+      if (!active) fail("done_evt with no search running");
+      else begin
+        done_cycle = cycle - 1;
+        if (aborting) check64("done_evt in the clock after the abort", done_cycle, abort_cycle + 1);
+        else if (res_e[sid][12] != 0)
+          check64("done_evt clocks after the handover sample", done_cycle - ho_sample_clock, 29);
+        check_result();
+        post_check_at = cycle + 1;
+        post_status = status_rest();
+        post_refused = stat_refused;
+        post_clocks = res_clocks;
+        active = 0;
+        if (deferred_sid != 0) begin
+          begin_search(deferred_sid, deferred_cycle);
+          deferred_sid = 0;
+        end
+      end
+    end
+    if (deferred_sid != 0 && cycle > deferred_cycle)
+      $fatal(1, "done_evt did not come in the clock of the start planned for it");
+
+    // passes, and the dumps at their stated clocks
+    if (pass_valid && pass_ready && active) begin
+      pass_taken.push_back(cycle - 1);
+      if (pass_main && pass_first && pass_k0 == 0) main_first_pass = cycle - 1;
     end
 
     // capture requests
@@ -845,6 +923,10 @@ module tb_acq;
     end
     smp_valid <= 1;
     smp_data <= samples[next_n];
+    if (ho_armed) begin
+      ho_sample_clock = cycle;
+      ho_armed = 0;
+    end
     tick <= tick_of(next_n);
     sampled_now = 1;
     if (aid_ptr < aid_count && aid_index[aid_ptr] == next_n) begin
@@ -865,12 +947,13 @@ module tb_acq;
     step_cycle = cycle;
   endtask
 
-  task automatic begin_search(input int which);
+  task automatic begin_search(input int which, input longint at);
     active = 1;
     sid = which;
     search_ch = cfg_ch;
-    start_cycle = cycle;
-    clear_check_at = cycle + 2;
+    start_cycle = at;
+    clear_check_at = at + 2;
+    pass_taken.delete();
     aborting = 0;
     dumps_seen = 0;
     handovers_seen = 0;
@@ -925,7 +1008,7 @@ module tb_acq;
         acq_start <= 1;
         if (a[0] != 0) begin
           if (active) $fatal(1, "plan starts a search while one runs");
-          begin_search(int'(a[1]));
+          begin_search(int'(a[1]), cycle);
         end else begin
           refused_check_at = cycle + 2;
           refused_idle = !active;
@@ -955,11 +1038,27 @@ module tb_acq;
           step_state = 1;
           wait_left = SETTLE;
         end else if (step_state == 1) begin
-          if (wait_left == 0) next_step();
-          else wait_left--;
+          if (wait_left == 0) begin
+            ho_armed = 1;
+            next_step();
+          end else wait_left--;
         end
       end
-      OP_DONE: if (!active && results_checked == searches_begun) next_step();
+      OP_DONE: if (a[0] < MAX_SEARCHES && checked[a[0]]) next_step();
+      OP_AT_DONE: begin
+        // a command in the clock of done_evt, 29 clocks after the handover sample
+        if (cycle == ho_sample_clock + 29) begin
+          if (a[0] & 1) begin
+            acq_start <= 1;
+            if (a[1] != 0) begin
+              deferred_sid = int'(a[1]);
+              deferred_cycle = cycle;
+            end
+          end
+          if (a[0] & 2) acq_abort <= 1;
+          next_step();
+        end else if (cycle > ho_sample_clock + 29) $fatal(1, "plan misses the done_evt clock");
+      end
       OP_ABORT: begin
         acq_abort <= 1;
         if (active) begin
@@ -996,7 +1095,9 @@ module tb_acq;
           end
           active = 0;
           aborting = 0;
-          result_pending = 0;
+          last_ho_valid = 0;
+          deferred_sid = 0;
+          post_check_at = -1;
           capreq_pending = 0;
         end
         if (reset_left > 0) begin
@@ -1007,7 +1108,7 @@ module tb_acq;
           reset_check_at = cycle + 1;
           if (a[1] != 0) begin
             acq_start <= 1;
-            begin_search(int'(a[1]));
+            begin_search(int'(a[1]), cycle);
           end
           next_step();
         end
