@@ -15,10 +15,12 @@ rtl/mw_acq_prop.v
 rtl/mw_acq_ctrl.v
 rtl/mw_acq.v
 rtl/chk/mw_acq_front_chk.sv
+rtl/chk/mw_acq_capture_chk.sv
 rtl/chk/mw_acq_code_chk.sv
 rtl/chk/mw_acq_search_chk.sv
 rtl/chk/mw_acq_noncoh_chk.sv
 rtl/chk/mw_acq_peak_chk.sv
+rtl/chk/mw_acq_prop_chk.sv
 rtl/chk/mw_acq_ctrl_chk.sv
 rtl/chk/mw_acq_chk.sv
 dv/tb/acq/tb_acq.sv
