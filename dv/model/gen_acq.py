@@ -670,6 +670,34 @@ def scenario_abort_search(bench):
     expect(bench.run(search, signals), [("peak", True), ("dwell", True)], "abort_search")
 
 
+def scenario_abort_load(bench):
+    """An abort while a code read is in flight, and a start in the done_evt clock for another
+    channel: the discarded reply is never taken as code."""
+    prologue(bench)
+    bench.set_cadence(1)
+    sizes = bench.sizes
+    cfg = default_cfg(bench, ch=3)
+    search = bench.start(cfg, garbage=False)
+    bench.op(OP_CAPTURE)
+    capture = dict(start=bench.n, tick=0, carr_aid=0, code_aid=0, words=[], attempt=1)
+    search.captures.append(capture)
+    search.capture_ids.append((bench.captures, capture, False))
+    bench.captures += 1
+    search.attempts = 1
+    search.aborted = 1
+    following_cfg = default_cfg(bench, ch=8)
+    following = bench.new_search(following_cfg)
+    bench.set_cfg(following_cfg)
+    bench.op(OP_WAIT, 30)
+    bench.op(OP_ABORT)
+    bench.op(OP_START, 1, following.id)
+    bench.finish(search)
+    bench.garbage_cfg()
+    bench.aid()
+    signals = planted(bench, following_cfg, int(bench.rng.integers(0, sizes.phases)), 1, cn0=50.0)
+    expect(bench.run(following, signals), [("peak", True), ("dwell", True)], "abort_load")
+
+
 def scenario_reset_search(bench):
     prologue(bench)
     bench.set_cadence(1)
@@ -854,7 +882,7 @@ SCENARIOS = dict(basic=(scenario_basic, "small"), cells_signal=(scenario_cells_s
                  refused_busy=(scenario_refused_busy, "small"), refused_ch=(scenario_refused_ch, "small"),
                  random_init=(scenario_random_init, "small"),
                  front_scales=(scenario_front_scales, "small"),
-                 done_meet=(scenario_done_meet, "small"), full=(scenario_full, "full"))
+                 done_meet=(scenario_done_meet, "small"), abort_load=(scenario_abort_load, "small"), full=(scenario_full, "full"))
 
 
 def main():

@@ -275,6 +275,10 @@ module tb_acq;
   int checked[MAX_SEARCHES];
   logic [63:0] res_e[MAX_SEARCHES][16];
 
+  // +code_slow: every code reply takes 15 clocks, and an abort must meet a read in flight
+  bit code_slow = 0;
+  int code_state = 0;
+
   // bookkeeping
   longint cycle = 0;
   int checks = 0;
@@ -470,6 +474,7 @@ module tb_acq;
       endcase
     end
     $fclose(fd);
+    code_slow = $test$plusargs("code_slow");
     $display("loaded %0d samples, %0d plan steps, %0d dumps, %0d maxima, %0d peaks, %0d handovers",
              sample_count, plan_count, exp_dump.size(), exp_max.size(), exp_peak.size(),
              exp_ho.size());
@@ -519,7 +524,6 @@ module tb_acq;
   int sampled_now = 0;
 
   // code port responder
-  int code_state = 0;
   int code_delay = 0;
   logic [`MW_CODE_AW-1:0] code_addr;
 
@@ -880,7 +884,7 @@ module tb_acq;
       0:
       if (m_code_rd) begin
         code_addr = m_code_addr;
-        code_delay = $urandom_range(14, 0);
+        code_delay = code_slow ? 14 : $urandom_range(14, 0);
         checks++;
         if (m_code_addr < 32 * search_ch || m_code_addr >= 32 * search_ch + 32)
           fail($sformatf("code read of address %0d for channel %0d", m_code_addr, search_ch));
@@ -1006,7 +1010,11 @@ module tb_acq;
       end
       OP_START: begin
         acq_start <= 1;
-        if (a[0] != 0) begin
+        if (a[0] != 0 && active && aborting && cycle == abort_cycle + 1) begin
+          // a start in the done_evt clock of an abort is taken once that search is checked
+          deferred_sid = int'(a[1]);
+          deferred_cycle = cycle;
+        end else if (a[0] != 0) begin
           if (active) $fatal(1, "plan starts a search while one runs");
           begin_search(int'(a[1]), cycle);
         end else begin
@@ -1061,6 +1069,7 @@ module tb_acq;
       end
       OP_ABORT: begin
         acq_abort <= 1;
+        if (code_slow && active && code_state == 0) $fatal(1, "stimulus: no code read in flight at the abort");
         if (active) begin
           aborting = 1;
           abort_cycle = cycle;
