@@ -154,11 +154,12 @@ module mw_acq_ctrl #(
   localparam [ST_W-1:0] ST_HO_PROP = 4'd11;
 
   // decision steps
-  localparam [STEP_W-1:0] STEP_PRODUCT = 3'd0;
-  localparam [STEP_W-1:0] STEP_SUM_LOW = 3'd1;
-  localparam [STEP_W-1:0] STEP_SUM_HIGH = 3'd2;
-  localparam [STEP_W-1:0] STEP_COMPARE = 3'd3;
-  localparam [STEP_W-1:0] STEP_DECIDE = 3'd4;
+  localparam [STEP_W-1:0] STEP_PRODUCT_LOW = 3'd0;
+  localparam [STEP_W-1:0] STEP_PRODUCT_HIGH = 3'd1;
+  localparam [STEP_W-1:0] STEP_SUM_LOW = 3'd2;
+  localparam [STEP_W-1:0] STEP_SUM_HIGH = 3'd3;
+  localparam [STEP_W-1:0] STEP_COMPARE = 3'd4;
+  localparam [STEP_W-1:0] STEP_DECIDE = 3'd5;
 
   // handover steps
   localparam [STEP_W-1:0] STEP_HO_LOW = 3'd0;
@@ -233,7 +234,7 @@ module mw_acq_ctrl #(
   reg [CMP_W-1:0] lhs_reg;
   reg [CMP_W-1:0] rhs_reg;
   reg [40:0] part_low_reg;
-  reg [39:0] part_high_reg;
+  reg [40:0] product_reg;
   reg [17:0] mid_reg;
   reg high_gt_reg;
   reg high_eq_reg;
@@ -339,7 +340,7 @@ module mw_acq_ctrl #(
         ST_COLLECT: begin
           if (main_collected) begin
             state_reg <= ST_PEAK_TEST;
-            step_reg  <= STEP_PRODUCT;
+            step_reg  <= STEP_PRODUCT_LOW;
           end
         end
         ST_PEAK_TEST, ST_DWELL_TEST: begin
@@ -374,7 +375,7 @@ module mw_acq_ctrl #(
         ST_DWELL_COLLECT: begin
           if (dwell_collected) begin
             state_reg <= ST_DWELL_TEST;
-            step_reg  <= STEP_PRODUCT;
+            step_reg  <= STEP_PRODUCT_LOW;
           end
         end
         ST_HO_SAMPLE: begin
@@ -555,7 +556,7 @@ module mw_acq_ctrl #(
         dwell_raw_reg   <= m_max_phase;
         dwell_tag_reg   <= m_max_tag;
       end
-      if (state_reg == ST_DWELL_TEST && step_reg == STEP_PRODUCT) begin
+      if (state_reg == ST_DWELL_TEST && step_reg == STEP_PRODUCT_LOW) begin
         dwell_peak_reg  <= dwell_value_reg;
         dwell_phase_reg <= dwell_phase;
         dwell_bin_reg   <= dwell_bin;
@@ -566,10 +567,31 @@ module mw_acq_ctrl #(
   // peak test P 256 >= ratio Q, dwell test V N 256 > dwell noise
   wire dwell_test = state_reg == ST_DWELL_TEST;
   wire testing = state_reg == ST_PEAK_TEST || dwell_test;
-  wire [40:0] ratio_product = ratio_reg * second_reg;
-  wire [40:0] cells_product = dwell_value_reg * CELLS;
-  wire [39:0] noise_low_product = dwell_reg * noise_reg[23:0];
-  wire [39:0] noise_high_product = dwell_reg * noise_reg[47:24];
+
+  // one multiplier for ratio Q, the halves of dwell noise and V N
+  reg [THR_W-1:0] factor;
+  reg [CELL_W-1:0] operand;
+  wire [40:0] product = factor * operand;
+
+  always @(*) begin
+    factor  = ratio_reg;
+    operand = {CELL_W{1'b0}};
+    if (!dwell_test) begin
+      if (step_reg == STEP_PRODUCT_LOW) begin
+        operand = second_reg;
+      end
+    end else if (step_reg == STEP_PRODUCT_LOW) begin
+      factor  = dwell_reg;
+      operand = {1'b0, noise_reg[23:0]};
+    end else if (step_reg == STEP_PRODUCT_HIGH) begin
+      factor  = dwell_reg;
+      operand = {1'b0, noise_reg[47:24]};
+    end else begin
+      factor  = CELLS;
+      operand = dwell_value_reg;
+    end
+  end
+
   wire [31:0] bin_offset = {{(32 - BIN_W) {1'b0}}, peak_bin_reg} * BIN_STEP;
 
   always @(posedge clk) begin
@@ -577,7 +599,7 @@ module mw_acq_ctrl #(
       lhs_reg        <= {CMP_W{1'b0}};
       rhs_reg        <= {CMP_W{1'b0}};
       part_low_reg   <= 41'd0;
-      part_high_reg  <= 40'd0;
+      product_reg    <= 41'd0;
       mid_reg        <= 18'd0;
       high_gt_reg    <= 1'b0;
       high_eq_reg    <= 1'b0;
@@ -588,27 +610,29 @@ module mw_acq_ctrl #(
       dopp_low_reg   <= 32'd0;
     end else if (testing) begin
       case (step_reg)
-        STEP_PRODUCT: begin
-          if (dwell_test) begin
-            lhs_reg       <= {{(CMP_W - 49) {1'b0}}, cells_product, 8'd0};
-            part_low_reg  <= {1'b0, noise_low_product};
-            part_high_reg <= noise_high_product;
-          end else begin
+        STEP_PRODUCT_LOW: begin
+          product_reg <= product;
+          if (!dwell_test) begin
             lhs_reg        <= {{(CMP_W - CELL_W - 8) {1'b0}}, peak_reg, 8'd0};
-            part_low_reg   <= ratio_product;
-            part_high_reg  <= 40'd0;
             bin_offset_reg <= bin_offset;
           end
         end
-        STEP_SUM_LOW: begin
-          mid_reg       <= {2'b00, part_high_reg[15:0]} + {1'b0, part_low_reg[40:24]};
+        STEP_PRODUCT_HIGH: begin
+          part_low_reg  <= product_reg;
+          product_reg   <= product;
           dopp_peak_reg <= dwell_test ? dopp_peak_reg : dopp_base_reg + bin_offset_reg;
+        end
+        STEP_SUM_LOW: begin
+          mid_reg      <= {2'b00, product_reg[15:0]} + {1'b0, part_low_reg[40:24]};
+          dopp_low_reg <= dwell_test ? dopp_low_reg : dopp_peak_reg - BIN_STEP;
+          if (dwell_test) begin
+            lhs_reg <= {{(CMP_W - 49) {1'b0}}, product, 8'd0};
+          end
         end
         STEP_SUM_HIGH: begin
           rhs_reg <= {
-            part_high_reg[39:16] + {22'd0, mid_reg[17:16]}, mid_reg[15:0], part_low_reg[23:0]
+            product_reg[39:16] + {22'd0, mid_reg[17:16]}, mid_reg[15:0], part_low_reg[23:0]
           };
-          dopp_low_reg <= dwell_test ? dopp_low_reg : dopp_peak_reg - BIN_STEP;
         end
         STEP_COMPARE: begin
           high_gt_reg <= lhs_reg[63:32] > rhs_reg[63:32];
