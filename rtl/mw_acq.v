@@ -65,7 +65,8 @@ module mw_acq #(
     output wire [               31:0] res_clocks
 );
 
-  localparam K = (GROUPS == 16) ? `MW_ACQ_PHASES : `MW_ACQ_TAPS * GROUPS;
+  localparam integer PHASES = (GROUPS == 16) ? `MW_ACQ_PHASES : `MW_ACQ_TAPS * GROUPS;
+  localparam [`MW_ACQ_PHASE_W:0] K = PHASES[`MW_ACQ_PHASE_W:0];
   localparam ACC_BUS_W = `MW_ACQ_TAPS * 2 * `MW_ACQ_ACC_W;
 
   // control
