@@ -508,11 +508,11 @@ The clock counts below are those of the RTL at the defaults.
        groups the last phase is that of correlator 127, which adds 2.
    * - dwell
      - the capture request in the clock after the peak decision, the dwell
-       capture, and 25,107 clocks from the clock of its last sample to the dwell
-       decision (three passes and 171 clocks)
+       capture, and 25,108 clocks from the clock of its last sample to the dwell
+       decision (three passes and 172 clocks)
    * - attempt
-     - the main capture, 2,792,979 clocks from the clock of its last sample to
-       the peak decision (336 passes and 147 clocks), and the dwell when the
+     - the main capture, 2,792,980 clocks from the clock of its last sample to
+       the peak decision (336 passes and 148 clocks), and the dwell when the
        peak test passes. A failed decision requests the next capture in the
        clock after it.
    * - whole search
