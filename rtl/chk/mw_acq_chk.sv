@@ -29,7 +29,12 @@ module mw_acq_chk #(
     input logic [`MW_CODE_AW-1:0] m_code_addr,
     input logic                   m_code_rvalid,
     input logic                   m_ho_valid,
-    input logic                   stat_handover
+    input logic                   stat_handover,
+
+    input logic                 prop_done,
+    input logic [`MW_NCO_W-1:0] prop_code_dopp,
+    input logic [`MW_NCO_W-1:0] prop_code_word,
+    input logic [`MW_NCO_W-1:0] cap_code_aid
 );
 
   localparam int Words = (`MW_ACQ_MS_SAMPLES * MS + `MW_ACQ_DECIM - 1) / `MW_ACQ_DECIM;
@@ -84,6 +89,9 @@ module mw_acq_chk #(
   // handover
   a_ho_status :
   assert property (@(posedge clk) disable iff (!rst_n) m_ho_valid |-> stat_handover);
+  a_ho_code_word :
+  assert property (@(posedge clk) disable iff (!rst_n) prop_done |->
+      prop_code_word == `MW_ACQ_CODE_NOMINAL + prop_code_dopp - cap_code_aid);
 
 endmodule
 
@@ -113,5 +121,9 @@ bind mw_acq mw_acq_chk #(
     .m_code_addr    (m_code_addr),
     .m_code_rvalid  (m_code_rvalid),
     .m_ho_valid     (m_ho_valid),
-    .stat_handover  (stat_handover)
+    .stat_handover  (stat_handover),
+    .prop_done      (prop_done),
+    .prop_code_dopp (prop_code_dopp),
+    .prop_code_word (prop_code_word),
+    .cap_code_aid   (cap_code_aid)
 );
