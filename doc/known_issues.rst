@@ -61,5 +61,4 @@ Other weaknesses
 - Under Verilator ``chain_long`` takes about 34 minutes, and ``timing_steps_1s`` and the other chain tests run close to the runner's 600 s limit on a loaded machine.
 - The ``pps_one_pulse`` proof holds the pulse width constant.
 - The mutant table carries four waivers against the limit of two. All four are flipped reset values of registers that are loaded before they are read (m003, m006) or recomputed in every clock with no channel running in the first clock after reset (m026, m027). No equivalence proof has been made for them.
-- The design-rule check (``make elab``) passes but warns that 4-bit channel indexes into 12-entry arrays in the loop engine and the time solution could read past the end. The indexes never exceed 11 in operation, but nothing in the RTL bounds them.
 - A channel's handover-dropped status bit never sets, and ``ACQ_DONE`` is never set, until acquisition is built.

@@ -123,17 +123,20 @@ module mw_loop_engine #(
   reg     [     `MW_CN0_W-1:0] cn0_mem       [0:NCH-1];
 
   // round-robin choice from the search start
+  // the pending flags are read padded to 2^CH_W entries, so a start past the last channel reads 0
+  reg     [     (1<<CH_W)-1:0] pending_slots;
   reg     [          CH_W-1:0] pick;
   reg                          pick_found;
   integer                      offset;
   integer                      candidate;
   always @(*) begin
+    pending_slots = {{((1 << CH_W) - NCH) {1'b0}}, dump_pending};
     pick = {CH_W{1'b0}};
     pick_found = 1'b0;
     for (offset = NCH - 1; offset >= 0; offset = offset - 1) begin
       candidate = offset + {{(32 - CH_W) {1'b0}}, next_reg};
       if (candidate >= NCH) candidate = candidate - NCH;
-      if (dump_pending[candidate]) begin
+      if (pending_slots[candidate[CH_W-1:0]]) begin
         pick = candidate[CH_W-1:0];
         pick_found = 1'b1;
       end

@@ -156,7 +156,7 @@ module mw_sol_median (
           end
           below_reg     <= below;
           cand_reg      <= res_this;
-          cand_elig_reg <= elig[ch_reg] && (st_reg == ST_RANK);
+          cand_elig_reg <= (ch_reg < NCH) && elig[ch_reg] && (st_reg == ST_RANK);
           if (st_reg == ST_RANK_LAST) begin
             st_reg <= ST_ADD;
           end else if (ch_reg == LAST_CH) begin
@@ -183,7 +183,7 @@ module mw_sol_median (
 
         // rejection test of each eligible channel
         ST_REJ: begin
-          if (elig[ch_reg]) begin
+          if ((ch_reg < NCH) && elig[ch_reg]) begin
             st_reg <= ST_REJ_SUB;
           end else if (ch_reg == LAST_CH) begin
             st_reg <= ST_DONE;

@@ -122,12 +122,11 @@ module mw_sol_pred (
   endgenerate
 
   // active set of the channel being solved
-  wire sel_in_range = (sel_ch < `MW_NCH);
-  assign sel_valid = sel_in_range && act_valid_reg[sel_ch];
-  assign sel_gen   = sel_in_range ? act_gen_reg[sel_ch] : {`MW_GEN_W{1'b0}};
-  assign sel_c0    = sel_in_range ? act_c0_reg[sel_ch] : {`MW_PRED_C0_W{1'b0}};
-  assign sel_c1    = sel_in_range ? act_c1_reg[sel_ch] : {`MW_PRED_C1_W{1'b0}};
-  assign sel_c2    = sel_in_range ? act_c2_reg[sel_ch] : {`MW_PRED_C2_W{1'b0}};
-  assign sel_tref  = sel_in_range ? act_tref_reg[sel_ch] : {`MW_TICK_W{1'b0}};
+  assign sel_valid = (sel_ch < `MW_NCH) && act_valid_reg[sel_ch];
+  assign sel_gen   = (sel_ch < `MW_NCH) ? act_gen_reg[sel_ch] : {`MW_GEN_W{1'b0}};
+  assign sel_c0    = (sel_ch < `MW_NCH) ? act_c0_reg[sel_ch] : {`MW_PRED_C0_W{1'b0}};
+  assign sel_c1    = (sel_ch < `MW_NCH) ? act_c1_reg[sel_ch] : {`MW_PRED_C1_W{1'b0}};
+  assign sel_c2    = (sel_ch < `MW_NCH) ? act_c2_reg[sel_ch] : {`MW_PRED_C2_W{1'b0}};
+  assign sel_tref  = (sel_ch < `MW_NCH) ? act_tref_reg[sel_ch] : {`MW_TICK_W{1'b0}};
 
 endmodule

@@ -48,20 +48,7 @@ module mw_sol_store (
   genvar channel;
   generate
     for (channel = 0; channel < NCH; channel = channel + 1) begin : g_fix
-      // the carry out falls outside the word
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire carry;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      mw_sol_add #(
-          .WIDTH(`MW_STEP_W)
-      ) u_add (
-          .a   (res_reg[channel][63:32]),
-          .b   (win),
-          .cin (1'b0),
-          .sum (res_fix[channel]),
-          .cout(carry)
-      );
+      assign res_fix[channel] = res_reg[channel][63:32] + win;
     end
   endgenerate
 
@@ -118,9 +105,9 @@ module mw_sol_store (
     end
   end
 
-  assign res_this    = res_reg[ch];
-  assign prev_this   = prev_res_reg[ch];
-  assign weight_this = weight_reg[ch];
+  assign res_this    = (ch < NCH) ? res_reg[ch] : {`MW_BIAS_W{1'b0}};
+  assign prev_this   = (ch < NCH) ? prev_res_reg[ch] : {`MW_BIAS_W{1'b0}};
+  assign weight_this = (ch < NCH) ? weight_reg[ch] : {`MW_WEIGHT_W{1'b0}};
   assign rd_data     = (rd_ch < NCH) ? res_reg[rd_ch] : {`MW_BIAS_W{1'b0}};
 
 endmodule

@@ -107,7 +107,7 @@ module mw_sol_wmean (
         end
 
         ST_CH: begin
-          if (mask[ch_reg]) begin
+          if ((ch_reg < NCH) && mask[ch_reg]) begin
             st_reg <= ST_VAL;
           end else if (ch_reg == LAST_CH) begin
             st_reg <= ST_MEAN;

@@ -242,9 +242,27 @@ module mw_time_solution (
   endfunction
 
   // measurement flags of the channel being read
-  wire [`MW_GEN_W-1:0] cur_gen = ch_gen[ch_reg*`MW_GEN_W+:`MW_GEN_W];
-  wire [`MW_WEIGHT_W-1:0] cur_weight = ch_weight[ch_reg*`MW_WEIGHT_W+:`MW_WEIGHT_W];
-  wire cur_measured = ch_enable[ch_reg] && ch_lock[ch_reg] && m_meas_valid &&
+  reg [`MW_GEN_W-1:0] cur_gen;
+  reg [`MW_WEIGHT_W-1:0] cur_weight;
+  reg cur_enable;
+  reg cur_lock;
+  integer read_index;
+  always @(*) begin
+    cur_gen = {`MW_GEN_W{1'b0}};
+    cur_weight = {`MW_WEIGHT_W{1'b0}};
+    cur_enable = 1'b0;
+    cur_lock = 1'b0;
+    for (read_index = 0; read_index < NCH; read_index = read_index + 1) begin
+      if (ch_reg == read_index[`MW_CH_W-1:0]) begin
+        cur_gen = ch_gen[read_index*`MW_GEN_W+:`MW_GEN_W];
+        cur_weight = ch_weight[read_index*`MW_WEIGHT_W+:`MW_WEIGHT_W];
+        cur_enable = ch_enable[read_index];
+        cur_lock = ch_lock[read_index];
+      end
+    end
+  end
+
+  wire cur_measured = cur_enable && cur_lock && m_meas_valid &&
       (m_meas_gen == cur_gen) && sel_valid && (sel_gen == m_meas_gen);
   wire cur_eligible = cur_measured && (cur_weight != {`MW_WEIGHT_W{1'b0}}) &&
       (!solve_single_reg || (solve_single_ch_reg == ch_reg));
