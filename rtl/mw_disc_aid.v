@@ -25,8 +25,8 @@ module mw_disc_aid (
   localparam ST_IDLE = 4'd0;
   localparam ST_DIFF = 4'd1;
   localparam ST_MUL = 4'd2;
-  localparam ST_ROUND_LO = 4'd3;
-  localparam ST_ROUND_HI = 4'd4;
+  localparam ST_ROUND = 4'd3;
+  localparam ST_CLAMP = 4'd4;
   localparam ST_ABS = 4'd5;
   localparam ST_START = 4'd6;
   localparam ST_DIV = 4'd7;
@@ -37,10 +37,8 @@ module mw_disc_aid (
   reg  [   `MW_GAIN_W-1:0] gain_reg;
   reg  [    `MW_DAC_W-1:0] word_reg;
   reg  [      `MW_DAC_W:0] diff_reg;
-  reg  [       PROD_W-1:0] prod_sum_reg;
-  reg  [       PROD_W-1:0] prod_carry_reg;
-  reg                      carry_reg;
-  reg  [             15:0] frac_reg;
+  reg  [       PROD_W-1:0] product_reg;
+  reg  [      ROUND_W-1:0] rounded_reg;
   reg  [    `MW_NCO_W-1:0] carr_next_reg;
   reg  [    `MW_NCO_W-1:0] mag_reg;
   reg  [    `MW_NCO_W-1:0] code_next_reg;
@@ -75,66 +73,37 @@ module mw_disc_aid (
       .rem  (div_rem)
   );
 
-  // product in carry-save form with the rounding half added: one half, less one for a negative
-  // product, whose sign comes from the operands
-  wire prod_neg = (gain_reg[31] ^ diff_reg[`MW_DAC_W]) && (gain_reg != {`MW_GAIN_W{1'b0}}) &&
-      (diff_reg != {(`MW_DAC_W + 1) {1'b0}});
-  wire [PROD_W-1:0] prod_sum;
-  wire [PROD_W-1:0] prod_carry;
-
-  mw_sol_csmul #(
-      .A_W(`MW_GAIN_W),
-      .B_W(`MW_DAC_W + 1)
-  ) u_mul (
-      .a     (gain_reg),
-      .b     (diff_reg),
-      .addend({{(PROD_W - 16) {1'b0}}, (prod_neg ? 16'h7fff : 16'h8000)}),
-      .sum   (prod_sum),
-      .carry (prod_carry)
-  );
-
-  // rounded product in two limbs; the low half of the rounded sum drops below the result
+  // product, then rounded by adding one half, less one for a negative product
+  wire [PROD_W-1:0] product = $signed(gain_reg) * $signed(diff_reg);
+  wire [PROD_W-1:0] round_half = {
+    {(PROD_W - 16) {1'b0}}, (product_reg[PROD_W-1] ? 16'h7fff : 16'h8000)
+  };
+  // the low 16 bits of the rounded sum drop below the result
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] round_lo;
+  wire [PROD_W-1:0] round_sum = product_reg + round_half;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        round_lo_carry;
 
-  mw_sol_add #(
-      .WIDTH(32)
-  ) u_round_lo (
-      .a   (prod_sum_reg[31:0]),
-      .b   (prod_carry_reg[31:0]),
-      .cin (1'b0),
-      .sum (round_lo),
-      .cout(round_lo_carry)
-  );
-
-  wire [PROD_W-33:0] round_hi = prod_sum_reg[PROD_W-1:32] + prod_carry_reg[PROD_W-1:32] +
-      {{(PROD_W - 33) {1'b0}}, carry_reg};
-  wire [ROUND_W-1:0] rounded = {round_hi, frac_reg};
-  wire round_fits = (rounded[ROUND_W-1:31] == {(ROUND_W - 31) {rounded[31]}});
-  wire [`MW_NCO_W-1:0] carr_clamped = round_fits ? rounded[31:0] :
-      (rounded[ROUND_W-1] ? 32'h8000_0000 : 32'h7fff_ffff);
+  wire round_fits = (rounded_reg[ROUND_W-1:31] == {(ROUND_W - 31) {rounded_reg[31]}});
+  wire [`MW_NCO_W-1:0] carr_clamped = round_fits ? rounded_reg[31:0] :
+      (rounded_reg[ROUND_W-1] ? 32'h8000_0000 : 32'h7fff_ffff);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg      <= ST_IDLE;
-      gain_reg       <= {`MW_GAIN_W{1'b0}};
-      word_reg       <= {`MW_DAC_W{1'b0}};
-      diff_reg       <= {(`MW_DAC_W + 1) {1'b0}};
-      prod_sum_reg   <= {PROD_W{1'b0}};
-      prod_carry_reg <= {PROD_W{1'b0}};
-      carry_reg      <= 1'b0;
-      frac_reg       <= 16'd0;
-      carr_next_reg  <= {`MW_NCO_W{1'b0}};
-      mag_reg        <= {`MW_NCO_W{1'b0}};
-      code_next_reg  <= {`MW_NCO_W{1'b0}};
-      rem_next_reg   <= {`MW_AID_REM_W{1'b0}};
-      carr_reg       <= {`MW_NCO_W{1'b0}};
-      code_reg       <= {`MW_NCO_W{1'b0}};
-      rem_reg        <= {`MW_AID_REM_W{1'b0}};
-      neg_quot_reg   <= {`MW_NCO_W{1'b0}};
-      neg_rem_reg    <= {`MW_AID_REM_W{1'b0}};
+      state_reg     <= ST_IDLE;
+      gain_reg      <= {`MW_GAIN_W{1'b0}};
+      word_reg      <= {`MW_DAC_W{1'b0}};
+      diff_reg      <= {(`MW_DAC_W + 1) {1'b0}};
+      product_reg   <= {PROD_W{1'b0}};
+      rounded_reg   <= {ROUND_W{1'b0}};
+      carr_next_reg <= {`MW_NCO_W{1'b0}};
+      mag_reg       <= {`MW_NCO_W{1'b0}};
+      code_next_reg <= {`MW_NCO_W{1'b0}};
+      rem_next_reg  <= {`MW_AID_REM_W{1'b0}};
+      carr_reg      <= {`MW_NCO_W{1'b0}};
+      code_reg      <= {`MW_NCO_W{1'b0}};
+      rem_reg       <= {`MW_AID_REM_W{1'b0}};
+      neg_quot_reg  <= {`MW_NCO_W{1'b0}};
+      neg_rem_reg   <= {`MW_AID_REM_W{1'b0}};
     end else begin
       if (spi_frame_start) begin
         word_reg  <= spi_frame_word;
@@ -148,18 +117,16 @@ module mw_disc_aid (
           end
 
           ST_MUL: begin
-            prod_sum_reg   <= prod_sum;
-            prod_carry_reg <= prod_carry;
-            state_reg    <= ST_ROUND_LO;
+            product_reg <= product;
+            state_reg   <= ST_ROUND;
           end
 
-          ST_ROUND_LO: begin
-            carry_reg <= round_lo_carry;
-            frac_reg  <= round_lo[31:16];
-            state_reg <= ST_ROUND_HI;
+          ST_ROUND: begin
+            rounded_reg <= round_sum[PROD_W-1:16];
+            state_reg   <= ST_CLAMP;
           end
 
-          ST_ROUND_HI: begin
+          ST_CLAMP: begin
             carr_next_reg <= carr_clamped;
             state_reg     <= ST_ABS;
           end

@@ -24,83 +24,24 @@ module mw_disc_step (
     output wire [`MW_STEP_W-1:0] bavg_book
 );
 
-  reg                   step_d1_reg;
-  reg  [`MW_STEP_W-1:0] step_d1_ticks_reg;
-  reg  [`MW_STEP_W-1:0] step_acc_reg;
-  reg  [`MW_STEP_W-1:0] blast_book_reg;
-  reg  [`MW_STEP_W-1:0] bavg_book_reg;
-  reg                   book_ok_reg;
-
-  // the carries out of these sums fall outside the words
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [           5:0] carry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [`MW_STEP_W-1:0] acc_step;
-  wire [`MW_STEP_W-1:0] blast_acc;
-  wire [`MW_STEP_W-1:0] bavg_acc;
+  reg                  step_d1_reg;
+  reg [`MW_STEP_W-1:0] step_d1_ticks_reg;
+  reg [`MW_STEP_W-1:0] step_acc_reg;
+  reg [`MW_STEP_W-1:0] blast_book_reg;
+  reg [`MW_STEP_W-1:0] bavg_book_reg;
+  reg                  book_ok_reg;
 
   // a registered step moves the kept biases directly
-  mw_sol_add #(
-      .WIDTH(`MW_STEP_W)
-  ) u_blast_step (
-      .a   (blast_hi),
-      .b   (step_d1_ticks_reg),
-      .cin (1'b0),
-      .sum (blast_step),
-      .cout(carry[0])
-  );
-
-  mw_sol_add #(
-      .WIDTH(`MW_STEP_W)
-  ) u_bavg_step (
-      .a   (bavg_hi),
-      .b   (step_d1_ticks_reg),
-      .cin (1'b0),
-      .sum (bavg_step),
-      .cout(carry[1])
-  );
-
-  mw_sol_add #(
-      .WIDTH(`MW_STEP_W)
-  ) u_bin_step (
-      .a   (bin_hi),
-      .b   (step_d1_ticks_reg),
-      .cin (1'b0),
-      .sum (bin_step),
-      .cout(carry[2])
-  );
+  assign blast_step = blast_hi + step_d1_ticks_reg;
+  assign bavg_step  = bavg_hi + step_d1_ticks_reg;
+  assign bin_step   = bin_hi + step_d1_ticks_reg;
 
   // steps during a processing are summed
-  mw_sol_add #(
-      .WIDTH(`MW_STEP_W)
-  ) u_acc_step (
-      .a   (step_acc_reg),
-      .b   (step_d1_ticks_reg),
-      .cin (1'b0),
-      .sum (acc_step),
-      .cout(carry[3])
-  );
+  wire [`MW_STEP_W-1:0] acc_step = step_acc_reg + step_d1_ticks_reg;
 
   // booked biases formed a clock ahead from the sum
-  mw_sol_add #(
-      .WIDTH(`MW_STEP_W)
-  ) u_blast_acc (
-      .a   (valid ? bin_hi : blast_hi),
-      .b   (step_acc_reg),
-      .cin (1'b0),
-      .sum (blast_acc),
-      .cout(carry[4])
-  );
-
-  mw_sol_add #(
-      .WIDTH(`MW_STEP_W)
-  ) u_bavg_acc (
-      .a   (bavg_hi),
-      .b   (step_acc_reg),
-      .cin (1'b0),
-      .sum (bavg_acc),
-      .cout(carry[5])
-  );
+  wire [`MW_STEP_W-1:0] blast_acc = (valid ? bin_hi : blast_hi) + step_acc_reg;
+  wire [`MW_STEP_W-1:0] bavg_acc = bavg_hi + step_acc_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

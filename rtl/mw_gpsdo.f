@@ -24,9 +24,7 @@ rtl/mw_regs.v
 rtl/mw_regs_apb.v
 rtl/mw_regs_channel.v
 rtl/mw_regs_config.v
-rtl/mw_sol_add.v
 rtl/mw_sol_alu.v
-rtl/mw_sol_csmul.v
 rtl/mw_sol_math.v
 rtl/mw_sol_median.v
 rtl/mw_sol_offset.v

@@ -27,86 +27,33 @@ module mw_sol_alu (
   reg  [95:0] b_reg;
   reg  [ 6:0] shift_reg;
   reg  [95:0] result_reg;
-  reg  [65:0] prod_sum_reg;
-  reg  [65:0] prod_carry_reg;
+  reg  [65:0] product_reg;
 
   // one limb per clock
-  wire [31:0] limb_sum;
-  wire        limb_carry;
+  wire [32:0] limb = {1'b0, a_reg[31:0]} + {1'b0, b_reg[31:0]} + {32'd0, carry_reg};
 
-  mw_sol_add #(
-      .WIDTH(32)
-  ) u_limb (
-      .a   (a_reg[31:0]),
-      .b   (b_reg[31:0]),
-      .cin (carry_reg),
-      .sum (limb_sum),
-      .cout(limb_carry)
-  );
-
-  // product in carry-save form, then its two halves summed in a low and a high limb
-  wire [65:0] prod_sum;
-  wire [65:0] prod_carry;
-
-  mw_sol_csmul #(
-      .A_W(33),
-      .B_W(33)
-  ) u_mul (
-      .a     (a_reg[32:0]),
-      .b     (b_reg[32:0]),
-      .addend(66'd0),
-      .sum   (prod_sum),
-      .carry (prod_carry)
-  );
-
-  wire [31:0] mul_lo;
-  wire        mul_lo_carry;
-  wire [33:0] mul_hi;
-  // the carry out of the top limb falls outside the product
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire        mul_hi_carry;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mw_sol_add #(
-      .WIDTH(32)
-  ) u_mul_lo (
-      .a   (prod_sum_reg[31:0]),
-      .b   (prod_carry_reg[31:0]),
-      .cin (1'b0),
-      .sum (mul_lo),
-      .cout(mul_lo_carry)
-  );
-
-  mw_sol_add #(
-      .WIDTH(34)
-  ) u_mul_hi (
-      .a   (prod_sum_reg[65:32]),
-      .b   (prod_carry_reg[65:32]),
-      .cin (carry_reg),
-      .sum (mul_hi),
-      .cout(mul_hi_carry)
-  );
+  // product of the low 33 bits, registered before it is stored
+  wire [65:0] product = $signed(a_reg[32:0]) * $signed(b_reg[32:0]);
 
   // rounding shift
   wire [95:0] shifted = $signed(a_reg) >>> shift_reg;
   wire [95:0] below_mask = ({96{1'b1}} << shift_reg);
   wire [95:0] half_bit = {95'd0, 1'b1} << (shift_reg - 7'd1);
-  wire round_bit = |(a_reg & half_bit);
-  wire sticky = |(a_reg & ~below_mask & ~half_bit);
-  wire round_up = (shift_reg != 7'd0) && round_bit && (!a_reg[95] || sticky);
+  wire        round_bit = |(a_reg & half_bit);
+  wire        sticky = |(a_reg & ~below_mask & ~half_bit);
+  wire        round_up = (shift_reg != 7'd0) && round_bit && (!a_reg[95] || sticky);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg      <= ST_IDLE;
-      limb_reg       <= 2'd0;
-      done_reg       <= 1'b0;
-      carry_reg      <= 1'b0;
-      a_reg          <= 96'd0;
-      b_reg          <= 96'd0;
-      shift_reg      <= 7'd0;
-      result_reg     <= 96'd0;
-      prod_sum_reg   <= 66'd0;
-      prod_carry_reg <= 66'd0;
+      state_reg   <= ST_IDLE;
+      limb_reg    <= 2'd0;
+      done_reg    <= 1'b0;
+      carry_reg   <= 1'b0;
+      a_reg       <= 96'd0;
+      b_reg       <= 96'd0;
+      shift_reg   <= 7'd0;
+      result_reg  <= 96'd0;
+      product_reg <= 66'd0;
     end else begin
       done_reg <= 1'b0;
       case (state_reg)
@@ -149,15 +96,13 @@ module mw_sol_alu (
           limb_reg <= limb_reg + 2'd1;
           case (limb_reg)
             2'd0: begin
-              prod_sum_reg   <= prod_sum;
-              prod_carry_reg <= prod_carry;
+              product_reg <= product;
             end
             2'd1: begin
-              result_reg[31:0] <= mul_lo;
-              carry_reg        <= mul_lo_carry;
+              result_reg[31:0] <= product_reg[31:0];
             end
             default: begin
-              result_reg[95:32] <= {{30{mul_hi[33]}}, mul_hi};
+              result_reg[95:32] <= {{30{product_reg[65]}}, product_reg[65:32]};
               done_reg          <= 1'b1;
               state_reg         <= ST_IDLE;
             end
@@ -165,8 +110,8 @@ module mw_sol_alu (
         end
 
         default: begin
-          result_reg <= {limb_sum, result_reg[95:32]};
-          carry_reg  <= limb_carry;
+          result_reg <= {limb[31:0], result_reg[95:32]};
+          carry_reg  <= limb[32];
           a_reg      <= {32'd0, a_reg[95:32]};
           b_reg      <= {32'd0, b_reg[95:32]};
           limb_reg   <= limb_reg + 2'd1;

@@ -35,77 +35,17 @@ module mw_sol_step (
   reg  [`MW_STEP_W-1:0] bias_fix_reg;
   reg                   fix_ok_reg;
 
-  // the carries out of these sums fall outside the words
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [           5:0] carry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [`MW_STEP_W-1:0] corr_step;
-  wire [`MW_STEP_W-1:0] win_step;
-  wire [`MW_STEP_W-1:0] raw_win;
-  wire [`MW_STEP_W-1:0] bias_win;
-
   // kept values follow every step, the epoch solved sums its own
-  mw_sol_add #(
-      .WIDTH(`MW_STEP_W)
-  ) u_corr_step (
-      .a   (prev_corr_reg),
-      .b   (step_d1_ticks_reg),
-      .cin (1'b0),
-      .sum (corr_step),
-      .cout(carry[0])
-  );
-
-  mw_sol_add #(
-      .WIDTH(`MW_STEP_W)
-  ) u_win_step (
-      .a   (win_reg),
-      .b   (step_d1_ticks_reg),
-      .cin (1'b0),
-      .sum (win_step),
-      .cout(carry[1])
-  );
+  wire [`MW_STEP_W-1:0] corr_step = prev_corr_reg + step_d1_ticks_reg;
+  wire [`MW_STEP_W-1:0] win_step = win_reg + step_d1_ticks_reg;
 
   // output biases corrected ahead of the final step
-  mw_sol_add #(
-      .WIDTH(`MW_STEP_W)
-  ) u_raw_win (
-      .a   (raw_hi),
-      .b   (win_reg),
-      .cin (1'b0),
-      .sum (raw_win),
-      .cout(carry[2])
-  );
-
-  mw_sol_add #(
-      .WIDTH(`MW_STEP_W)
-  ) u_bias_win (
-      .a   (bias_hi),
-      .b   (win_reg),
-      .cin (1'b0),
-      .sum (bias_win),
-      .cout(carry[3])
-  );
+  wire [`MW_STEP_W-1:0] raw_win = raw_hi + win_reg;
+  wire [`MW_STEP_W-1:0] bias_win = bias_hi + win_reg;
 
   // kept values read by the epoch, corrected by the steps before it
-  mw_sol_add #(
-      .WIDTH(`MW_STEP_W)
-  ) u_praw (
-      .a   (prev_raw_hi),
-      .b   (snap_reg),
-      .cin (1'b0),
-      .sum (praw_hi),
-      .cout(carry[4])
-  );
-
-  mw_sol_add #(
-      .WIDTH(`MW_STEP_W)
-  ) u_val (
-      .a   (val_hi),
-      .b   (snap_reg),
-      .cin (1'b0),
-      .sum (val_fix),
-      .cout(carry[5])
-  );
+  assign praw_hi = prev_raw_hi + snap_reg;
+  assign val_fix = val_hi + snap_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -8,7 +8,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang --top no_windup_tb -I . no_windup_tb.sv mw_discipline.v mw_disc_aid.v mw_disc_limits.v mw_disc_loop.v mw_disc_math.v mw_disc_meas.v mw_disc_shadow.v mw_disc_step.v mw_disc_trans.v mw_sol_add.v mw_sol_alu.v mw_sol_csmul.v mw_div_iter.v
+read_slang --top no_windup_tb -I . no_windup_tb.sv mw_discipline.v mw_disc_aid.v mw_disc_limits.v mw_disc_loop.v mw_disc_math.v mw_disc_meas.v mw_disc_shadow.v mw_disc_step.v mw_disc_trans.v mw_sol_alu.v mw_div_iter.v
 prep -top no_windup_tb
 
 [files]
@@ -22,8 +22,6 @@ no_windup_tb.sv
 ../../../rtl/mw_disc_shadow.v
 ../../../rtl/mw_disc_step.v
 ../../../rtl/mw_disc_trans.v
-../../../rtl/mw_sol_add.v
 ../../../rtl/mw_sol_alu.v
-../../../rtl/mw_sol_csmul.v
 ../../../rtl/mw_div_iter.v
 ../../../rtl/mw_defs.vh

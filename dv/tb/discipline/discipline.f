@@ -1,8 +1,6 @@
 +incdir+rtl
 rtl/mw_div_iter.v
-rtl/mw_sol_add.v
 rtl/mw_sol_alu.v
-rtl/mw_sol_csmul.v
 rtl/mw_disc_aid.v
 rtl/mw_disc_limits.v
 rtl/mw_disc_loop.v
