@@ -11,7 +11,6 @@ module mw_track_channel #(
     parameter TXC_W = `MW_STEP_W,
     parameter CODE_TICKS = `MW_TICKS_PER_MS,
     parameter [30:0] SEED = 31'h4d57_1111,
-    parameter TICK_HI_W = TICK_W - TICK_LO_W,
     parameter CMP_W = TICK_LO_W / 2
 ) (
     input wire clk,
@@ -80,8 +79,6 @@ module mw_track_channel #(
 
   localparam WORD_AW = CHIP_W - 5;
   localparam [13:0] DITHER_CENTRE = 14'h3f01;
-  localparam LO_W = NCO_W / 2;
-  localparam HI_W = NCO_W - LO_W;
   localparam [CHIP_W-1:0] LAST_CHIP = {{(CHIP_W - 1) {1'b1}}, 1'b0};
   localparam [TICK_W-1:0] CODE_TICKS_W = CODE_TICKS;
   localparam [WORD_AW-1:0] WORD_ONE = {{(WORD_AW - 1) {1'b0}}, 1'b1};
@@ -111,14 +108,8 @@ module mw_track_channel #(
   reg overrun_evt_reg;
   reg meas_valid_reg;
   reg stage2_reg;
-  reg [HI_W:0] carr_inc_hi_reg;
-  reg [HI_W+1:0] carr_pre_reg;
-  reg [1:0] carr_lo_carry_reg;
-  reg carr_inc_carry_reg;
-  reg [HI_W:0] code_inc_hi_reg;
-  reg [HI_W+1:0] code_pre_reg;
-  reg [1:0] code_lo_carry_reg;
-  reg code_inc_carry_reg;
+  reg carr_step_reg;
+  reg chip_step_reg;
 
   // nco state
   reg [NCO_W-1:0] carr_phase_reg;
@@ -140,23 +131,19 @@ module mw_track_channel #(
   reg [TXC_W-1:0] txc_reg;
 
   // transmit-epoch tick pipeline
-  reg [TICK_LO_W-1:0] tx_add_lo_reg;
-  reg [TICK_HI_W-1:0] tx_add_hi_reg;
+  reg [TICK_W-1:0] tx_corr_reg;
+  reg tx_corr_incl_reg;
+  reg tx_corr_tag_reg;
+  reg [TICK_W-1:0] tx_add_reg;
   reg tx_add_incl_reg;
   reg tx_add_tag_reg;
-  reg [TICK_LO_W-1:0] tx_sum_lo_reg;
-  reg tx_sum_carry_reg;
-  reg [TICK_HI_W-1:0] tx_sum_add_hi_reg;
-  reg tx_sum_incl_reg;
-  reg tx_sum_tag_reg;
   reg [TICK_W-1:0] tx_next_reg;
   reg tx_next_incl_reg;
   reg tx_next_tag_reg;
 
   // start tick comparison pipeline
-  reg [CMP_W-1:0] since_lo_reg;
+  reg [CMP_W-1:0] tick_lo_d2_reg;
   reg start_due_reg;
-  reg since_borrow_reg;
 
   // correlators
   reg [ACC_W-1:0] acc_reg[0:5];
@@ -187,48 +174,23 @@ module mw_track_channel #(
   reg rd_drop_reg;
 
   // start condition: the tick three clocks back, plus three, against the start tick
-  wire [CMP_W:0] since_lo = {1'b0, tick_lo_d1} - {1'b0, start_tick_reg[CMP_W-1:0]};
-  wire [TICK_LO_W-CMP_W:0] since_mid = {1'b0, tick_hi_d2[TICK_LO_W-1:CMP_W]} -
-      {1'b0, start_tick_reg[TICK_LO_W-1:CMP_W]} - {{(TICK_LO_W - CMP_W) {1'b0}}, since_borrow_reg};
-  wire [TICK_HI_W-1:0] since_hi0 = tick_hi_d2[TICK_W-1:TICK_LO_W] - start_tick_reg[TICK_W-1:TICK_LO_W];
-  wire [TICK_HI_W-1:0] since_hi1 = tick_hi_d2[TICK_W-1:TICK_LO_W] + ~start_tick_reg[TICK_W-1:TICK_LO_W];
-  wire [TICK_HI_W-1:0] since_hi = since_mid[TICK_LO_W-CMP_W] ? since_hi1 : since_hi0;
-  wire since_ones = &{since_hi, since_mid[TICK_LO_W-CMP_W-1:0], since_lo_reg[CMP_W-1:2]};
-  wire start_due = !since_hi[TICK_HI_W-1] || (since_ones && (since_lo_reg[1:0] != 2'b00));
+  wire [TICK_W-1:0] since = {tick_hi_d2, tick_lo_d2_reg} - start_tick_reg;
+  wire start_due = !since[TICK_W-1] || ((&since[TICK_W-1:2]) && (since[1:0] != 2'b00));
 
   wire enable_clear = enable_reg && !enable;
   wire start_now = (mode_reg == MODE_WAIT) && start_due_reg && init_ready_reg;
   wire advance = smp_valid && enable && !start_load && ((mode_reg == MODE_RUN) || start_now);
 
-  // both NCOs add in two halves because samples are at least two clocks apart.
-  // The first clock adds the low half and, in parallel, the high half without
-  // the low carry; the second clock only adds that carry. The increment wraps
-  // first, so the carry of the increment itself is taken back out of the carry
-  // of the sum.
-  wire [LO_W+1:0] carr_lo_sum = {2'b00, carr_phase_reg[LO_W-1:0]} +
-      {2'b00, carr_word_reg[LO_W-1:0]} + {2'b00, carr_aid[LO_W-1:0]};
-  wire [LO_W:0] carr_inc_lo = {1'b0, carr_word_reg[LO_W-1:0]} + {1'b0, carr_aid[LO_W-1:0]};
-  wire [HI_W:0] carr_inc_hi = {1'b0, carr_word_reg[NCO_W-1:LO_W]} + {1'b0, carr_aid[NCO_W-1:LO_W]};
-  wire [HI_W+1:0] carr_pre = {2'b00, carr_phase_reg[NCO_W-1:LO_W]} +
-      {2'b00, carr_word_reg[NCO_W-1:LO_W]} + {2'b00, carr_aid[NCO_W-1:LO_W]};
-  wire [HI_W+1:0] carr_hi_sum = carr_pre_reg + {{HI_W{1'b0}}, carr_lo_carry_reg};
-  wire [HI_W+1:0] carr_inc_sum = {1'b0, carr_inc_hi_reg} + {{(HI_W + 1) {1'b0}}, carr_inc_carry_reg};
-  wire carr_step = carr_hi_sum[HI_W] ^ carr_inc_sum[HI_W];
-
-  wire [LO_W+1:0] code_lo_sum = {2'b00, code_frac_reg[LO_W-1:0]} +
-      {2'b00, code_word_reg[LO_W-1:0]} + {2'b00, code_aid[LO_W-1:0]} + {{(LO_W + 1) {1'b0}}, code_carry};
-  wire [LO_W:0] code_inc_lo = {1'b0, code_word_reg[LO_W-1:0]} + {1'b0, code_aid[LO_W-1:0]} +
-      {{LO_W{1'b0}}, code_carry};
-  wire [HI_W:0] code_inc_hi = {1'b0, code_word_reg[NCO_W-1:LO_W]} + {1'b0, code_aid[NCO_W-1:LO_W]};
-  wire [HI_W+1:0] code_pre = {2'b00, code_frac_reg[NCO_W-1:LO_W]} +
-      {2'b00, code_word_reg[NCO_W-1:LO_W]} + {2'b00, code_aid[NCO_W-1:LO_W]};
-  wire [HI_W+1:0] code_hi_sum = code_pre_reg + {{HI_W{1'b0}}, code_lo_carry_reg};
-  wire [HI_W+1:0] code_inc_sum = {1'b0, code_inc_hi_reg} + {{(HI_W + 1) {1'b0}}, code_inc_carry_reg};
-  wire chip_step = code_hi_sum[HI_W] ^ code_inc_sum[HI_W];
+  // both NCOs advance in the first clock of a sample, the steps out of them
+  // act in the second
+  wire [NCO_W-1:0] carr_inc = carr_word_reg + carr_aid;
+  wire [NCO_W:0] carr_sum = {1'b0, carr_phase_reg} + {1'b0, carr_inc};
+  wire [NCO_W-1:0] code_inc = code_word_reg + code_aid + {{(NCO_W - 1) {1'b0}}, code_carry};
+  wire [NCO_W:0] code_sum = {1'b0, code_frac_reg} + {1'b0, code_inc};
 
   // second clock of a sample
   wire at_last_chip = chip_reg == LAST_CHIP;
-  wire chip_move = stage2_reg && chip_step;
+  wire chip_move = stage2_reg && chip_step_reg;
   wire code_epoch = chip_move && at_last_chip;
 
   // dither and carrier table index; the dither is odd and centred on zero
@@ -406,49 +368,31 @@ module mw_track_channel #(
 
   // next transmit-epoch tick, three clocks from the correction to the sum
   wire [TICK_W-1:0] txc_ext = {{(TICK_W - TXC_W) {txc_reg[TXC_W-1]}}, txc_reg};
-  wire [TICK_LO_W:0] tx_add_lo = {1'b0, CODE_TICKS_W[TICK_LO_W-1:0]} +
-      {1'b0, txc_valid_reg ? txc_ext[TICK_LO_W-1:0] : {TICK_LO_W{1'b0}}};
-  wire [TICK_HI_W-1:0] tx_add_hi = CODE_TICKS_W[TICK_W-1:TICK_LO_W] +
-      (txc_valid_reg ? txc_ext[TICK_W-1:TICK_LO_W] : {TICK_HI_W{1'b0}}) +
-      {{(TICK_HI_W - 1) {1'b0}}, tx_add_lo[TICK_LO_W]};
-  wire [TICK_LO_W:0] tx_sum_lo = {1'b0, tx_tick_reg[TICK_LO_W-1:0]} + {1'b0, tx_add_lo_reg};
-  wire [TICK_HI_W-1:0] tx_sum_hi = tx_tick_reg[TICK_W-1:TICK_LO_W] + tx_sum_add_hi_reg +
-      {{(TICK_HI_W - 1) {1'b0}}, tx_sum_carry_reg};
 
   always @(posedge clk) begin
-    tx_add_lo_reg <= tx_add_lo[TICK_LO_W-1:0];
-    tx_add_hi_reg <= tx_add_hi;
-    tx_add_incl_reg <= txc_valid_reg;
-    tx_add_tag_reg <= txc_tag_reg;
-    tx_sum_lo_reg <= tx_sum_lo[TICK_LO_W-1:0];
-    tx_sum_carry_reg <= tx_sum_lo[TICK_LO_W];
-    tx_sum_add_hi_reg <= tx_add_hi_reg;
-    tx_sum_incl_reg <= tx_add_incl_reg;
-    tx_sum_tag_reg <= tx_add_tag_reg;
-    tx_next_reg <= {tx_sum_hi, tx_sum_lo_reg};
-    tx_next_incl_reg <= tx_sum_incl_reg;
-    tx_next_tag_reg <= tx_sum_tag_reg;
+    tx_corr_reg <= txc_valid_reg ? txc_ext : {TICK_W{1'b0}};
+    tx_corr_incl_reg <= txc_valid_reg;
+    tx_corr_tag_reg <= txc_tag_reg;
+    tx_add_reg <= CODE_TICKS_W + tx_corr_reg;
+    tx_add_incl_reg <= tx_corr_incl_reg;
+    tx_add_tag_reg <= tx_corr_tag_reg;
+    tx_next_reg <= tx_tick_reg + tx_add_reg;
+    tx_next_incl_reg <= tx_add_incl_reg;
+    tx_next_tag_reg <= tx_add_tag_reg;
   end
 
-  // high halves for the second clock
+  // steps for the second clock
   always @(posedge clk) begin
     if (advance) begin
-      carr_inc_hi_reg <= carr_inc_hi;
-      carr_pre_reg <= carr_pre;
-      carr_lo_carry_reg <= carr_lo_sum[LO_W+1:LO_W];
-      carr_inc_carry_reg <= carr_inc_lo[LO_W];
-      code_inc_hi_reg <= code_inc_hi;
-      code_pre_reg <= code_pre;
-      code_lo_carry_reg <= code_lo_sum[LO_W+1:LO_W];
-      code_inc_carry_reg <= code_inc_lo[LO_W];
+      carr_step_reg <= carr_sum[NCO_W];
+      chip_step_reg <= code_sum[NCO_W];
     end
   end
 
   // start tick comparison
   always @(posedge clk) begin
-    since_lo_reg <= since_lo[CMP_W-1:0];
-    start_due_reg <= start_due;
-    since_borrow_reg <= since_lo[CMP_W];
+    tick_lo_d2_reg <= tick_lo_d1;
+    start_due_reg  <= start_due;
   end
 
   // nco state
@@ -470,14 +414,12 @@ module mw_track_channel #(
     end else begin
       carr_cyc_reg <= carr_cyc_reg + {{(CYC_W - 1) {1'b0}}, carr_cyc_carry_reg};
       if (advance) begin
-        carr_phase_reg[LO_W-1:0] <= carr_lo_sum[LO_W-1:0];
-        code_frac_reg[LO_W-1:0] <= code_lo_sum[LO_W-1:0];
+        carr_phase_reg <= carr_sum[NCO_W-1:0];
+        code_frac_reg <= code_sum[NCO_W-1:0];
         lfsr_reg <= {lfsr_reg[29:0], lfsr_reg[30] ^ lfsr_reg[27]};
       end
       if (stage2_reg) begin
-        carr_phase_reg[NCO_W-1:LO_W] <= carr_hi_sum[HI_W-1:0];
-        carr_cyc_carry_reg <= carr_step;
-        code_frac_reg[NCO_W-1:LO_W] <= code_hi_sum[HI_W-1:0];
+        carr_cyc_carry_reg <= carr_step_reg;
       end
       if (chip_move) begin
         chip_reg <= chip_inc_reg;
