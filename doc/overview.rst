@@ -53,7 +53,7 @@ Units
      - Job
    * - ``mw_gpsdo_top``
      - wiring only
-   * - ``mw_timebase``
+   * - ``mw_timebase`` and its three parts
      - sample framing and cadence check, 48-bit tick counter, epoch schedule, active timing registers, PPS target
    * - ``mw_pps``
      - edge on the nearest tick, correction in ps, posting, pin

@@ -8,6 +8,20 @@ tick and its picosecond correction, and drives the pin. The DAC SPI master
 (``mw_dac_spi``) and the dump FIFO (``mw_dump_fifo``) are described at the end
 of this chapter.
 
+``mw_timebase`` only connects the three modules that hold the time base:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mw_timebase_count``
+     - sample framing, cadence check, tick counter
+   * - ``mw_timebase_sched``
+     - active copies of the shadow registers, start check, boundaries, epoch strobe
+   * - ``mw_timebase_target``
+     - kept loop outputs, target formation and its lateness check
+
 Clocks are counted as in the rest of the specification. Clock c is the clock
 in which a registered value is visible. A strobe "in clock c" is high during
 clock c only. Numbers in the formulas below are integers, and "floor" rounds

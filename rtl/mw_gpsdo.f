@@ -34,7 +34,9 @@ rtl/mw_sol_store.v
 rtl/mw_sol_wmean.v
 rtl/mw_time_solution.v
 rtl/mw_timebase.v
-rtl/mw_timebase_mul.v
+rtl/mw_timebase_count.v
+rtl/mw_timebase_sched.v
+rtl/mw_timebase_target.v
 rtl/mw_track_arbiter.v
 rtl/mw_track_bank.v
 rtl/mw_track_channel.v

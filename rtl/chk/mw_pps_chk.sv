@@ -19,8 +19,7 @@ module mw_pps_chk (
 
     input logic                   busy_reg,
     input logic                   armed_reg,
-    input logic [           31:0] target_lo_reg,
-    input logic [           15:0] target_hi_reg,
+    input logic [ `MW_TICK_W-1:0] target_tick_reg,
     input logic [`MW_TFRAC_W-1:0] target_frac_reg,
     input logic [`MW_WIDTH_W-1:0] width_limit_reg
 );
@@ -35,7 +34,7 @@ module mw_pps_chk (
   logic [           95:0] edge_plus_corr;
   logic [           47:0] ahead;
 
-  assign target_full = {target_hi_reg, target_lo_reg, target_frac_reg};
+  assign target_full = {target_tick_reg, target_frac_reg};
   assign edge_plus_corr = {edge_tick, 48'd0} + {{48{target_frac_reg[47]}}, target_frac_reg};
   assign ahead = edge_tick - tick;
 
@@ -126,8 +125,7 @@ bind mw_pps mw_pps_chk u_mw_pps_chk (
     .late_evt       (late_evt),
     .busy_reg       (busy_reg),
     .armed_reg      (armed_reg),
-    .target_lo_reg  (target_lo_reg),
-    .target_hi_reg  (target_hi_reg),
+    .target_tick_reg(target_tick_reg),
     .target_frac_reg(target_frac_reg),
     .width_limit_reg(width_limit_reg)
 );

@@ -26,9 +26,7 @@ module mw_timebase_chk #(
 
     input logic                 init_wait_reg,
     input logic                 due_reg,
-    input logic [         31:0] bnd_lo_reg,
-    input logic [         15:0] bnd_hi_reg,
-    input logic                 bnd_carry_reg,
+    input logic [         47:0] bnd_reg,
     input logic [   DIST_W-1:0] dist_reg,
     input logic [QUARTER_W-1:0] settle_thr_reg,
     input logic                 settle_do,
@@ -43,7 +41,7 @@ module mw_timebase_chk #(
   logic [      47:0] step_ext;
   logic [      95:0] quarter_full;
 
-  assign dist_expected = DIST_W'({bnd_hi_reg, bnd_lo_reg} - tick);
+  assign dist_expected = DIST_W'(bnd_reg - tick);
   assign target_ahead = m_target_tick - tick;
   assign step_ext = {{(48 - `MW_STEP_W) {tstep_ticks[`MW_STEP_W-1]}}, tstep_ticks};
   assign quarter_full = {23'd0, op_quarter_reg, 48'd0};
@@ -81,12 +79,10 @@ module mw_timebase_chk #(
   a_epoch_with_sample :
   assert property (@(posedge clk) disable iff (!rst_n) epoch_stb |-> smp_valid && running && due_reg);
   a_epoch_at_or_after :
-  assert property (@(posedge clk) disable iff (!rst_n) epoch_stb |-> $signed(
-      {bnd_hi_reg, bnd_lo_reg} - tick
-  ) <= 0);
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_stb |-> $signed(bnd_reg - tick) <= 0);
   a_dist_tracks_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
-      running && !init_wait_reg && !bnd_carry_reg |-> dist_reg == dist_expected);
+      running && !init_wait_reg |-> dist_reg == dist_expected);
   a_settled_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) settle_do |-> $signed(
       dist_reg
@@ -144,15 +140,13 @@ bind mw_timebase mw_timebase_chk u_mw_timebase_chk (
     .clamp_evt     (clamp_evt),
     .tstep_stb     (tstep_stb),
     .tstep_ticks   (tstep_ticks),
-    .init_wait_reg (init_wait_reg),
-    .due_reg       (due_reg),
-    .bnd_lo_reg    (bnd_lo_reg),
-    .bnd_hi_reg    (bnd_hi_reg),
-    .bnd_carry_reg (bnd_carry_reg),
-    .dist_reg      (dist_reg),
-    .settle_thr_reg(settle_thr_reg),
-    .settle_do     (settle_do),
-    .advance_do    (advance_do),
-    .op_quarter_reg(op_quarter_reg),
-    .offset_reg    (offset_reg)
+    .init_wait_reg (u_sched.init_wait_reg),
+    .due_reg       (u_sched.due_reg),
+    .bnd_reg       (u_sched.bnd_reg),
+    .dist_reg      (u_sched.dist_reg),
+    .settle_thr_reg(u_sched.settle_thr_reg),
+    .settle_do     (u_sched.settle_do),
+    .advance_do    (u_sched.advance_do),
+    .op_quarter_reg(u_target.op_quarter_reg),
+    .offset_reg    (u_target.offset_reg)
 );

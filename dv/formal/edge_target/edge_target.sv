@@ -141,47 +141,42 @@ module edge_target (
 
   // inductive strengthening: the edge follows the held target
   logic [47:0] held_tick;
-  logic [47:0] edge_pair;
-  logic [32:0] edge_lo_expected;
   logic        round_up;
 
-  assign held_tick = {u_pps.target_hi_reg, u_pps.target_lo_reg};
-  assign round_up = u_pps.target_frac_reg[47];
-  assign edge_pair = {u_pps.edge_hi_reg, u_pps.edge_lo_reg};
-  assign edge_lo_expected = {1'b0, u_pps.target_lo_reg} + {32'd0, round_up};
+  assign held_tick = u_pps.target_tick_reg;
+  assign round_up  = u_pps.target_frac_reg[47];
 
   always_ff @(posedge clk) begin
     if (started_reg && rst_n) begin
       assert ({held_tick, u_pps.target_frac_reg} == taken_reg);
       assert (!(u_pps.busy_reg && u_pps.armed_reg));
       if (u_pps.busy_reg) assert (u_pps.count_reg >= 7'd1 && u_pps.count_reg <= 7'd63);
-      if (u_pps.busy_reg && u_pps.count_reg == 7'd2) begin
-        assert ({u_pps.edge_carry_reg, u_pps.edge_lo_reg} == edge_lo_expected);
-      end
-      if (u_pps.busy_reg && u_pps.count_reg >= 7'd3)
-        assert (edge_pair == held_tick + {47'd0, round_up});
+      if (u_pps.busy_reg && u_pps.count_reg >= 7'd2)
+        assert (u_pps.edge_reg == held_tick + {47'd0, round_up});
       if (corr_evt) assert (!u_pps.busy_reg && edge_tick == held_tick + {47'd0, round_up});
 
       // the time base forms a target only while the pps is idle
-      if (!u_timebase.running_reg) assert (!u_timebase.forming_reg && !u_timebase.edge_seen_reg);
-      if (!u_timebase.running_reg)
+      if (!u_timebase.u_sched.running_reg)
+        assert (!u_timebase.u_target.forming_reg && !u_timebase.u_sched.edge_seen_reg);
+      if (!u_timebase.u_sched.running_reg)
         assert (!u_pps.busy_reg && !u_pps.armed_reg && !u_pps.edge_stb_reg);
-      if (u_timebase.forming_reg)
+      if (u_timebase.u_target.forming_reg)
         assert (!u_pps.busy_reg && !u_pps.armed_reg && !u_pps.edge_stb_reg);
-      if (u_timebase.edge_seen_reg)
+      if (u_timebase.u_sched.edge_seen_reg)
         assert (!u_pps.busy_reg && !u_pps.armed_reg && !u_pps.edge_stb_reg);
-      if (u_timebase.running_reg) assert (!u_timebase.chk1_reg && !u_timebase.chk2_reg);
-      assert (!(u_timebase.chk1_reg && u_timebase.chk2_reg));
+      if (u_timebase.u_sched.running_reg)
+        assert (!u_timebase.u_sched.chk1_reg && !u_timebase.u_sched.chk2_reg);
+      assert (!(u_timebase.u_sched.chk1_reg && u_timebase.u_sched.chk2_reg));
       if (u_pps.edge_stb_reg) assert (!u_pps.busy_reg && !u_pps.armed_reg);
       if (u_pps.corr_evt_reg) assert (u_pps.armed_reg);
-      if (u_timebase.forming_reg) assert (!u_timebase.edge_seen_reg);
-      if (u_timebase.target_valid_reg) assert (u_timebase.forming_reg);
-      if (u_timebase.forming_reg && u_timebase.form_count_reg != 8'd128)
-        assert (!u_timebase.target_valid_reg);
-      if (u_timebase.forming_reg)
-        assert (u_timebase.form_count_reg >= 8'd1 && u_timebase.form_count_reg <= 8'd128);
-      if (u_timebase.drop_reg)
-        assert (u_timebase.forming_reg && u_timebase.form_count_reg == 8'd128);
+      if (u_timebase.u_target.forming_reg) assert (!u_timebase.u_sched.edge_seen_reg);
+      if (u_timebase.u_target.target_valid_reg) assert (u_timebase.u_target.forming_reg);
+      if (u_timebase.u_target.forming_reg && u_timebase.u_target.form_count_reg != 8'd128)
+        assert (!u_timebase.u_target.target_valid_reg);
+      if (u_timebase.u_target.forming_reg)
+        assert (u_timebase.u_target.form_count_reg >= 8'd1 && u_timebase.u_target.form_count_reg <= 8'd128);
+      if (u_timebase.u_target.drop_reg)
+        assert (u_timebase.u_target.forming_reg && u_timebase.u_target.form_count_reg == 8'd128);
     end
   end
 

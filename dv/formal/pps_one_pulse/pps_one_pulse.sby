@@ -6,11 +6,10 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -I. --top pps_one_pulse mw_timebase_mul.v mw_pps.v pps_one_pulse.sv
+read_slang -I. --top pps_one_pulse mw_pps.v pps_one_pulse.sv
 prep -top pps_one_pulse
 
 [files]
 ../../../rtl/mw_defs.vh
-../../../rtl/mw_timebase_mul.v
 ../../../rtl/mw_pps.v
 pps_one_pulse.sv

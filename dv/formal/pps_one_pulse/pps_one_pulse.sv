@@ -114,18 +114,10 @@ module pps_one_pulse (
 
   // inductive strengthening: internal state agrees with the observers
   logic [47:0] target_tick;
-  logic [47:0] edge_pair;
-  logic [47:0] before_pair;
-  logic [32:0] edge_lo_expected;
-  logic [32:0] before_lo_expected;
   logic        round_up;
 
-  assign target_tick = {u_pps.target_hi_reg, u_pps.target_lo_reg};
+  assign target_tick = u_pps.target_tick_reg;
   assign round_up = u_pps.target_frac_reg[47];
-  assign edge_pair = {u_pps.edge_hi_reg, u_pps.edge_lo_reg};
-  assign before_pair = {u_pps.before_hi_reg, u_pps.before_lo_reg};
-  assign edge_lo_expected = {1'b0, u_pps.target_lo_reg} + {32'd0, round_up};
-  assign before_lo_expected = {1'b0, u_pps.target_lo_reg} - {32'd0, !round_up};
 
   always_ff @(posedge clk) begin
     if (started_reg && rst_n) begin
@@ -141,13 +133,9 @@ module pps_one_pulse (
       if (edge_stb) assert (!u_pps.armed_reg && !u_pps.busy_reg);
       assert (open_reg == ((u_pps.armed_reg && !corr_evt) || edge_stb));
       if (u_pps.armed_reg) assert (u_pps.fire_tick_reg + 48'd1 == edge_tick);
-      if (u_pps.busy_reg && u_pps.count_reg == 7'd2) begin
-        assert ({u_pps.edge_carry_reg, u_pps.edge_lo_reg} == edge_lo_expected);
-        assert ({u_pps.before_borrow_reg, u_pps.before_lo_reg} == before_lo_expected);
-      end
-      if (u_pps.busy_reg && u_pps.count_reg >= 7'd3) begin
-        assert (edge_pair == target_tick + {47'd0, round_up});
-        assert (before_pair + 48'd1 == edge_pair);
+      if (u_pps.busy_reg && u_pps.count_reg >= 7'd2) begin
+        assert (u_pps.edge_reg == target_tick + {47'd0, round_up});
+        assert (u_pps.before_reg + 48'd1 == u_pps.edge_reg);
       end
       if (pps && !edge_stb)
         assert (high_count_reg + u_pps.width_count_reg + 24'd1 == width_expected);

@@ -1,5 +1,7 @@
 +incdir+rtl
-rtl/mw_timebase_mul.v
+rtl/mw_timebase_count.v
+rtl/mw_timebase_sched.v
+rtl/mw_timebase_target.v
 rtl/mw_timebase.v
 rtl/mw_pps.v
 rtl/mw_dac_spi.v
