@@ -670,6 +670,11 @@ and channel c at words 21 c to 21 c + 20. The flags ``valid``, the
 generations and the values behind ``ch_lock``, ``ch_bitsync`` and ``ch_cn0``
 are kept in flops, so no RAM word is read before it has been written.
 
+The sequencer holds the step register. Each part of the loop acts in its own
+steps and holds its own fields of the channel state, which it loads at the
+start of a service and returns for the write-back. The step codes are defined
+once in ``mw_defs.vh``.
+
 .. list-table::
    :header-rows: 1
 
@@ -678,7 +683,17 @@ are kept in flops, so no RAM word is read before it has been written.
    * - ``mw_loop_engine``
      - dump service, state RAM read and write-back, commit, outputs
    * - ``mw_loop_seq``
-     - per-dump sequence, filters, detectors, the shared divider
+     - per-dump step sequence, operands of the shared units, the shared divider, the NCO words
+   * - ``mw_loop_disc``
+     - envelopes, DLL ratio, cross and dot products, phase and frequency errors
+   * - ``mw_loop_filter``
+     - gain products, carrier filter, carrier aiding, code filter
+   * - ``mw_loop_lock``
+     - phase-lock detector
+   * - ``mw_loop_bitsync``
+     - bit synchronization and navigation-bit sums
+   * - ``mw_loop_cn0``
+     - C/N0 estimator
    * - ``mw_loop_cordic``
      - vectoring CORDIC
    * - ``mw_loop_mul``

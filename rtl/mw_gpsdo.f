@@ -14,8 +14,13 @@ rtl/mw_disc_step.v
 rtl/mw_disc_trans.v
 rtl/mw_discipline.v
 rtl/mw_dump_fifo.v
+rtl/mw_loop_bitsync.v
+rtl/mw_loop_cn0.v
 rtl/mw_loop_cordic.v
+rtl/mw_loop_disc.v
 rtl/mw_loop_engine.v
+rtl/mw_loop_filter.v
+rtl/mw_loop_lock.v
 rtl/mw_loop_mul.v
 rtl/mw_loop_record.v
 rtl/mw_loop_seq.v

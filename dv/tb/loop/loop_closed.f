@@ -5,6 +5,11 @@ rtl/mw_cn0_table.v
 rtl/mw_loop_cordic.v
 rtl/mw_loop_mul.v
 rtl/mw_loop_seq.v
+rtl/mw_loop_bitsync.v
+rtl/mw_loop_cn0.v
+rtl/mw_loop_disc.v
+rtl/mw_loop_filter.v
+rtl/mw_loop_lock.v
 rtl/mw_loop_record.v
 rtl/mw_loop_engine.v
 rtl/chk/mw_loop_engine_chk.sv
