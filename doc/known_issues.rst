@@ -60,5 +60,5 @@ Other weaknesses
 - Not exercised in simulation: saturation of ``FIFO_DROPS`` at 2^32 - 1, the 2^48 wrap of T, a W1C write in the clock of its own event at the top level, a host code write and a channel fetch of the same word in one clock, and the worst-case solve of about 1,940 clocks.
 - Under Verilator ``chain_long`` takes about 34 minutes, and ``timing_steps_1s`` and the other chain tests run close to the runner's 600 s limit on a loaded machine.
 - The ``pps_one_pulse`` proof holds the pulse width constant.
-- The mutant table carries four waivers against the limit of two. All four are flipped reset values of registers that are loaded before they are read (m003, m006) or recomputed in every clock with no channel running in the first clock after reset (m026, m027). No equivalence proof has been made for them.
+- The mutant table carries three waivers against the limit of two. All three are flipped reset values, of registers that are loaded before they are read (m003, m006) or, for m027, of the registered code aid carry, which is recomputed in every clock and is taken by no channel in the first clock after reset. No equivalence proof has been made for them.
 - A channel's handover-dropped status bit never sets, and ``ACQ_DONE`` is never set, until acquisition is built.

@@ -586,6 +586,27 @@ def scenario_reset(run):
     return run
 
 
+def scenario_reset_sample(run):
+    """A sample and a code aid remainder in the first clock after a reset, and a sample in the clock
+    after it: the first sample is used and the second is not. The remainder is half the divisor, so
+    a change of which sample is used moves every second code aid carry of the channels started
+    later."""
+    n_reset = 40
+    run.add(n_reset, 2, EV_RESET, 7)
+    # the reset ends with clock (n_reset + 1, 3), and the sample clock (n_reset + 2, 0) follows the
+    # first clock after it
+    run.add(n_reset + 1, 4, EV_EXTRA, 3)
+    run.add(n_reset + 1, 4, EV_AID, 0x0, 0x0, 770)
+    run.add(n_reset + 1, 4, EV_ENABLE, 0x3)
+    for ch in range(2):
+        spec = truth_start(run, ch, 21 + 4 * ch, 400 + ch, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-2000, 2000)))
+        run.code_write(n_reset + 3 + 7 * ch, 0, ch, spec["code_bits"])
+        launch(run, spec, 200 + 2 * ch, 1)
+    run.synthesize(list(run.trajectories.values()))
+    epochs(run, 700, 1999)
+    return run
+
 def scenario_overrun(run):
     """A dump left pending is replaced by the next one, with an overrun event."""
     run.add(0, 1, EV_ENABLE, 0x3)
@@ -776,7 +797,8 @@ SCENARIOS = dict(long=(scenario_long, 12 * 16368 + 600),
                  txc=(scenario_txc, 3 * 16368 + 500),
                  restart=(scenario_restart, 4 * 16368 + 3000),
                  coderam=(scenario_coderam, 2 * 16368 + 400),
-                 reset=(scenario_reset, 2 * 16368 + 6500))
+                 reset=(scenario_reset, 2 * 16368 + 6500),
+                 reset_sample=(scenario_reset_sample, 2 * 16368 + 500))
 
 
 def main():
