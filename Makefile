@@ -13,7 +13,8 @@ COVERAGE_MIN ?= 90
 FORMAL_PROOFS ?= $(wildcard dv/formal/*/*.sby)
 
 # units whose mutants run in CI
-MUTANT_UNITS ?= mw_timebase mw_pps mw_dac_spi mw_dump_fifo mw_loop_seq mw_loop_engine \
+MUTANT_UNITS ?= mw_timebase mw_timebase_count mw_timebase_sched mw_timebase_target mw_pps mw_dac_spi \
+  mw_dump_fifo mw_loop_seq mw_loop_engine \
   mw_loop_bitsync mw_loop_filter mw_loop_lock \
   mw_time_solution mw_sol_median mw_discipline mw_disc_loop mw_track_channel mw_track_bank mw_regs
 MUTANT_TABLE ?= dv/mutants/mutants.tsv

@@ -50,7 +50,6 @@ Other weaknesses
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
 - The recommended 10 Hz FLL does not hold lock below about 33 dB-Hz with 1 ms dumps, and the C/N0 estimate reads low for weak signals.
 - The bit-sync counter counts served dumps, so a dump lost to an overrun shifts bit sync until the channel restarts.
-- The time base meets timing only with ``keep`` attributes on its carry-select halves.
 - ``mw_time_solution.v`` and ``mw_discipline.v`` are about 640 lines, a little over the house guide of 600.
 - The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample, and an epoch strobe on such a sample marks every channel's latch invalid. The interface specification says such a sample is still used.
 - A forward time step within 48 clocks of a start record can delay the start until the channel's code words arrive. A transmit-epoch correction applies at a code epoch only if it was pending two clocks before that sample.
@@ -60,5 +59,5 @@ Other weaknesses
 - Not exercised in simulation: saturation of ``FIFO_DROPS`` at 2^32 - 1, the 2^48 wrap of T, a W1C write in the clock of its own event at the top level, a host code write and a channel fetch of the same word in one clock, and the worst-case solve of about 1,940 clocks.
 - Under Verilator ``chain_long`` takes about 34 minutes, and ``timing_steps_1s`` and the other chain tests run close to the runner's 600 s limit on a loaded machine.
 - The ``pps_one_pulse`` proof holds the pulse width constant.
-- The mutant table carries three waivers against the limit of two. All three are flipped reset values, of registers that are loaded before they are read (m003, m006) or, for m027, of the registered code aid carry, which is recomputed in every clock and is taken by no channel in the first clock after reset. No equivalence proof has been made for them.
+- The mutant table carries two waivers, the limit. m003 flips the reset value of the time base's ``due_reg`` and is proved equivalent by eqy. m027 flips the reset value of the registered code aid carry, which is recomputed in every clock and taken by no channel in the first clock after reset, and no equivalence proof has been made for it.
 - A channel's handover-dropped status bit never sets, and ``ACQ_DONE`` is never set, until acquisition is built.

@@ -68,7 +68,8 @@ def main():
     with open(args.table) as handle:
         rows = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")][1:]
     taken = {(row[1], row[2]) for row in rows}
-    next_id = len(rows) + 1
+    # rows whose line is gone leave the table, so the next id follows the highest one
+    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
 
     with tempfile.TemporaryDirectory() as scratch:
         source = os.path.join(scratch, "random")

@@ -1,0 +1,27 @@
+# due_reg differs between the two designs until the first RUN request, so it
+# is left unmatched, and every signal that reads it is grouped with
+# running_reg into one partition, which PDR proves unbounded with no
+# invariant given. The other partitions need no sequential reasoning.
+[gold]
+read_verilog -sv -I@RTL@ gold.v
+prep -top mw_timebase_sched
+
+[gate]
+read_verilog -sv -I@RTL@ gate.v
+prep -top mw_timebase_sched
+
+[match *]
+gold-nomatch due_reg
+gate-nomatch due_reg
+
+[collect *]
+group step_now,running,running_reg,recheck_reg,epoch_fire,epoch_stb,adv_active,advance_do,settle_do,recheck_skip,form_start
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy pdr]
+use sby
+engine abc pdr
+pin mw_timebase_sched.adv_active
