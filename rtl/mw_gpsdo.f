@@ -23,8 +23,13 @@ rtl/mw_disc_step.v
 rtl/mw_disc_trans.v
 rtl/mw_discipline.v
 rtl/mw_dump_fifo.v
+rtl/mw_loop_bitsync.v
+rtl/mw_loop_cn0.v
 rtl/mw_loop_cordic.v
+rtl/mw_loop_disc.v
 rtl/mw_loop_engine.v
+rtl/mw_loop_filter.v
+rtl/mw_loop_lock.v
 rtl/mw_loop_mul.v
 rtl/mw_loop_record.v
 rtl/mw_loop_seq.v
@@ -36,9 +41,7 @@ rtl/mw_regs_channel.v
 rtl/mw_regs_config.v
 rtl/mw_regs_status.v
 rtl/mw_regs_windows.v
-rtl/mw_sol_add.v
 rtl/mw_sol_alu.v
-rtl/mw_sol_csmul.v
 rtl/mw_sol_math.v
 rtl/mw_sol_median.v
 rtl/mw_sol_offset.v
@@ -48,7 +51,9 @@ rtl/mw_sol_store.v
 rtl/mw_sol_wmean.v
 rtl/mw_time_solution.v
 rtl/mw_timebase.v
-rtl/mw_timebase_mul.v
+rtl/mw_timebase_count.v
+rtl/mw_timebase_sched.v
+rtl/mw_timebase_target.v
 rtl/mw_track_arbiter.v
 rtl/mw_track_bank.v
 rtl/mw_track_channel.v
