@@ -41,6 +41,12 @@ Formats and functions
    * - I_ref (reference integrator)
      - 64-bit two's complement, 32.32 DAC LSBs
      - within the integrator bound after every write
+   * - Kp_ref, Ki_ref, P_ref (reference gains and period)
+     - gain words as Kp and Ki, period in ms
+     - reset 0
+   * - toffs_last (last transition offset)
+     - 64-bit two's complement, 32.32 ticks
+     - reset 0
    * - rest count Q
      - 32-bit unsigned
      - at most 2^31, set to 2^DRIFT_SHIFT and counted down
@@ -94,7 +100,8 @@ Epoch processing
 
 Processing starts in the ``sol_done`` clock with sol_valid v and b =
 ``sol_bias``, plus ``D * 2^32`` when ``tstep_stb`` is high in the same clock.
-P is ``act_period_ms`` in that clock. Let h be the holdover state and Kp_eff
+P is ``act_period_ms`` and t is ``sol_toffs``, the transition offset of the
+time solution, in that clock. Let h be the holdover state and Kp_eff
 the proportional gain in force (both kept from the previous processing, reset
 to 0), and let p_v and P_prev be the validity and period of the previous
 processing. The steps, in order:
@@ -109,16 +116,16 @@ processing. The steps, in order:
    Measure-only is q = mode is 2 or 3.
 #. **Gain transition.** Kp_eff' is 0 when h' or q, and the active Kp
    otherwise. On holdover entry (h' high, h low),
-   ``I = bound(I_ref + gmul(Kp_eff, b_ss) - gmul(Kp_eff', b_ss))``, which is
-   ``bound(I_ref + gmul(Kp_eff, b_ss))`` because Kp_eff' is 0. Otherwise, when
-   Kp_eff' differs from Kp_eff as a 32-bit word,
-   ``I = bound(I + gmul(Kp_eff, b_last) - gmul(Kp_eff', b_last))``. The sums are
-   exact before the bound.
-#. **Preset.** When a preset is armed, ``I = bound(preset)``, ``I_ref = I``
-   and the arm clears.
+   ``I = bound(I_ref + gmul(Kp_ref, b_ss))`` with b_ss formed from Ki_ref and
+   P_ref (see Holdover entry). Otherwise, when Kp_eff' differs from Kp_eff as
+   a 32-bit word, ``I = bound(I + gmul(Kp_eff, b_last) - gmul(Kp_eff',
+   b_last))``. The sums are exact before the bound.
+#. **Preset.** When a preset is armed, ``I = bound(preset)``, the reference
+   is set (below) and the arm clears.
 
-   When Kp_eff' differs from Kp_eff, or a preset was armed, the rest count Q
-   (32-bit, reset 0) is set to ``2^DRIFT_SHIFT``.
+   The rest count Q (32-bit, reset 0) is set to ``2^DRIFT_SHIFT`` when
+   Kp_eff' differs from Kp_eff, when a preset was armed, or when v is high and
+   t differs from toffs_last. When v is high, toffs_last = t.
 #. **Measurement.** When v is high: if p_v is high and P equals P_prev,
    ``r = filt(r, rate(b - b_last, P), RATE_SHIFT)``. ``b_avg =
    filt(b_avg, b, AVG_SHIFT)``, or ``b_avg = b`` at the first valid epoch since
@@ -139,8 +146,13 @@ processing. The steps, in order:
 #. **DAC word.** The word is w clamped: ``DAC_MAX`` when w > ``DAC_MAX``
    (``sat_hi``), else ``DAC_MIN`` when w < ``DAC_MIN`` (``sat_lo``), else w.
    ``sat_evt`` pulses when it was clamped.
-#. **Reference integrator.** When step 6 ran in steering and Q is 0,
-   ``I_ref = I``. Otherwise ``I_ref = bound(I_ref + rnd(drift * P, 16))``.
+#. **Reference integrator.** When step 6 ran in steering and Q is 0, the
+   reference is set. Otherwise, while the reference has never been set since
+   reset, ``I_ref = I``, and once it has, ``I_ref = bound(I_ref + rnd(drift *
+   P, 16))``.
+
+   Setting the reference means ``I_ref = I``, Kp_ref and Ki_ref the active Kp
+   and Ki, P_ref = P, and marking the reference set.
 #. **Bookkeeping.** When v is high, b_last = b. p_v = v, P_prev = P, h = h',
    Kp_eff = Kp_eff'. When step 6 ran in steering and Q is not 0, Q decreases
    by one.
@@ -168,13 +180,21 @@ integrator then grows by Ki b_ss per epoch. Dropping Kp b_ss at holdover entry
 would step the frequency, so it is folded into I. Folding Kp b or Kp b_avg
 instead would also fold in any transient that the loop is still removing, for
 example the remains of an earlier outage, and turn it into a permanent
-frequency error. The steady bias is therefore taken from the learned drift,
-b_ss = drift P / Ki:
+frequency error. The steady bias is therefore taken from the learned drift. It belongs to the
+loop whose integrator I_ref stands for, so it is formed with the gains and the
+period of that loop, b_ss = drift P_ref / Ki_ref, and folded with Kp_ref:
 
-* Dp = drift P (exact, below 2^62 in magnitude),
-* ``b_ss = 0`` when the Ki mantissa m is 0, otherwise
+* Dp = drift P_ref (exact, below 2^62 in magnitude),
+* ``b_ss = 0`` when the Ki_ref mantissa m is 0, otherwise
   ``q = floor(|Dp| 2^e / |m|)`` and ``b_ss = s * min(floor((q + 128) / 2^8),
-  2^47 - 1)`` with s the product of the signs of Dp and m.
+  2^47 - 1)`` with e the Ki_ref exponent and s the product of the signs of Dp
+  and m.
+
+The gain in force plays no part. It is 0 in measure-only mode, and after a
+gain change the reference still stands for the loop before the change until
+the rest has ended, so folding with the gain in force would drop Kp_ref b_ss
+from the command (8.2 LSB for a loop settled at tau = 1,000 s, about 1.2 us
+over 14,400 epochs).
 
 The learned drift must itself be free of such transients. After holdover,
 measure-only mode, a gain change or a preset, the loop pulls in whatever phase
@@ -187,12 +207,26 @@ the drift is learned only while Q is 0. Q counts down once for each epoch in
 which the loop ran in steering, so the drift rests for one time constant of its
 own filter after the event.
 
+The transition offset of the time solution is such an event as well. While it
+slews out at ``SLEW_LIMIT``, b ramps by design and the loop follows the ramp
+with a deliberate frequency offset (0.1 ns per epoch is 100 LSB at the usual
+oscillator gain). Every valid epoch whose t differs from the previous valid
+epoch's therefore sets Q again, so the rest ends one drift time constant after
+the offset has stopped moving, whether it reached zero or, with a zero
+``SLEW_LIMIT``, stays. A jump of b, from a set change with an offset within
+``SLEW_LIMIT``, is not recognised.
+
 The integrator itself carries the same transient: during a pull-in it holds
 Ki times the sum of the bias so far, a deliberate frequency offset that the
 loop would take back later. Holdover therefore starts from the reference
 integrator I_ref instead of I. I_ref equals I in every steering epoch in which
 the drift is learned, and in every other epoch (resting, invalid, measure-only
-or holdover) it runs on by the drift, as a settled integrator would. At
+or holdover) it runs on by the drift, as a settled integrator would. Until the
+reference has been set for the first time after reset, which is also the first
+time the drift is learned, there is no settled integrator to run on and the
+drift is 0, so I_ref follows I. A holdover entered before the first rest has
+ended then keeps the integrator of the pull-in instead of falling to
+``DAC_CENTER``. At
 holdover entry I is set to I_ref plus the folded Kp b_ss, which is the command
 a settled loop would give, whatever pull-in was in progress.
 

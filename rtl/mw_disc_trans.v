@@ -11,7 +11,8 @@ module mw_disc_trans (
     input wire                  hold_new,
     input wire [`MW_GAIN_W-1:0] kpeff,
     input wire [`MW_GAIN_W-1:0] kpeff_new,
-    input wire [`MW_GAIN_W-1:0] ki,
+    input wire [`MW_GAIN_W-1:0] kp_ref,
+    input wire [`MW_GAIN_W-1:0] ki_ref,
     input wire [`MW_RATE_W-1:0] drift,
     input wire [`MW_BIAS_W-1:0] blast,
     input wire [`MW_BIAS_W-1:0] integ,
@@ -77,7 +78,7 @@ module mw_disc_trans (
     end
   endfunction
 
-  wire [MANT_W-1:0] ki_mant = ki[MANT_W-1:0];
+  wire [MANT_W-1:0] ki_mant = ki_ref[MANT_W-1:0];
 
   // magnitude limit of the steady bias, operand known to be non-negative
   wire bss_over = (tmp_reg[W-1:47] != {(W - 47) {1'b0}});
@@ -103,7 +104,7 @@ module mw_disc_trans (
       end
       ST_BSS_DIV: begin
         math_kind = KIND_DIV;
-        math_a    = tmp_reg << ki[31:27];
+        math_a    = tmp_reg << ki_ref[31:27];
         math_b    = {{(W - MANT_W) {1'b0}}, ki_mag_reg};
       end
       ST_BSS_RND: begin
@@ -112,7 +113,7 @@ module mw_disc_trans (
       end
       ST_TR_GOLD: begin
         math_kind = KIND_GAIN;
-        math_a    = {{(W - `MW_GAIN_W) {1'b0}}, kpeff};
+        math_a    = {{(W - `MW_GAIN_W) {1'b0}}, entry_reg ? kp_ref : kpeff};
         math_b    = sext(x_reg);
       end
       ST_TR_GNEW: begin
@@ -154,7 +155,7 @@ module mw_disc_trans (
       end
 
       case (st_reg)
-        // gain transition, at holdover entry with the steady bias from the drift
+        // gain transition, at holdover entry with the steady bias of the reference loop
         ST_IDLE: begin
           if (start) begin
             entry_reg  <= hold_new && !hold;

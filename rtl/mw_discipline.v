@@ -12,6 +12,7 @@ module mw_discipline (
     input wire                  sol_done,
     input wire                  sol_valid,
     input wire [`MW_BIAS_W-1:0] sol_bias,
+    input wire [`MW_BIAS_W-1:0] sol_toffs,
 
     input  wire [`MW_STEER_W-1:0] shd_steer,
     input  wire [ `MW_GAIN_W-1:0] shd_kp,
@@ -100,6 +101,12 @@ module mw_discipline (
   reg  [     `MW_BIAS_W-1:0] bin_reg;
   reg  [              W-1:0] tmp_reg;
   reg  [     `MW_BIAS_W-1:0] iref_reg;
+  reg                        ref_set_reg;
+  reg  [     `MW_GAIN_W-1:0] kp_ref_reg;
+  reg  [     `MW_GAIN_W-1:0] ki_ref_reg;
+  reg  [`MW_PERIOD_MS_W-1:0] period_ref_reg;
+  reg  [     `MW_BIAS_W-1:0] toffs_last_reg;
+  reg                        slew_reg;
 
   // control
   reg  [                5:0] pc_reg;
@@ -192,7 +199,7 @@ module mw_discipline (
       .a     (loop_run ? loop_a : trans_run ? trans_a : meas_run ? meas_a : main_a),
       .b     (loop_run ? loop_b : trans_run ? trans_b : meas_run ? meas_b : main_b),
       .shift (loop_run ? loop_shift : trans_run ? trans_shift : meas_run ? meas_shift : main_shift),
-      .period(period_reg),
+      .period(trans_run ? period_ref_reg : period_reg),
       .done  (math_done),
       .result(math_result)
   );
@@ -341,7 +348,8 @@ module mw_discipline (
       .hold_new   (hold_new_reg),
       .kpeff      (kpeff_reg),
       .kpeff_new  (kpeff_new_reg),
-      .ki         (ki),
+      .kp_ref     (kp_ref_reg),
+      .ki_ref     (ki_ref_reg),
       .drift      (drift_reg),
       .blast      (blast_reg),
       .integ      (integ_reg),
@@ -452,6 +460,12 @@ module mw_discipline (
       bin_reg         <= {`MW_BIAS_W{1'b0}};
       tmp_reg         <= {W{1'b0}};
       iref_reg        <= {`MW_BIAS_W{1'b0}};
+      ref_set_reg     <= 1'b0;
+      kp_ref_reg      <= {`MW_GAIN_W{1'b0}};
+      ki_ref_reg      <= {`MW_GAIN_W{1'b0}};
+      period_ref_reg  <= {`MW_PERIOD_MS_W{1'b0}};
+      toffs_last_reg  <= {`MW_BIAS_W{1'b0}};
+      slew_reg        <= 1'b0;
       pc_reg          <= PC_IDLE;
       early_reg       <= 1'b1;
       issued_reg      <= 1'b0;
@@ -513,7 +527,11 @@ module mw_discipline (
             valid_reg  <= sol_valid;
             bin_reg    <= sol_bias;
             period_reg <= act_period_ms;
-            pc_reg     <= PC_DECIDE;
+            slew_reg   <= sol_valid && (sol_toffs != toffs_last_reg);
+            if (sol_valid) begin
+              toffs_last_reg <= sol_toffs;
+            end
+            pc_reg <= PC_DECIDE;
           end
         end
 
@@ -548,9 +566,16 @@ module mw_discipline (
 
         PC_PRESET: begin
           if (preset_armed) begin
+            integ_reg      <= bound_out;
+            iref_reg       <= bound_out;
+            ref_set_reg    <= 1'b1;
+            kp_ref_reg     <= kp;
+            ki_ref_reg     <= ki;
+            period_ref_reg <= period_reg;
+          end
+          // a moving transition offset is a loop event as well
+          if (preset_armed || slew_reg) begin
             quiet_reg <= quiet_start;
-            integ_reg <= bound_out;
-            iref_reg  <= bound_out;
           end
           pc_reg <= PC_MEAS;
         end
@@ -569,9 +594,17 @@ module mw_discipline (
           end
         end
 
-        // reference integrator: follows I while the drift is learned, else runs on the drift
+        // reference integrator: follows I while the drift is learned or before it ever was,
+        // else runs on the drift
         PC_IREF: begin
           if (word_run && !hold_new_reg && (quiet_reg == 32'd0)) begin
+            iref_reg       <= integ_reg;
+            ref_set_reg    <= 1'b1;
+            kp_ref_reg     <= kp;
+            ki_ref_reg     <= ki;
+            period_ref_reg <= period_reg;
+            pc_reg         <= PC_BOOK;
+          end else if (!ref_set_reg) begin
             iref_reg <= integ_reg;
             pc_reg   <= PC_BOOK;
           end else begin

@@ -37,6 +37,7 @@ class Bench:
         self.epochs = 0
         self.osc = None
         self.preset_events = 0
+        self.toffs = 0
 
     def line(self, *words):
         self.handle.write(" ".join(str(word) for word in words) + "\n")
@@ -64,6 +65,10 @@ class Bench:
         self.line("H", s.steer, hex_word(s.kp, 32), hex_word(s.ki, 32), hex_word(s.avg_shift, 5),
                   hex_word(s.rate_shift, 5), hex_word(s.drift_shift, 5), hex_word(self.preset, 64),
                   self.preset_arm)
+
+    def set_toffs(self, toffs):
+        self.toffs = toffs
+        self.line("Z", hex_word(toffs, 64))
 
     def _edge_model(self, step):
         event = self.model.edge(self.shadow, self.preset_arm, self.preset, step)
@@ -109,7 +114,7 @@ class Bench:
         self.line("S", int(valid), hex_word(bias, 64), hex_word(edge_delay, 16),
                   1 if step is not None else 0, hex_word(step or 0, 32))
         out = self.model.solve(valid, signed(bias, 64), self.period,
-                               late_step=step if edge_delay else 0)
+                               late_step=step if edge_delay else 0, toffs=self.toffs)
         if edge_delay:
             self.preset_events += int(self.model.edge(self.shadow, self.preset_arm, self.preset))
             self._disarm()
@@ -118,7 +123,7 @@ class Bench:
     def solve_then_step(self, valid, bias, step):
         """A solution, then an edge with a step in its disc_done clock."""
         self.line("Y", int(valid), hex_word(bias, 64), hex_word(step, 32))
-        out = self.model.solve(valid, signed(bias, 64), self.period)
+        out = self.model.solve(valid, signed(bias, 64), self.period, toffs=self.toffs)
         self.preset_events += int(self.model.edge(self.shadow, self.preset_arm, self.preset,
                                                   step))
         self._disarm()
@@ -127,7 +132,7 @@ class Bench:
     def edge_and_solve(self, valid, bias, step=None):
         self.line("B", 1 if step is not None else 0, hex_word(step or 0, 32), int(valid),
                   hex_word(bias, 64))
-        out = self.model.solve(valid, signed(bias, 64), self.period, step=step)
+        out = self.model.solve(valid, signed(bias, 64), self.period, step=step, toffs=self.toffs)
         self.preset_events += int(self.model.edge(self.shadow, self.preset_arm, self.preset))
         self._disarm()
         return self._expect(out)
@@ -161,13 +166,14 @@ class Bench:
         if edge:
             self.edge(period)
         noise = self.osc.measurement_noise()
-        bias = measure(self.osc_state, noise)
+        bias = measure(self.osc_state, noise) - self.toffs
         self.line("L", int(valid), hex_word(noise, 64), hex_word(bias, 64))
-        out = self.model.solve(valid, bias, self.period)
+        out = self.model.solve(valid, bias, self.period, toffs=self.toffs)
         self._expect(out)
         if out["dac_valid"]:
             self.dac_in_force = out["dac_word"]
-        offset = self.double.solve(valid, self.double_state + noise / 2.0 ** 32, self.period)
+        offset = self.double.solve(valid, self.double_state + (noise - self.toffs) / 2.0 ** 32,
+                                   self.period, self.toffs / 2.0 ** 32)
         if offset is not None:
             self.double_offset = offset
         free = self.osc.free_increment(self.period)
@@ -407,6 +413,106 @@ def scenario_holdover_pullin(out, seed):
     bench.close()
 
 
+def scenario_holdover_early(out, seed):
+    """Cold pull-in at tau = 1,000 s of an oscillator that needs 20,000 LSB; an outage
+    before the first drift rest has ended enters holdover from the pull-in integrator."""
+    bench, scenario = directed_loop(out, "disc_holdover_early", seed, time_constant=1000.0,
+                                    drift_shift=12)
+    bench.osc.params["freq_offset"] = 2e-8
+    bench.set_config(hold_n=10)
+    for _ in range(1500):
+        bench.loop_epoch()
+    assert bench.model.rest > 0, "the outage must come within the first rest"
+    kp = gain_value(bench.shadow.kp)
+    limit = abs(kp * bench.model.b_last / 2.0 ** 32) + 2
+    for _ in range(10):
+        bench.loop_epoch(valid=False)
+    assert bench.model.holdover
+    # the first holdover word keeps the integrator; only the proportional term drops
+    bench.line("K", hex_word(int(limit), 32))
+    for _ in range(200):
+        bench.loop_epoch(valid=False)
+    for _ in range(1000):
+        bench.loop_epoch()
+    bench.close()
+
+
+def scenario_holdover_slew(out, seed):
+    """An outage ends 300 ns off and the solution slews the offset out at 0.05 ns per
+    epoch for about 6,000 epochs, longer than the 4,096-epoch rest; a second outage of
+    14,400 epochs starts 5,000 epochs after the first."""
+    bench, scenario = directed_loop(out, "disc_holdover_slew", seed, preset_lsb=1960,
+                                    drift_shift=12)
+    bench.set_config(hold_n=10)
+    limit = ticks_q32(0.05)
+    for _ in range(20000):
+        bench.loop_epoch()
+    praw = bench.model.b_last
+    for epoch in range(600):
+        if epoch == 300:
+            disturb(bench, 300.0)
+        bench.loop_epoch(valid=False)
+    # the first valid epoch: the offset takes the whole error, then slews
+    for epoch in range(5000):
+        raw = measure(bench.osc_state, 0)
+        if epoch == 0:
+            offset = bench.toffs + raw - praw
+        else:
+            offset = bench.toffs
+        offset = offset - limit if offset > limit else (offset + limit if offset < -limit else 0)
+        bench.set_toffs(offset)
+        bench.loop_epoch()
+    assert bench.toffs != 0, "the offset must still slew at the second outage"
+    for _ in range(9):
+        bench.loop_epoch(valid=False)
+    entry = bench.osc_state
+    bench.line("F", 2, 0)
+    for _ in range(14400):
+        bench.loop_epoch(valid=False)
+    bench.line("F", 4, hex_word(300000, 32))
+    print("holdover entered in a slew: moved %.1f ns over 14,400 epochs" % (
+        bench.state_ns(bench.osc_state - entry)))
+    bench.close()
+
+
+def scenario_holdover_steer_gain(out, seed):
+    """Settled at tau = 3,000 s, then measure-only, then 14,400 epochs of holdover; and
+    a gain change followed by holdover within the rest."""
+    bench, scenario = directed_loop(out, "disc_holdover_steer_gain", seed,
+                                    time_constant=3000.0, drift_shift=12, preset_lsb=2000)
+    osc = scenario["oscillator"]
+    for _ in range(30000):
+        bench.loop_epoch()
+    bench.set_shadow(steer=2)
+    for _ in range(100):
+        bench.loop_epoch()
+    entry = bench.osc_state
+    bench.set_shadow(steer=1)
+    bench.line("F", 2, 0)
+    for _ in range(14400):
+        bench.loop_epoch()
+    bench.line("F", 4, hex_word(300000, 32))
+    print("holdover from measure-only: moved %.1f ns over 14,400 epochs" % (
+        bench.state_ns(bench.osc_state - entry)))
+    bench.set_shadow(steer=0)
+    for _ in range(30000):
+        bench.loop_epoch()
+    kp, ki = loop_gains(osc["dac_gain"], 100.0, 0.707, 1000)
+    bench.set_shadow(kp=kp, ki=ki)
+    for _ in range(20):
+        bench.loop_epoch()
+    assert bench.model.rest > 0
+    entry = bench.osc_state
+    bench.set_shadow(steer=1)
+    bench.line("F", 2, 0)
+    for _ in range(14400):
+        bench.loop_epoch()
+    bench.line("F", 4, hex_word(300000, 32))
+    print("holdover after a gain change: moved %.1f ns over 14,400 epochs" % (
+        bench.state_ns(bench.osc_state - entry)))
+    bench.close()
+
+
 def ticks_q32(nanoseconds):
     return int(round(nanoseconds * 1e-9 * TICKS_PER_SECOND * 2 ** 32))
 
@@ -591,6 +697,9 @@ def scenario_random(out, seed, name="disc_random"):
                              hold_n=rng.choice([0, 1, 2, 5, rng.getrandbits(16)]))
         elif roll < 0.26:
             bench.line("P", rng.choice([1, 2, 5]))
+        elif roll < 0.30:
+            # the solution's transition offset: held, slewing or back at zero
+            bench.set_toffs(rng.choice([0, bench.toffs - (1 << 28), random_bias()]))
         kind = rng.random()
         valid = rng.random() < 0.8
         bias = random_bias()
@@ -628,6 +737,9 @@ SCENARIOS = dict(disc_loop=scenario_loop, disc_holdover=scenario_holdover,
                  disc_limit_change=scenario_limit_change,
                  disc_holdover_cycle=scenario_holdover_cycle,
                  disc_holdover_pullin=scenario_holdover_pullin,
+                 disc_holdover_early=scenario_holdover_early,
+                 disc_holdover_slew=scenario_holdover_slew,
+                 disc_holdover_steer_gain=scenario_holdover_steer_gain,
                  disc_measure_only=scenario_measure_only,
                  disc_period_change=scenario_period_change, disc_time_step=scenario_time_step,
                  disc_random=scenario_random)

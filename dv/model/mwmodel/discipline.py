@@ -122,6 +122,11 @@ class Discipline:
         self.auto = False
         self.rest = 0
         self.integ_ref = 0
+        self.ref_set = False
+        self.kp_ref = 0
+        self.ki_ref = 0
+        self.period_ref = 0
+        self.toffs_last = 0
         self.seen_valid = False
         self.sat_hi = False
         self.sat_lo = False
@@ -154,11 +159,12 @@ class Discipline:
         self.b_last = wrap_signed(self.b_last + (step << 32), BIAS_W)
         self.b_avg = wrap_signed(self.b_avg + (step << 32), BIAS_W)
 
-    def solve(self, valid, bias, period, step=None, late_step=0):
+    def solve(self, valid, bias, period, step=None, late_step=0, toffs=0):
         """One processing. step is a step in the sol_done clock, late_step the
-        sum of steps during the processing."""
+        sum of steps during the processing, toffs the solution's transition offset."""
         cfg = self.config
         b = signed(bias, 64)
+        toffs = signed(toffs, 64)
         if step is not None:
             b = wrap_signed(b + (step << 32), BIAS_W)
             self.time_step(step)
@@ -189,8 +195,8 @@ class Discipline:
         # gain transition
         kp_eff = 0 if (hold or measure_only) else act.kp & mask(32)
         if hold and not self.holdover:
-            x = steady_bias(self.drift, period, act.ki)
-            self.integ = self.bound(self.integ_ref + gmul(self.kp_eff, x) - gmul(kp_eff, x))
+            x = steady_bias(self.drift, self.period_ref, self.ki_ref)
+            self.integ = self.bound(self.integ_ref + gmul(self.kp_ref, x))
         elif kp_eff != self.kp_eff:
             x = self.b_last
             self.integ = self.bound(self.integ + gmul(self.kp_eff, x) - gmul(kp_eff, x))
@@ -198,10 +204,13 @@ class Discipline:
         # preset; a loop event rests the drift for one drift time constant
         if self.preset_armed:
             self.integ = self.bound(self.preset)
-            self.integ_ref = self.integ
-        if kp_eff != self.kp_eff or self.preset_armed:
+            self.set_reference(act, period)
+        slewing = bool(valid) and toffs != self.toffs_last
+        if kp_eff != self.kp_eff or self.preset_armed or slewing:
             self.rest = 1 << act.drift_shift
         self.preset_armed = False
+        if valid:
+            self.toffs_last = toffs
 
         # measurement
         same_period = self.prev_valid and period == self.prev_period
@@ -248,6 +257,8 @@ class Discipline:
 
         # reference integrator
         if run and not hold and self.rest == 0:
+            self.set_reference(act, period)
+        elif not self.ref_set:
             self.integ_ref = self.integ
         else:
             self.integ_ref = self.bound(self.integ_ref + round_shift(self.drift * period, 16))
@@ -264,6 +275,13 @@ class Discipline:
         if late_step:
             self.time_step(late_step)
         return out
+
+    def set_reference(self, act, period):
+        self.integ_ref = self.integ
+        self.ref_set = True
+        self.kp_ref = act.kp & mask(32)
+        self.ki_ref = act.ki & mask(32)
+        self.period_ref = period
 
     def frame(self, word):
         """A frame starts with word: the aid it will show at the frame's end."""
@@ -310,6 +328,11 @@ class DisciplineDouble:
         self.rest = 0
         self.kp_word = 0
         self.integ_ref = 0.0
+        self.ref_set = False
+        self.kp_ref = 0.0
+        self.ki_ref = 0.0
+        self.period_ref = 0
+        self.toffs_last = 0.0
 
     def bound(self, value):
         high = float(self.config.dac_max - self.config.dac_center)
@@ -329,7 +352,14 @@ class DisciplineDouble:
             self.b_last += step
             self.b_avg += step
 
-    def solve(self, valid, bias, period):
+    def set_reference(self, kp, ki, period):
+        self.integ_ref = self.integ
+        self.ref_set = True
+        self.kp_ref = kp
+        self.ki_ref = ki
+        self.period_ref = period
+
+    def solve(self, valid, bias, period, toffs=0.0):
         """bias in ticks; returns the DAC offset from the centre, unrounded, or None."""
         cfg = self.config
         b = bias
@@ -356,16 +386,19 @@ class DisciplineDouble:
         kp_word = 0 if (hold or measure_only) else act.kp & mask(32)
         switch = kp_word != self.kp_word
         if hold and not self.holdover:
-            x = self.drift * period / ki if ki != 0 else 0.0
-            self.integ = self.bound(self.integ_ref + (self.kp_eff - kp_eff) * x)
+            x = self.drift * self.period_ref / self.ki_ref if self.ki_ref != 0 else 0.0
+            self.integ = self.bound(self.integ_ref + self.kp_ref * x)
         elif switch:
             self.integ = self.bound(self.integ + (self.kp_eff - kp_eff) * self.b_last)
         if self.preset_armed:
             self.integ = self.bound(self.preset)
-            self.integ_ref = self.integ
-        if switch or self.preset_armed:
+            self.set_reference(kp, ki, period)
+        slewing = bool(valid) and toffs != self.toffs_last
+        if switch or self.preset_armed or slewing:
             self.rest = 1 << act.drift_shift
         self.preset_armed = False
+        if valid:
+            self.toffs_last = toffs
         same_period = self.prev_valid and period == self.prev_period
         if valid:
             if same_period:
@@ -400,6 +433,8 @@ class DisciplineDouble:
             self.u = high if offset > high else (low if offset < low else offset)
             result = self.u
         if run and not hold and self.rest == 0:
+            self.set_reference(kp, ki, period)
+        elif not self.ref_set:
             self.integ_ref = self.integ
         else:
             self.integ_ref = self.bound(self.integ_ref + self.drift * period)

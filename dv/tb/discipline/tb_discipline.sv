@@ -18,6 +18,7 @@ module tb_discipline;
   logic sol_done;
   logic sol_valid;
   logic [`MW_BIAS_W-1:0] sol_bias;
+  logic [`MW_BIAS_W-1:0] sol_toffs;
   logic [`MW_STEER_W-1:0] shd_steer;
   logic [`MW_GAIN_W-1:0] shd_kp;
   logic [`MW_GAIN_W-1:0] shd_ki;
@@ -67,6 +68,7 @@ module tb_discipline;
       .sol_done       (sol_done),
       .sol_valid      (sol_valid),
       .sol_bias       (sol_bias),
+      .sol_toffs      (sol_toffs),
       .shd_steer      (shd_steer),
       .shd_kp         (shd_kp),
       .shd_ki         (shd_ki),
@@ -501,7 +503,8 @@ module tb_discipline;
           // closed-loop epoch: the measurement comes from the testbench oscillator
           logic [63:0] bias;
           void'($sscanf(line, "L %h %h %h", a, b, c));
-          bias = measure(osc_state, b);
+          // the transition offset of the solution is taken off the measured bias
+          bias = measure(osc_state, b) - sol_toffs;
           check("closed_loop_bias", bias, c);
           run_solution(a, bias, 0, 1'b0, 0);
         end
@@ -551,6 +554,11 @@ module tb_discipline;
           end
         end
         "X": check_outputs(line);
+        "Z": begin
+          // transition offset of the solution, held like the other solution ports
+          void'($sscanf(line, "Z %h", a));
+          sol_toffs = a;
+        end
         "J": begin
           // phase disturbance of the oscillator
           void'($sscanf(line, "J %h %h", a, b));
@@ -611,6 +619,7 @@ module tb_discipline;
     sol_done = 1'b0;
     sol_valid = 1'b0;
     sol_bias = '0;
+    sol_toffs = '0;
     shd_steer = `MW_STEER_NORMAL;
     shd_kp = '0;
     shd_ki = '0;
