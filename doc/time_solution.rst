@@ -71,6 +71,13 @@ taken as T_s, the tick of the epoch sample. The solution then drives
 values one clock after it selected c. ``ch_enable``, ``ch_lock``, ``ch_gen``
 and ``ch_weight`` are sampled in the same clock as the values of that channel.
 
+Among the latch values, ``m_meas_txc`` is high when a transmit-epoch
+correction (``CH_CMD.TXCORR``) was applied to the channel after its previous
+epoch latch, up to and including this one. The tracking bank keeps the flag
+with the latch and clears it at each epoch latch. The solution takes it
+whatever the other flags of the channel are and keeps it, per channel, until
+the end of the next valid epoch (see Set-change continuity).
+
 Channel c is *measured* when all of these hold:
 
 * ``ch_enable[c]`` and ``ch_lock[c]`` are high,
@@ -95,8 +102,10 @@ tick X:
 #. The integer part is ``N = (T_s - X - 80 K) mod 2^32``, and the pseudorange
    is ``pr = N * 2^32 - 80 F``, wrapped. Only the low 32 bits of the tick
    difference matter, because a pseudorange is far below 2^31 ticks.
-#. ``dt = (T_s - t_ref) mod 2^48`` read as signed and clamped to
-   -2^31 ... 2^31 - 1.
+#. ``dt = (T_p - t_ref) mod 2^48`` read as signed and clamped to
+   -2^31 ... 2^31 - 1, where ``T_p = (T_s - floor((praw + 2^31) / 2^32)) mod
+   2^48`` is the tick of the epoch less the kept raw bias praw (see Set-change
+   continuity), rounded half up to whole ticks.
 #. ``m2 = c2 * dt`` (exact, LSB 2^-80 tick per tick).
 #. ``c1e = c1 + rnd(m2, 32)`` (exact, at most 34 bits, LSB 2^-48 tick per
    tick).
@@ -106,6 +115,13 @@ tick X:
 
 This is the quadratic c0 + c1 dt + c2 dt^2 in Horner form. Rounding c2 dt to
 2^-48 tick per tick costs at most 2^-18 tick (0.05 ps) at the largest dt.
+
+The prediction is a range at a true time, and the receiver's tick runs ahead
+of true time by the bias. Evaluated at T_s, the residual would be b (1 - range
+rate) rather than b, which grows with an uncorrected bias (25 ns after ten
+days in measure-only mode). The kept raw bias of the last valid epoch stands
+for the bias of this one. It is 0 until the first valid epoch since reset, so
+the first epoch still carries the error once.
 
 Median test
 -----------
@@ -145,16 +161,24 @@ Set-change continuity
 ---------------------
 
 The solution keeps, from the last valid epoch, each channel's residual
-``p[c]``, used flag ``pu[c]`` and generation ``pg[c]`` (the ``m_meas_gen`` it
-was measured with), and that epoch's raw bias ``praw``. Invalid epochs leave
-all of them unchanged, so after an outage the last valid epoch stands in for
-epoch k-1. A flag records whether any valid epoch has been solved since reset.
+``p[c]``, used flag ``pu[c]``, generation ``pg[c]`` (the ``m_meas_gen`` it
+was measured with) and weight ``pw[c]``, and that epoch's raw bias ``praw``.
+Invalid epochs leave all of them unchanged, so after an outage the last valid
+epoch stands in for epoch k-1. A flag records whether any valid epoch has been
+solved since reset. A per-channel corrected flag ``pc[c]`` is set by every
+``m_meas_txc`` read for the channel and cleared at the end of every valid
+epoch, so a correction latched during an outage still counts at the next valid
+epoch.
 
 At a valid epoch k the old set is O = {c : pu[c]} and the common set is
-C = {c in U and in O : pg[c] equals the channel's ``m_meas_gen`` at k}. A
-channel whose generation changed is therefore treated as newly added, which
-covers a channel reused for another satellite. The set has changed when C
-differs from U or from O. The step is
+C = {c in U and in O : pg[c] equals the channel's ``m_meas_gen`` at k and
+pc[c] is clear}. A channel whose generation changed is therefore treated as
+newly added, which covers a channel reused for another satellite, and so is a
+channel whose transmit-epoch tick was corrected, because its residual moved by
+the correction. The set has changed when C differs from U or from O, or when
+the weight at k of a channel in C differs from its pw[c]. A new weight moves
+the weighted mean with no change of satellites, and the step below then
+carries that move into the transition offset. The step is
 
 * 0 when the set has not changed,
 * ``(raw - mean_k(C)) + (mean_p(C) - praw)`` when the set has changed and C is
@@ -180,8 +204,9 @@ empty. The solution sets a mark in every clock where ``holdover`` is high and
 was low in the clock before. A valid epoch that starts (``latch_done``) with
 the mark set uses C empty and clears the mark at its end.
 
-At the end of a valid epoch, p, pu, pg and praw take the values of epoch k
-(``p[c] = 0`` for a channel not measured).
+At the end of a valid epoch, p, pu, pg, pw and praw take the values of epoch k
+(``p[c] = 0`` for a channel not measured, pw[c] the weight sampled at k for
+every channel), and every pc[c] clears.
 
 Time steps
 ----------
@@ -244,7 +269,7 @@ which cannot happen with periods of 10 ms or more. The unit ignores such a
 Order within an epoch
 ---------------------
 
-#. Apply waiting commits, take T_s, clear the step sum of the epoch.
+#. Apply waiting commits, take T_s, clear the step sum of the epoch, form T_p.
 #. Read the twelve channels, form the residuals of measured channels.
 #. Median test, used set, count.
 #. ``mean(U)``, then ``mean_k(C)`` and ``mean_p(C)`` when C is needed.

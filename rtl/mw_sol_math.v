@@ -13,7 +13,8 @@ module mw_sol_math (
     output wire        done,
     output wire [95:0] result,
 
-    input wire [   `MW_TICK_W-1:0] ts,
+    input wire [             31:0] ts,
+    input wire [   `MW_TICK_W-1:0] tp,
     input wire [   `MW_CHIP_W-1:0] chip,
     input wire [    `MW_NCO_W-1:0] frac,
     input wire [             31:0] tx,
@@ -173,7 +174,7 @@ module mw_sol_math (
       ST_DT: begin
         alu_start = !issued_reg;
         alu_op    = OP_SUB;
-        alu_a     = {{(W - `MW_TICK_W) {1'b0}}, ts};
+        alu_a     = {{(W - `MW_TICK_W) {1'b0}}, tp};
         alu_b     = {{(W - `MW_TICK_W) {1'b0}}, tref};
       end
       ST_M2: begin
@@ -277,7 +278,7 @@ module mw_sol_math (
         case (step)
           // pseudorange
           ST_N1: begin
-            count_reg <= ts[31:0] - tx;
+            count_reg <= ts - tx;
             tmp_reg   <= {{(W - 16) {1'b0}}, chip, 6'd0} + {{(W - 14) {1'b0}}, chip, 4'd0};
             step_reg  <= ST_N2;
           end

@@ -26,6 +26,7 @@ module mw_sol_store (
     input  wire [`MW_NCH-1:0] prev_used,
     output reg  [`MW_NCH-1:0] below,
     output reg  [`MW_NCH-1:0] common,
+    output reg  [`MW_NCH-1:0] moved,
 
     input  wire [  `MW_CH_W-1:0] rd_ch,
     output wire [`MW_BIAS_W-1:0] rd_data
@@ -36,14 +37,15 @@ module mw_sol_store (
   integer                    i;
 
   // results of the epoch, and those kept from the last valid one
-  reg     [  `MW_BIAS_W-1:0] res_reg     [0:NCH-1];
-  reg     [`MW_WEIGHT_W-1:0] weight_reg  [0:NCH-1];
-  reg     [   `MW_GEN_W-1:0] gen_reg     [0:NCH-1];
-  reg     [  `MW_BIAS_W-1:0] prev_res_reg[0:NCH-1];
-  reg     [   `MW_GEN_W-1:0] prev_gen_reg[0:NCH-1];
+  reg     [  `MW_BIAS_W-1:0] res_reg        [0:NCH-1];
+  reg     [`MW_WEIGHT_W-1:0] weight_reg     [0:NCH-1];
+  reg     [   `MW_GEN_W-1:0] gen_reg        [0:NCH-1];
+  reg     [  `MW_BIAS_W-1:0] prev_res_reg   [0:NCH-1];
+  reg     [   `MW_GEN_W-1:0] prev_gen_reg   [0:NCH-1];
+  reg     [`MW_WEIGHT_W-1:0] prev_weight_reg[0:NCH-1];
 
   // residuals moved by the steps of the epoch
-  wire    [  `MW_STEP_W-1:0] res_fix     [0:NCH-1];
+  wire    [  `MW_STEP_W-1:0] res_fix        [0:NCH-1];
 
   genvar channel;
   generate
@@ -66,17 +68,19 @@ module mw_sol_store (
   always @* begin
     for (i = 0; i < NCH; i = i + 1) begin
       common[i] = used[i] && prev_used[i] && (prev_gen_reg[i] == gen_reg[i]);
+      moved[i]  = (prev_weight_reg[i] != weight_reg[i]);
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < NCH; i = i + 1) begin
-        res_reg[i]      <= {`MW_BIAS_W{1'b0}};
-        weight_reg[i]   <= {`MW_WEIGHT_W{1'b0}};
-        gen_reg[i]      <= {`MW_GEN_W{1'b0}};
-        prev_res_reg[i] <= {`MW_BIAS_W{1'b0}};
-        prev_gen_reg[i] <= {`MW_GEN_W{1'b0}};
+        res_reg[i]         <= {`MW_BIAS_W{1'b0}};
+        weight_reg[i]      <= {`MW_WEIGHT_W{1'b0}};
+        gen_reg[i]         <= {`MW_GEN_W{1'b0}};
+        prev_res_reg[i]    <= {`MW_BIAS_W{1'b0}};
+        prev_gen_reg[i]    <= {`MW_GEN_W{1'b0}};
+        prev_weight_reg[i] <= {`MW_WEIGHT_W{1'b0}};
       end
     end else begin
       if (meas_write) begin
@@ -100,6 +104,7 @@ module mw_sol_store (
         for (i = 0; i < NCH; i = i + 1) begin
           prev_res_reg[i] <= res_reg[i];
           prev_gen_reg[i] <= gen_reg[i];
+          prev_weight_reg[i] <= weight_reg[i];
         end
       end
     end

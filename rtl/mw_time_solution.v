@@ -18,6 +18,7 @@ module mw_time_solution (
     input  wire [    `MW_TICK_W-1:0] m_meas_tx_tick,
     input  wire [`MW_CARR_CYC_W-1:0] m_meas_carr_cyc,
     input  wire [     `MW_NCO_W-1:0] m_meas_carr_phase,
+    input  wire                      m_meas_txc,
 
     input wire [             `MW_NCH-1:0] ch_enable,
     input wire [             `MW_NCH-1:0] ch_lock,
@@ -90,6 +91,8 @@ module mw_time_solution (
 
   // kept from the last valid epoch
   reg  [          NCH-1:0] prev_used_reg;
+  reg  [          NCH-1:0] corr_reg;
+  reg                      reweight_reg;
   reg  [   `MW_BIAS_W-1:0] prev_raw_reg;
   reg                      any_valid_reg;
 
@@ -111,6 +114,7 @@ module mw_time_solution (
   reg                      issued_reg;
   reg  [     `MW_CH_W-1:0] ch_reg;
   reg  [   `MW_TICK_W-1:0] ts_reg;
+  reg  [   `MW_TICK_W-1:0] tpred_reg;
   reg  [   `MW_CHIP_W-1:0] chip_reg;
   reg  [    `MW_NCO_W-1:0] frac_reg;
   reg  [   `MW_TICK_W-1:0] tx_reg;
@@ -191,7 +195,8 @@ module mw_time_solution (
   // step, offset and output bias, lent them in the same way
   wire offs_run = (pc_reg == PC_OFFS);
   wire offs_first = !any_valid_reg;
-  wire offs_same = !mark_used_reg && (common_reg == used_reg) && (common_reg == prev_used_reg);
+  wire offs_same = !mark_used_reg && !reweight_reg && (common_reg == used_reg) &&
+      (common_reg == prev_used_reg);
   wire offs_empty = (common_reg == {NCH{1'b0}});
   wire offs_done;
   wire offs_start;
@@ -222,7 +227,8 @@ module mw_time_solution (
       .shift (med_run ? med_shift : wm_run ? 7'd0 : math_shift),
       .done  (math_done),
       .result(math_result),
-      .ts    (ts_reg),
+      .ts    (ts_reg[31:0]),
+      .tp    (tpred_reg),
       .chip  (chip_reg),
       .frac  (frac_reg),
       .tx    (tx_reg[31:0]),
@@ -309,6 +315,7 @@ module mw_time_solution (
   wire [`MW_WEIGHT_W-1:0] weight_this;
   wire [NCH-1:0] below_now;
   wire [NCH-1:0] common_now;
+  wire [NCH-1:0] weight_moved;
 
   mw_sol_store u_store (
       .clk        (clk),
@@ -332,6 +339,7 @@ module mw_time_solution (
       .prev_used  (prev_used_reg),
       .below      (below_now),
       .common     (common_now),
+      .moved      (weight_moved),
       .rd_ch      (res_rd_ch),
       .rd_data    (res_rd_data)
   );
@@ -427,6 +435,8 @@ module mw_time_solution (
       rej_reg             <= {NCH{1'b0}};
       used_reg            <= {NCH{1'b0}};
       prev_used_reg       <= {NCH{1'b0}};
+      corr_reg            <= {NCH{1'b0}};
+      reweight_reg        <= 1'b0;
       prev_raw_reg        <= {`MW_BIAS_W{1'b0}};
       any_valid_reg       <= 1'b0;
       hold_d1_reg         <= 1'b0;
@@ -441,6 +451,7 @@ module mw_time_solution (
       issued_reg          <= 1'b0;
       ch_reg              <= {`MW_CH_W{1'b0}};
       ts_reg              <= {`MW_TICK_W{1'b0}};
+      tpred_reg           <= {`MW_TICK_W{1'b0}};
       chip_reg            <= {`MW_CHIP_W{1'b0}};
       frac_reg            <= {`MW_NCO_W{1'b0}};
       tx_reg              <= {`MW_TICK_W{1'b0}};
@@ -495,11 +506,17 @@ module mw_time_solution (
         end
 
         // measurement read, one channel at a time
+        // prediction tick: T_s less the kept raw bias, rounded half up
         PC_RD_SEL: begin
+          tpred_reg <= ts_reg - {{(`MW_TICK_W - `MW_STEP_W) {praw_hi[`MW_STEP_W-1]}}, praw_hi} -
+              {{(`MW_TICK_W - 1) {1'b0}}, prev_raw_reg[31]};
           pc_reg <= PC_RD_LATCH;
         end
 
         PC_RD_LATCH: begin
+          if (m_meas_txc) begin
+            corr_reg[ch_reg] <= 1'b1;
+          end
           chip_reg         <= m_meas_chip;
           frac_reg         <= m_meas_frac;
           tx_reg           <= m_meas_tx_tick;
@@ -551,11 +568,13 @@ module mw_time_solution (
         PC_RAW: begin
           raw_reg  <= tmp_reg[63:0];
           praw_reg <= {praw_hi, prev_raw_reg[31:0]};
+          // a corrected transmit-epoch tick counts as newly added, a new weight as a set change
           if (mark_used_reg) begin
             common_reg <= {NCH{1'b0}};
           end else begin
-            common_reg <= common_now;
+            common_reg <= common_now & ~corr_reg;
           end
+          reweight_reg <= |(common_now & ~corr_reg & weight_moved);
           pc_reg <= PC_CONT;
         end
 
@@ -605,6 +624,7 @@ module mw_time_solution (
               count_out_reg <= used_count;
               prev_used_reg <= used_reg;
               prev_raw_reg  <= raw_reg;
+              corr_reg      <= {NCH{1'b0}};
               any_valid_reg <= 1'b1;
               if (mark_used_reg && !(holdover && !hold_d1_reg)) begin
                 mark_reg <= 1'b0;

@@ -92,7 +92,7 @@ class Bench:
         self.latches[ch] = latch
         self.line("M", hex_word(ch, 4), latch.valid, hex_word(latch.gen, 4), hex_word(latch.chip, 10),
                   hex_word(latch.frac, 32), hex_word(latch.tx_tick, 48), hex_word(latch.carr_cyc, 32),
-                  hex_word(latch.carr_phase, 32))
+                  hex_word(latch.carr_phase, 32), latch.txc)
 
     def write(self, ch, field, data):
         self.line("P", hex_word(ch, 4), field, hex_word(data, 32))
@@ -183,7 +183,7 @@ class Bench:
         return out
 
     # satellites
-    def satellite_latch(self, ch, residual, valid=1):
+    def satellite_latch(self, ch, residual, valid=1, txc=0):
         """Latch of channel ch whose residual against its prediction is residual."""
         staged = self.preds[ch]
         rho = predicted_range(self.tick, staged) if staged is not None else 0
@@ -195,7 +195,8 @@ class Bench:
         frac = (rem - chip * CHIP_Q) // 80
         latch = Latch(valid=valid, gen=self.gens[ch], chip=chip, frac=frac,
                       tx_tick=wrap(period * TICKS_PER_MS, 48),
-                      carr_cyc=self.rng.getrandbits(32), carr_phase=self.rng.getrandbits(32))
+                      carr_cyc=self.rng.getrandbits(32), carr_phase=self.rng.getrandbits(32),
+                      txc=txc)
         self.latch(ch, latch)
 
     def satellite_prediction(self, ch, tref=None, spread=True):
@@ -270,7 +271,8 @@ def scenario_random(out, seed):
             error = rng.gauss(0, 5)
             if rng.random() < 0.08:
                 error += rng.choice([-1, 1]) * rng.uniform(50, 5000)
-            bench.satellite_latch(ch, ticks_q(bias_ns + error), valid=int(rng.random() > 0.05))
+            bench.satellite_latch(ch, ticks_q(bias_ns + error), valid=int(rng.random() > 0.05),
+                                  txc=int(rng.random() < 0.02))
         kind = rng.random()
         if kind < 0.05:
             bench.epoch(reset_after=rng.randint(1, 300))
@@ -300,7 +302,7 @@ def scenario_random(out, seed):
     bench.close()
 
 
-def exact_latch(bench, ch, pr, valid=1, gen=None):
+def exact_latch(bench, ch, pr, valid=1, gen=None, txc=0):
     """Latch whose pseudorange is exactly pr (a multiple of 16, in 32.32)."""
     assert pr % 16 == 0
     inverse = pow(5, -1, 1 << 28)
@@ -312,7 +314,7 @@ def exact_latch(bench, ch, pr, valid=1, gen=None):
     tx_tick = wrap(bench.tick - whole - 80 * chip, 48)
     bench.latch(ch, Latch(valid=valid, gen=bench.gens[ch] if gen is None else gen, chip=chip,
                           frac=frac, tx_tick=tx_tick, carr_cyc=bench.rng.getrandbits(32),
-                          carr_phase=bench.rng.getrandbits(32)))
+                          carr_phase=bench.rng.getrandbits(32), txc=txc))
 
 
 class Sky:
@@ -329,11 +331,12 @@ class Sky:
         if commit:
             self.bench.commit(ch, gap=gap)
 
-    def measure(self, residuals, valid=None):
-        """residuals: channel -> residual in 2^-16 tick."""
+    def measure(self, residuals, valid=None, corrected=()):
+        """residuals: channel -> residual in 2^-16 tick; corrected: channels whose
+        transmit-epoch tick was corrected since their last latch."""
         for ch, residual in residuals.items():
             exact_latch(self.bench, ch, self.c0[ch] + (residual << 16),
-                        valid=1 if valid is None else valid)
+                        valid=1 if valid is None else valid, txc=int(ch in corrected))
 
 
 def ns16(nanoseconds):
@@ -426,6 +429,121 @@ def scenario_set_change(out, seed):
     run(0b0010, 30)
     bench.edge(single=0, single_ch=0)
     run(0b1111, 30)
+    bench.close()
+
+
+def scenario_weight_change(out, seed):
+    """Weights changed on used channels with the set unchanged: +12, 0 and -3 ns at
+    weights 1, 1, 1, then the first channel's weight to 4, then two weights at once."""
+    bench = open_bench(out, "sol_weight_change", seed)
+    sky = Sky(bench)
+    start(bench, 0)
+    limit = ns16(1.0)
+    bench.config(thresh=ns16(100.0), slew=limit)
+    bench.channels(enable=0b111, lock=0b111)
+    for ch in range(3):
+        sky.predict(ch)
+    errors = {0: ns16(15.0), 1: ns16(3.0), 2: 0}
+
+    def run(epochs):
+        for _ in range(epochs):
+            advance(bench)
+            sky.measure(errors)
+            bench.epoch()
+            bench.line("J", hex_word(limit << 16, 64), 0)
+
+    advance(bench)
+    sky.measure(errors)
+    bench.epoch()
+    run(5)
+    bench.weight(0, 4)
+    run(10)
+    bench.weight(1, 1000)
+    bench.weight(2, 7)
+    run(10)
+    # a weight changed during an outage still counts at the next valid epoch
+    advance(bench)
+    sky.measure(errors, valid=0)
+    bench.epoch()
+    bench.weight(0, 1)
+    advance(bench)
+    sky.measure(errors, valid=0)
+    bench.epoch()
+    run(10)
+    bench.close()
+
+
+def scenario_tx_correction(out, seed):
+    """Transmit-epoch corrections on used channels: the channel counts as newly added at
+    the next valid epoch, also when the correction falls in an outage."""
+    bench = open_bench(out, "sol_tx_correction", seed)
+    sky = Sky(bench)
+    start(bench, 0)
+    limit = ns16(1.0)
+    bench.config(thresh=0, slew=limit)
+    bench.channels(enable=0b1111, lock=0b1111)
+    for ch in range(4):
+        sky.predict(ch)
+    errors = {0: ns16(12.0), 1: 0, 2: ns16(-3.0), 3: ns16(5.0)}
+
+    def run(epochs, corrected=(), valid=None, check=True):
+        for epoch in range(epochs):
+            advance(bench)
+            sky.measure(errors, valid=valid, corrected=corrected if epoch == 0 else ())
+            bench.epoch()
+            if check:
+                bench.line("J", hex_word(limit << 16, 64), 0)
+
+    run(1, check=False)
+    run(5)
+    # the residual of channel 1 moves by the correction of -24,552 ticks
+    errors[1] -= -24552 << 16
+    run(10, corrected=(1,))
+    # two channels corrected at once, one by a single tick
+    errors[0] -= 1 << 16
+    errors[3] -= 81840 << 16
+    run(10, corrected=(0, 3))
+    # a correction latched in an outage, with no flag at the next valid epoch
+    errors[2] -= 500 << 16
+    run(1, corrected=(2,), valid=0, check=False)
+    run(10)
+    # every used channel corrected: no common satellite is left
+    for ch in range(4):
+        errors[ch] -= 3 << 16
+    run(10, corrected=(0, 1, 2, 3))
+    bench.close()
+
+
+def scenario_prediction_tick(out, seed):
+    """A bias of 10 ms left uncorrected, with range rates of a few parts in 10^6: the
+    prediction is evaluated at the tick less the kept raw bias, so every residual and
+    the raw bias equal the bias."""
+    bench = open_bench(out, "sol_prediction_tick", seed)
+    start(bench, 0)
+    bench.config(thresh=0, slew=0)
+    bench.channels(enable=0b1111, lock=0b1111)
+    bias = 10 * TICKS_PER_MS
+    rates = [2.0e-6, 2.5e-6, -1.0e-6, 3.0e-6]
+    for ch, rate in enumerate(rates):
+        pred = Prediction()
+        pred.c0 = ticks_q(bench.rng.uniform(67e6, 86e6))
+        pred.c1 = wrap(int(round(rate * 2 ** 48)), 32)
+        pred.c2 = 0
+        pred.tref = wrap(bench.tick, 48)
+        bench.preds[ch] = pred
+        bench.predict(ch, pred.c0, pred.c1, pred.c2, pred.tref)
+        bench.commit(ch)
+    tolerance = 1 << 22
+    for epoch in range(12):
+        advance(bench)
+        true_tick = wrap(bench.tick - bias, 48)
+        for ch in range(4):
+            pr = predicted_range(true_tick, bench.preds[ch]) + (bias << 32)
+            exact_latch(bench, ch, pr - pr % 16)
+        bench.epoch()
+        if epoch > 0:
+            # the first epoch has no kept raw bias yet
+            bench.line("A", hex_word(bias << 32, 64), hex_word(tolerance, 64))
     bench.close()
 
 
@@ -664,7 +782,10 @@ def scenario_extremes(out, seed):
     bench.close()
 
 
-SCENARIOS = dict(sol_random=scenario_random, sol_outliers=scenario_outliers,
+SCENARIOS = dict(sol_weight_change=scenario_weight_change,
+                 sol_tx_correction=scenario_tx_correction,
+                 sol_prediction_tick=scenario_prediction_tick,
+                 sol_random=scenario_random, sol_outliers=scenario_outliers,
                  sol_set_change=scenario_set_change, sol_first_epoch=scenario_first_epoch,
                  sol_channel_reuse=scenario_channel_reuse,
                  sol_step_in_solve=scenario_step_in_solve,

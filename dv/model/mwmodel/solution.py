@@ -30,6 +30,11 @@ def pseudorange(tick, chip, frac, tx_tick):
     return wrap_signed((whole << 32) - 80 * frac, BIAS_W)
 
 
+def prediction_tick(tick, kept_raw):
+    """Receiver tick less the kept raw bias, rounded half up to whole ticks."""
+    return (tick - ((kept_raw + (1 << 31)) >> 32)) & mask(TICK_W)
+
+
 def predicted_range(tick, pred):
     dt = clamp(signed(tick - pred.tref, TICK_W), -(1 << 31), (1 << 31) - 1)
     m2 = signed(pred.c2, 32) * dt
@@ -72,8 +77,10 @@ class Prediction:
 
 
 class Latch:
-    def __init__(self, valid=0, gen=0, chip=0, frac=0, tx_tick=0, carr_cyc=0, carr_phase=0):
+    def __init__(self, valid=0, gen=0, chip=0, frac=0, tx_tick=0, carr_cyc=0, carr_phase=0,
+                 txc=0):
         self.valid = valid
+        self.txc = txc
         self.gen = gen
         self.chip = chip
         self.frac = frac
@@ -99,6 +106,8 @@ class Solution:
         self.kept = [0] * NCH
         self.kept_used = [False] * NCH
         self.kept_gen = [0] * NCH
+        self.kept_weight = [0] * NCH
+        self.corrected = [False] * NCH
         self.kept_raw = 0
         self.any_valid = False
         self.holdover_mark = False
@@ -139,18 +148,21 @@ class Solution:
                 self.active_valid[c] = True
                 self.commit_mark[c] = False
 
-        # residuals
+        # residuals, with the prediction at the tick less the kept raw bias
         measured = [False] * NCH
         residual = [0] * NCH
+        pred_tick = prediction_tick(tick, self.kept_raw)
         for c in range(NCH):
             latch = latches[c]
+            if latch.txc:
+                self.corrected[c] = True
             measured[c] = bool((enable >> c) & 1 and (lock >> c) & 1 and latch.valid
                                and latch.gen == gens[c] and self.active_valid[c]
                                and self.active_gen[c] == latch.gen)
             if measured[c]:
                 residual[c] = wrap_signed(
                     pseudorange(tick, latch.chip, latch.frac, latch.tx_tick)
-                    - predicted_range(tick, self.active[c]), BIAS_W)
+                    - predicted_range(pred_tick, self.active[c]), BIAS_W)
         eligible = [measured[c] and weights[c] != 0 and (not self.single or c == self.single_ch)
                     for c in range(NCH)]
 
@@ -174,11 +186,13 @@ class Solution:
         if valid:
             members = [c for c in range(NCH) if used[c]]
             raw = weighted_mean([weights[c] for c in members], [residual[c] for c in members])
-            common = [c for c in members if self.kept_used[c] and self.kept_gen[c] == gens[c]]
+            common = [c for c in members if self.kept_used[c] and self.kept_gen[c] == gens[c]
+                      and not self.corrected[c]]
             if mark:
                 common = []
             old = [c for c in range(NCH) if self.kept_used[c]]
-            changed = mark or common != members or common != old
+            reweighted = any(weights[c] != self.kept_weight[c] for c in common)
+            changed = mark or common != members or common != old or reweighted
             if not changed:
                 step = 0
             elif common:
@@ -202,6 +216,8 @@ class Solution:
                          for c in range(NCH)]
             self.kept_used = used
             self.kept_gen = [latches[c].gen for c in range(NCH)]
+            self.kept_weight = list(weights)
+            self.corrected = [False] * NCH
             self.kept_raw = raw
             self.any_valid = True
             if mark:

@@ -22,6 +22,7 @@ module tb_solution;
   logic [`MW_TICK_W-1:0] m_meas_tx_tick;
   logic [`MW_CARR_CYC_W-1:0] m_meas_carr_cyc;
   logic [`MW_NCO_W-1:0] m_meas_carr_phase;
+  logic m_meas_txc;
   logic [`MW_NCH-1:0] ch_enable;
   logic [`MW_NCH-1:0] ch_lock;
   logic [`MW_NCH*`MW_GEN_W-1:0] ch_gen;
@@ -72,6 +73,7 @@ module tb_solution;
       .m_meas_tx_tick   (m_meas_tx_tick),
       .m_meas_carr_cyc  (m_meas_carr_cyc),
       .m_meas_carr_phase(m_meas_carr_phase),
+      .m_meas_txc       (m_meas_txc),
       .ch_enable        (ch_enable),
       .ch_lock          (ch_lock),
       .ch_gen           (ch_gen),
@@ -112,6 +114,7 @@ module tb_solution;
   logic [`MW_TICK_W-1:0] latch_tx_tick[`MW_NCH];
   logic [`MW_CARR_CYC_W-1:0] latch_carr_cyc[`MW_NCH];
   logic [`MW_NCO_W-1:0] latch_carr_phase[`MW_NCH];
+  logic latch_txc[`MW_NCH];
 
   always @(posedge clk) begin
     if (m_meas_sel < `MW_NCH) begin
@@ -122,6 +125,7 @@ module tb_solution;
       m_meas_tx_tick    <= latch_tx_tick[m_meas_sel];
       m_meas_carr_cyc   <= latch_carr_cyc[m_meas_sel];
       m_meas_carr_phase <= latch_carr_phase[m_meas_sel];
+      m_meas_txc        <= latch_txc[m_meas_sel];
     end else begin
       m_meas_valid      <= 1'b0;
       m_meas_gen        <= 'x;
@@ -130,6 +134,7 @@ module tb_solution;
       m_meas_tx_tick    <= 'x;
       m_meas_carr_cyc   <= 'x;
       m_meas_carr_phase <= 'x;
+      m_meas_txc        <= 1'b0;
     end
   end
 
@@ -205,7 +210,7 @@ module tb_solution;
     int file;
     string line;
     string op;
-    logic [127:0] a, b, c, d, e, f, g, h;
+    logic [127:0] a, b, c, d, e, f, g, h, i;
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "cannot open %s", path);
     while (!$feof(
@@ -245,7 +250,8 @@ module tb_solution;
           holdover = e;
         end
         "M": begin
-          void'($sscanf(line, "M %h %h %h %h %h %h %h %h", a, b, c, d, e, f, g, h));
+          // the ninth field is the transmit-epoch correction flag
+          void'($sscanf(line, "M %h %h %h %h %h %h %h %h %h", a, b, c, d, e, f, g, h, i));
           latch_valid[a] = b;
           latch_gen[a] = c;
           latch_chip[a] = d;
@@ -253,6 +259,7 @@ module tb_solution;
           latch_tx_tick[a] = f;
           latch_carr_cyc[a] = g;
           latch_carr_phase[a] = h;
+          latch_txc[a] = i;
         end
         "P": begin
           void'($sscanf(line, "P %h %h %h", a, b, c));
@@ -333,6 +340,14 @@ module tb_solution;
           if (difference < 0) difference = -difference;
           check("output step within the slew limit", difference <= $signed(a[63:0]), 1'b1);
         end
+        "A": begin
+          // raw bias of the last solution against the bias the latches were built with
+          logic signed [63:0] difference;
+          void'($sscanf(line, "A %h %h", a, b));
+          difference = $signed(sol_raw_bias) - $signed(a[63:0]);
+          if (difference < 0) difference = -difference;
+          check("raw bias against the true bias", difference <= $signed(b[63:0]), 1'b1);
+        end
         "X": begin
           void'($sscanf(line, "X %h %h %h %h %h %h %h", a, b, c, d, e, f, g));
           solve_open = 1'b0;
@@ -408,6 +423,7 @@ module tb_solution;
       latch_tx_tick[ch] = '0;
       latch_carr_cyc[ch] = '0;
       latch_carr_phase[ch] = '0;
+      latch_txc[ch] = 1'b0;
     end
     shd_single = 1'b0;
     shd_single_ch = '0;
