@@ -140,18 +140,18 @@ no fix yet unless stated, and each open one is in the known-issues list.
    * - V1
      - Reset, then tau = 1,000 s with an oscillator that needs 20,000 LSB. The reference integrator is set only when the first drift rest ends, so an outage before that enters holdover from 0 and the DAC falls to the centre (2e-8, 288 us after 14,400 epochs).
      - high
-     - none yet; the reference should follow I until it has been set
-     - none
+     - The reference integrator follows I until it is set for the first time, when the drift is first learned or by a preset. Before that the drift is 0, so holdover keeps the pull-in integrator.
+     - ``disc_holdover_early``
    * - V2
      - After a 300 ns outage error the transition offset slews out at 0.1 ns per epoch for 3,000 epochs, longer than a 1,024-epoch rest, so the reference integrator takes up the ramp and a second holdover ends 1.4 us off.
      - high
-     - none yet; end the rest only once the transition offset is zero and the loop has settled
-     - none
+     - The disciplining loop takes the solution's transition offset (``sol_toffs``), and every valid epoch whose offset differs from the last valid one sets the rest again, so the rest ends one drift time constant after the offset stops moving. The top-level connection is not yet made.
+     - ``disc_holdover_slew`` (37 ns after 14,400 epochs)
    * - V3
      - Settled at tau = 1,000 s, then measure-only, then holdover: the fold uses the gain in force (0), so the command drops by Kp b_ss = 8.2 LSB, 118 ns to 1.18 us over 14,400 epochs.
      - medium
-     - none yet; fold with the steering gain and move the reference with every transition
-     - none
+     - The reference keeps the Kp, Ki and period it was set with, and holdover entry folds Kp_ref b_ss with b_ss formed from Ki_ref and P_ref, whatever gain is in force.
+     - ``disc_holdover_steer_gain`` (17 ns from measure-only, 4 ns after a gain change, over 14,400 epochs)
    * - V4
      - MODE, KP, KI and PRESET written before ``CTRL.RUN`` were copied only at the first edge, so epoch 0 ran with the reset values and sent ``DAC_CENTER`` even in measure-only mode.
      - medium
@@ -175,13 +175,13 @@ no fix yet unless stated, and each open one is in the known-issues list.
    * - V8
      - Weights 1, 1, 1 on +12, 0, -3 ns, then A's weight to 4: the set is unchanged, so the bias steps by 4.5 ns.
      - medium
-     - none yet; treat a weight change as a set change
-     - none
+     - The weight of every channel is kept with its residual, and a channel of the common set whose weight changed makes the epoch a set change.
+     - ``sol_weight_change``
    * - V9
      - A transmit-epoch correction of -24,552 ticks on a used channel moves its residual with no set change, so the output steps.
      - medium
-     - none yet; treat a correction as a set change
-     - none
+     - A per-channel flag from the tracking bank with the latch (``m_meas_txc``) marks a correction since the previous latch. The solution keeps it until the next valid epoch and treats the channel as newly added. The bank side and the top-level connection are not yet built.
+     - ``sol_tx_correction`` (solution side, flag driven by the testbench)
    * - V10
      - ``CH_CMD.TXCORR`` is stamped with the generation current at the write, so a correction computed for satellite A lands on satellite B after a restart.
      - medium
@@ -200,8 +200,8 @@ no fix yet unless stated, and each open one is in the known-issues list.
    * - V13
      - The prediction is evaluated at the receiver's tick, so the residual is b (1 - range rate): 25 ns after ten days of uncorrected bias in measure-only mode.
      - low
-     - none yet; evaluate the prediction at the tick minus the bias
-     - none
+     - The prediction is evaluated at T_s less the kept raw bias, rounded to whole ticks.
+     - ``sol_prediction_tick``
    * - V14
      - With the dither spanning one carrier table step, the mean replica is still up to 4.07 degrees off (2.53 degrees rms), which the PLL tracks near zero Doppler: about 33% above the thermal jitter at 38 dB-Hz.
      - medium

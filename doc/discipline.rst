@@ -180,9 +180,10 @@ integrator then grows by Ki b_ss per epoch. Dropping Kp b_ss at holdover entry
 would step the frequency, so it is folded into I. Folding Kp b or Kp b_avg
 instead would also fold in any transient that the loop is still removing, for
 example the remains of an earlier outage, and turn it into a permanent
-frequency error. The steady bias is therefore taken from the learned drift. It belongs to the
-loop whose integrator I_ref stands for, so it is formed with the gains and the
-period of that loop, b_ss = drift P_ref / Ki_ref, and folded with Kp_ref:
+frequency error. The steady bias is therefore taken from the learned drift.
+It belongs to the loop whose integrator I_ref stands for, so it is formed with
+the gains and the period of that loop, b_ss = drift P_ref / Ki_ref, and folded
+with Kp_ref:
 
 * Dp = drift P_ref (exact, below 2^62 in magnitude),
 * ``b_ss = 0`` when the Ki_ref mantissa m is 0, otherwise
@@ -193,8 +194,8 @@ period of that loop, b_ss = drift P_ref / Ki_ref, and folded with Kp_ref:
 The gain in force plays no part. It is 0 in measure-only mode, and after a
 gain change the reference still stands for the loop before the change until
 the rest has ended, so folding with the gain in force would drop Kp_ref b_ss
-from the command (8.2 LSB for a loop settled at tau = 1,000 s, about 1.2 us
-over 14,400 epochs).
+from the command (8.2 LSB for a loop settled at tau = 1,000 s, which is 118 ns
+over 14,400 epochs at 1e-12 per LSB).
 
 The learned drift must itself be free of such transients. After holdover,
 measure-only mode, a gain change or a preset, the loop pulls in whatever phase
@@ -222,8 +223,8 @@ loop would take back later. Holdover therefore starts from the reference
 integrator I_ref instead of I. I_ref equals I in every steering epoch in which
 the drift is learned, and in every other epoch (resting, invalid, measure-only
 or holdover) it runs on by the drift, as a settled integrator would. Until the
-reference has been set for the first time after reset, which is also the first
-time the drift is learned, there is no settled integrator to run on and the
+reference has been set for the first time after reset, by a preset or where
+the drift is first learned, there is no settled integrator to run on and the
 drift is 0, so I_ref follows I. A holdover entered before the first rest has
 ended then keeps the integrator of the pull-in instead of falling to
 ``DAC_CENTER``. At

@@ -26,23 +26,19 @@ Open review findings
 
 These come from the third review in the design review and have no fix yet.
 
-- V1: an outage within the first drift-learning rest after reset enters holdover from a reference integrator that was never set, so the DAC falls to ``DAC_CENTER``.
-- V2: the drift rest lasts a fixed 2^DRIFT_SHIFT epochs and can end while a transition offset is still slewing out, so a second holdover can take up the deliberate ramp (about 1.4 us after 14,400 epochs in the worked case).
-- V3: holdover entered from measure-only, or after a gain change, folds the gain in force rather than the steering gain, costing 0.1 to 1.2 us over 14,400 epochs.
 - V5: after a negative time step the schedule does not move back, so the pulse train pauses for about the size of the step.
 - V6: the pulse width is limited by the period before the edge's copy, so at a change from a long to a short period with a long width the next pulse merges into the current one.
 - V7: when the sample stream stops, no epoch is strobed, so the pulse train stops and holdover is never entered.
-- V8 and V9: a weight change or a transmit-epoch correction on a used channel is not treated as a set change, so the output bias steps.
 - V10: ``CH_CMD.TXCORR`` is stamped with the generation current at the write, so its generation check cannot refuse a correction meant for the satellite tracked before a restart.
 - V11: the 4-bit generation wraps after 16 starts and enable clears, so an old prediction can match again.
 - V12: ``START`` and ``COMMIT`` in one write with an epoch strobe in the next clock tag the prediction with the old generation.
-- V13: the prediction is evaluated at the receiver's tick, so the residual is b (1 - range rate) rather than b, which matters only for a large uncorrected bias in measure-only mode.
 - V15: the code dither cannot remove the zero-Doppler code bias of a signal whose chip edges are sharper than a sample; a band-limited front-end model is needed to measure it.
 
 Other weaknesses
 ----------------
 
-- The holdover figure is measured from a run whose integrator is preset near the oscillator's offset before steering starts. Learned from a cold pull-in instead, the drift estimate was wrong and the same holdover ended 428 ns off.
+- The top level does not yet connect two inputs that the fixes of V2 and V9 added: ``sol_toffs`` of the disciplining loop (from the time solution's ``sol_toffs``) and ``m_meas_txc`` of the time solution (a per-channel transmit-epoch correction flag that the tracking bank does not yet keep with its latch). Until they are connected, lint reports the missing pins, and in the chain the drift rest ignores the transition offset and a correction on a used channel still steps the output bias. The unit tests drive both inputs.
+- A set change whose step is within ``SLEW_LIMIT`` leaves the transition offset at zero, so the output bias jumps, the loop pulls the jump in and the drift rest is not set for it.
 - A holdover entered during a pull-in that follows no loop event (for example a phase hit on the oscillator) still carries that pull-in into holdover, because the drift rest is not triggered.
 - A target is dropped, with no pulse and no interrupt, when the disciplining result arrives more than about three quarters of a period after its epoch.
 - ``disc_bias`` and ``stat_bavg`` show a time step up to three clocks after ``tstep_stb``, except at ``disc_done``.
@@ -50,7 +46,7 @@ Other weaknesses
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
 - The recommended 10 Hz FLL does not hold lock below about 33 dB-Hz with 1 ms dumps, and the C/N0 estimate reads low for weak signals.
 - The bit-sync counter counts served dumps, so a dump lost to an overrun shifts bit sync until the channel restarts.
-- ``mw_time_solution.v`` and ``mw_discipline.v`` are about 640 lines, a little over the house guide of 600.
+- ``mw_time_solution.v`` and ``mw_discipline.v`` are about 680 lines, over the house guide of 600.
 - The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample, and an epoch strobe on such a sample marks every channel's latch invalid. The interface specification says such a sample is still used.
 - A forward time step within 48 clocks of a start record can delay the start until the channel's code words arrive. A transmit-epoch correction applies at a code epoch only if it was pending two clocks before that sample.
 - ``ho_drop_evt`` is one bit for all channels, so the per-channel handover-dropped status bit cannot be set from it. It matters only once acquisition is built.

@@ -75,7 +75,7 @@ multiply driven nets, `make formal` runs the SymbiYosys proofs and
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Largest difference of the fixed-point loop from the double-precision model over 20,000 epochs | 0.5 ns | 0.009 ns | `make loop-figure` |
-| Time error after 14,400 epochs of holdover at 5e-10 per day of aging | 300 ns | 26.65 ns | `make holdover-figure` |
+| Time error after 14,400 epochs of holdover at 5e-10 per day of aging, with the drift learned over 20,000 epochs from a cold pull-in | 300 ns | 26.76 ns | `make holdover-figure` |
 | Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
 | Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.54 ns, 230,238 cells | `make synth` |
 
