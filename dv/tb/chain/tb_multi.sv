@@ -1,0 +1,1269 @@
+module tb_multi;
+
+  import "DPI-C" function int multi_load(input string path);
+  import "DPI-C" function longint multi_param(input string key);
+  import "DPI-C" function real multi_real(input string key);
+  import "DPI-C" function longint multi_sat_param(input int sat, input string name);
+  import "DPI-C" function real multi_sat_real(input int sat, input string name);
+  import "DPI-C" function int multi_sample(input longint tick);
+  import "DPI-C" function void multi_dac(input longint tick, input int word);
+  import "DPI-C" function real multi_bias(input longint tick);
+  import "DPI-C" function real multi_freq_max();
+  import "DPI-C" function void multi_fade(input int sat, input longint tick);
+  import "DPI-C" function void multi_init(
+    input int sat, input longint tick, output int chip, output int fraction,
+    output longint transmit_epoch, output int carrier_word, output int code_word);
+  import "DPI-C" function void multi_prediction(
+    input int sat, input longint t_ref, output longint c0, output int c1, output int c2);
+  import "DPI-C" function real multi_true_residual(
+    input int sat, input longint c0, input int c1, input int c2, input longint t_ref, input longint ts);
+  import "DPI-C" function void chain_target(
+    input longint boundary, input longint bias, input longint rate, input int holdover,
+    input int period_ms, input int cable_ps, input int user_ps, output longint edge_tick,
+    output longint correction, output int correction_ps, output real exact_ps, output int clamped);
+  import "DPI-C" function void chain_disc_reset();
+  import "DPI-C" function longint chain_disc_integrator();
+  import "DPI-C" function int chain_disc_step(
+    input longint bias, input int kp, input int ki, input int center, input int low, input int high);
+  import "DPI-C" function int mw_ca_word(input int prn, input int word);
+  import "DPI-C" function void mw_bank_reset();
+  import "DPI-C" function void mw_bank_dump(
+    input int ch, output longint gen, output longint first, output longint ie, output longint qe,
+    output longint ip, output longint qp, output longint il, output longint ql, output longint tx,
+    output longint init_carr, output longint init_code);
+  import "DPI-C" function int multi_bank_clock(
+    input int valid, input int data, input longint tick, input int epoch, input int enable,
+    input int start_valid, input int start_ch, input int start_carr, input int start_code,
+    input int start_chip, input int start_frac, input longint start_tx, input longint start_tick,
+    input int ho_valid, input int ho_ch, input int ho_carr, input int ho_code, input int ho_chip,
+    input int ho_frac, input longint ho_tx, input longint ho_tick, input int txc_valid,
+    input int txc_ch, input int txc_gen, input int txc_ticks, input int aid_valid,
+    input int carr_aid, input int code_aid, input int code_aid_rem, input int wr_valid,
+    input int wr_addr, input int wr_data, input int upd_valid, input int upd_ch, input int upd_gen,
+    input int upd_carr, input int upd_code, input int ack_valid, input int ack_ch);
+  import "DPI-C" function void multi_bank_idle(input longint first_tick, input int count);
+  import "DPI-C" function int multi_dump_count(input int ch);
+
+`include "mw_defs.vh"
+
+  localparam int NCH = 12;
+  localparam int MAX_SATS = 16;
+  localparam int TICKS_PER_MS = 81840;
+  localparam int CLOCKS_PER_SAMPLE = 5;
+  localparam real TICK_NS = 1e3 / 81.84;
+  localparam real TICK_PS = 1e6 / 81.84;
+  localparam longint MASK48 = (64'd1 << 48) - 1;
+  localparam int KIND_LATE_WRITE = 1;
+  localparam int KIND_SINGLE_MOVE = 2;
+  localparam int KIND_SINGLE_REUSE = 3;
+
+  // register map
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_CTRL = 16'h0004;
+  localparam logic [15:0] A_STATUS = 16'h0008;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h000C;
+  localparam logic [15:0] A_IRQ_ENABLE = 16'h0010;
+  localparam logic [15:0] A_TICK_LO = 16'h0018;
+  localparam logic [15:0] A_TICK_HI = 16'h001C;
+  localparam logic [15:0] A_PERIOD = 16'h0100;
+  localparam logic [15:0] A_CABLE_PS = 16'h0104;
+  localparam logic [15:0] A_USER_PS = 16'h0108;
+  localparam logic [15:0] A_WIDTH = 16'h010C;
+  localparam logic [15:0] A_START_LO = 16'h0118;
+  localparam logic [15:0] A_START_HI = 16'h011C;
+  localparam logic [15:0] A_CORR_PS = 16'h0120;
+  localparam logic [15:0] A_EDGE_LO = 16'h0124;
+  localparam logic [15:0] A_EDGE_HI = 16'h0128;
+  localparam logic [15:0] A_PPS_COUNT = 16'h012C;
+  localparam logic [15:0] A_MODE = 16'h0200;
+  localparam logic [15:0] A_KP = 16'h0204;
+  localparam logic [15:0] A_KI = 16'h0208;
+  localparam logic [15:0] A_FILTER = 16'h020C;
+  localparam logic [15:0] A_AID_GAIN = 16'h0228;
+  localparam logic [15:0] A_AID_REF = 16'h022C;
+  localparam logic [15:0] A_HOLD_N = 16'h0230;
+  localparam logic [15:0] A_SPI_CFG = 16'h0234;
+  localparam logic [15:0] A_DAC_WORD = 16'h0238;
+  localparam logic [15:0] A_DISC_STATUS = 16'h023C;
+  localparam logic [15:0] A_INTEG_LO = 16'h0240;
+  localparam logic [15:0] A_RATE_LO = 16'h0258;
+  localparam logic [15:0] A_CARR_AID = 16'h0260;
+  localparam logic [15:0] A_CODE_AID = 16'h0264;
+  localparam logic [15:0] A_MEDIAN_THRESH = 16'h0300;
+  localparam logic [15:0] A_SLEW_LIMIT = 16'h0304;
+  localparam logic [15:0] A_RAW_BIAS_LO = 16'h0308;
+  localparam logic [15:0] A_BIAS_LO = 16'h0310;
+  localparam logic [15:0] A_TOFFS_LO = 16'h0318;
+  localparam logic [15:0] A_SOL_STATUS = 16'h0320;
+  localparam logic [15:0] A_SOL_TICK_LO = 16'h0324;
+  localparam logic [15:0] A_SOL_COUNT = 16'h032C;
+  localparam logic [15:0] A_PLL_K1 = 16'h0400;
+  localparam logic [15:0] A_PLL_K2 = 16'h0404;
+  localparam logic [15:0] A_PLL_K3 = 16'h0408;
+  localparam logic [15:0] A_FLL_K1 = 16'h040C;
+  localparam logic [15:0] A_FLL_K2 = 16'h0410;
+  localparam logic [15:0] A_DLL_K = 16'h0414;
+  localparam logic [15:0] A_LOCK_CFG = 16'h0418;
+  localparam logic [15:0] A_CN0_CFG = 16'h041C;
+  localparam logic [15:0] A_CODE_RAM = 16'h4000;
+
+  // channel window offsets
+  localparam logic [15:0] W_CTRL = 16'h00;
+  localparam logic [15:0] W_CMD = 16'h04;
+  localparam logic [15:0] W_INIT_CARR = 16'h08;
+  localparam logic [15:0] W_INIT_CODE = 16'h0C;
+  localparam logic [15:0] W_INIT_CHIP = 16'h10;
+  localparam logic [15:0] W_INIT_FRAC = 16'h14;
+  localparam logic [15:0] W_INIT_TX_LO = 16'h18;
+  localparam logic [15:0] W_INIT_TX_HI = 16'h1C;
+  localparam logic [15:0] W_INIT_START_LO = 16'h20;
+  localparam logic [15:0] W_INIT_START_HI = 16'h24;
+  localparam logic [15:0] W_STATUS = 16'h28;
+  localparam logic [15:0] W_CN0 = 16'h2C;
+  localparam logic [15:0] W_PRED_C0_LO = 16'h30;
+  localparam logic [15:0] W_PRED_C0_HI = 16'h34;
+  localparam logic [15:0] W_PRED_C1 = 16'h38;
+  localparam logic [15:0] W_PRED_C2 = 16'h3C;
+  localparam logic [15:0] W_PRED_TREF_LO = 16'h40;
+  localparam logic [15:0] W_PRED_TREF_HI = 16'h44;
+  localparam logic [15:0] W_WEIGHT = 16'h48;
+  localparam logic [15:0] W_RESID_LO = 16'h4C;
+  localparam logic [15:0] W_RESID_STATUS = 16'h54;
+
+  // interrupt bits
+  localparam int IRQ_CADENCE = 0;
+  localparam int IRQ_PPS_POSTED = 1;
+  localparam int IRQ_PPS_CLAMP = 2;
+  localparam int IRQ_PPS_LATE = 3;
+  localparam int IRQ_EPOCH = 4;
+  localparam int IRQ_HOLDOVER = 5;
+  localparam int IRQ_DAC_SAT = 6;
+  localparam int IRQ_START_ERR = 9;
+  localparam int IRQ_DEADLINE = 10;
+  localparam int IRQ_LOCK_LOST = 11;
+  localparam int IRQ_OVERRUN = 12;
+  localparam int IRQ_RUN_ERR = 16;
+  localparam logic [31:0] IRQ_FAULTS = (32'd1 << IRQ_CADENCE) | (32'd1 << IRQ_PPS_CLAMP) |
+      (32'd1 << IRQ_PPS_LATE) | (32'd1 << IRQ_HOLDOVER) | (32'd1 << IRQ_DAC_SAT) |
+      (32'd1 << IRQ_START_ERR) | (32'd1 << IRQ_DEADLINE) | (32'd1 << IRQ_LOCK_LOST) |
+      (32'd1 << IRQ_OVERRUN) | (32'd1 << IRQ_RUN_ERR);
+
+  logic clk = 0;
+  always #5 clk = ~clk;
+
+  logic        rst_n = 0;
+  logic        sample_valid = 0;
+  logic [ 1:0] sample_data = 0;
+  wire         psel;
+  wire         penable;
+  wire         pwrite;
+  wire  [15:0] paddr;
+  wire  [31:0] pwdata;
+  wire  [31:0] prdata;
+  wire         pready;
+  wire         pslverr;
+  wire         irq;
+  wire         spi_sclk;
+  wire         spi_mosi;
+  wire         spi_cs_n;
+  wire         pps;
+
+  mw_gpsdo_top u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_sample_valid(sample_valid),
+      .s_sample_data (sample_data),
+      .s_apb_psel    (psel),
+      .s_apb_penable (penable),
+      .s_apb_pwrite  (pwrite),
+      .s_apb_paddr   (paddr),
+      .s_apb_pwdata  (pwdata),
+      .s_apb_prdata  (prdata),
+      .s_apb_pready  (pready),
+      .s_apb_pslverr (pslverr),
+      .irq           (irq),
+      .m_spi_sclk    (spi_sclk),
+      .m_spi_mosi    (spi_mosi),
+      .m_spi_cs_n    (spi_cs_n),
+      .pps           (pps)
+  );
+
+  apb_master u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  longint watchdog = 64'd40_000_000;
+  string scenario_name;
+  string out_dir;
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+  longint tick_offset = 0;
+  bit ticking = 0;
+  semaphore bus = new(1);
+
+  // scenario
+  int kind;
+  int sat_count;
+  int mode;
+  int period_ms;
+  int cable_ps;
+  int user_ps;
+  int width;
+  int aid_gain;
+  int aid_ref;
+  int spi_cmd;
+  int valid_epochs;
+  int median_thresh;
+  int slew_limit;
+  real bias_sigmas;
+  real noise_margin;
+  real cable_phys_ps;
+  int sat_prn[MAX_SATS];
+  int sat_channel[MAX_SATS];
+  int sat_weight[MAX_SATS];
+  real sat_sigma[MAX_SATS];
+  real sat_error[MAX_SATS];
+  int channel_sat[NCH];
+  bit channel_live[NCH];
+  int single_ch;
+
+  // predictions committed per channel, with the tick of the commit
+  longint pred_c0[NCH];
+  int pred_c1[NCH];
+  int pred_c2[NCH];
+  longint pred_tref[NCH];
+  longint commit_tick[NCH];
+  bit commit_wanted[NCH];
+
+  // shadow registers and their copies at each edge
+  longint write_done_tick = -1;
+  int shadow_period;
+  int shadow_cable;
+  int shadow_user;
+  int shadow_mode;
+  int act_period[int];
+  int act_cable[int];
+  int act_user[int];
+  longint edge_tick_of[int];
+  int edge_mode[int];
+  longint bound[int];
+  longint start_tick;
+
+  // results
+  int epochs_checked = 0;
+  int epochs_after_switch = 0;
+  int switch_done = 0;
+  int last_epoch_k = 0;
+  bit epoch_valid[int];
+  real epoch_tol[int];
+  longint posted_edge[int];
+  int posted_corr_ps[int];
+  int postings = 0;
+  int pulses = 0;
+  int pulses_truth = 0;
+  int pulses_skipped = 0;
+  real bias_err_max = 0.0;
+  real bias_err_sum2 = 0.0;
+  real pulse_err_max = 0.0;
+  real pulse_step_max = 0.0;
+  real pulse_err_last = 0.0;
+  bit pulse_err_seen = 0;
+  real corr_err_max = 0.0;
+  real lock_ms = 0.0;
+  real tol_max = 0.0;
+  int aid_changes = 0;
+  int frames_checked = 0;
+  int frames_compared = 0;
+  int expected_word[$];
+
+  // continuity state of the exact solution check
+  longint kept_resid[NCH];
+  bit kept_used[NCH];
+  int kept_gen[NCH];
+  longint kept_raw = 0;
+  bit any_valid = 0;
+  longint toffs_expected = 0;
+  real toffs_var = 0.0;
+  real kept_var = 0.0;
+  real kept_truth = 0.0;
+  real toffs_drift = 0.0;
+  int rejected_seen[NCH];
+
+  function automatic longint tick_now();
+    return cycle + tick_offset;
+  endfunction
+
+  function automatic real abs_real(input real value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 60) $display("ERROR: cycle %0d: %s", cycle, what);
+  endtask
+
+  task automatic expect_that(input bit condition, input string what);
+    checks++;
+    if (!condition) fail(what);
+  endtask
+
+  // bus access; called just after a falling edge, one process at a time
+  task automatic reg_write(input logic [15:0] address, input logic [31:0] data);
+    logic [31:0] read_data;
+    logic error;
+    int waits;
+    bit timed_out;
+    bus.get(1);
+    u_apb.transfer(1, address, data, 16, read_data, error, waits, timed_out);
+    bus.put(1);
+    if (timed_out || error !== 1'b0)
+      $fatal(1, "write 0x%04h: pslverr %b, timed out %0d", address, error, timed_out);
+  endtask
+
+  task automatic reg_read(input logic [15:0] address, output logic [31:0] data);
+    logic error;
+    int waits;
+    bit timed_out;
+    bus.get(1);
+    u_apb.transfer(0, address, 0, 16, data, error, waits, timed_out);
+    bus.put(1);
+    if (timed_out || error !== 1'b0)
+      $fatal(1, "read 0x%04h: pslverr %b, timed out %0d", address, error, timed_out);
+  endtask
+
+  task automatic reg_read64(input logic [15:0] address, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    reg_read(address, low);
+    reg_read(address + 16'd4, high);
+    value = {high, low};
+  endtask
+
+  task automatic wait_clocks(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  function automatic logic [15:0] window(input int ch);
+    return 16'h1000 + 16'(ch) * 16'h0100;
+  endfunction
+
+  // clock count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog) $fatal(1, "watchdog: %0d clocks", cycle);
+  end
+
+  // samples on ticks that are multiples of five, from the signal and oscillator model
+  always @(negedge clk) begin
+    longint next_tick;
+    if (ticking) begin
+      next_tick = cycle + 1 + tick_offset;
+      if (next_tick % CLOCKS_PER_SAMPLE == 0) begin
+        sample_valid = 1;
+        sample_data  = multi_sample(next_tick)[1:0];
+      end else begin
+        sample_valid = 0;
+      end
+    end
+  end
+
+  // completing clock of every write, and the shadow registers it reaches from the next clock
+  always @(posedge clk) begin
+    if (rst_n && psel && penable && pready && pwrite) begin
+      write_done_tick = tick_now();
+      case (paddr)
+        A_PERIOD: shadow_period = int'(pwdata);
+        A_CABLE_PS: shadow_cable = int'(pwdata);
+        A_USER_PS: shadow_user = int'(pwdata);
+        A_MODE: shadow_mode = int'(pwdata);
+        default: ;
+      endcase
+    end
+  end
+
+  // bank model: every clock, the inputs the tracking bank sees; every dump the loop engine takes
+  int dumps_compared[NCH];
+  int dump_errors = 0;
+  int idle_count = 0;
+  longint idle_tick;
+  logic [NCH-1:0] enable_seen = 0;
+  always @(negedge clk) begin
+    longint value[11];
+    int ch;
+    #1;
+    // clocks without a sample or a strobe go to the model in one call with the next busy clock
+    if (rst_n && !u_dut.u_track_bank.smp_valid && !u_dut.u_track_bank.epoch_stb &&
+        !u_dut.u_track_bank.s_start_valid && !u_dut.u_track_bank.s_ho_valid &&
+        !u_dut.u_track_bank.s_txc_valid && !u_dut.u_track_bank.aid_valid &&
+        !u_dut.u_track_bank.s_code_wr && !u_dut.u_track_bank.s_upd_valid &&
+        !u_dut.u_track_bank.s_dump_ack && u_dut.u_track_bank.ch_enable == enable_seen) begin
+      if (idle_count == 0) idle_tick = longint'(u_dut.u_track_bank.tick);
+      idle_count++;
+    end else if (rst_n) begin
+      if (idle_count > 0) begin
+        if (longint'(u_dut.u_track_bank.tick) != idle_tick + idle_count)
+          fail($sformatf("tick %0d after %0d idle clocks from %0d", u_dut.u_track_bank.tick,
+                         idle_count, idle_tick));
+        multi_bank_idle(idle_tick, idle_count);
+      end
+      idle_count = 0;
+      enable_seen = u_dut.u_track_bank.ch_enable;
+      if (u_dut.u_track_bank.s_dump_ack) begin
+        ch = int'(u_dut.u_track_bank.s_dump_sel);
+        mw_bank_dump(ch, value[0], value[1], value[2], value[3], value[4], value[5], value[6],
+                     value[7], value[8], value[9], value[10]);
+        checks++;
+        if (value[0] != longint'(u_dut.u_track_bank.s_dump_gen) ||
+            value[1] != longint'(u_dut.u_track_bank.s_dump_first) ||
+            value[2] != longint'(u_dut.u_track_bank.s_dump_ie) ||
+            value[3] != longint'(u_dut.u_track_bank.s_dump_qe) ||
+            value[4] != longint'(u_dut.u_track_bank.s_dump_ip) ||
+            value[5] != longint'(u_dut.u_track_bank.s_dump_qp) ||
+            value[6] != longint'(u_dut.u_track_bank.s_dump_il) ||
+            value[7] != longint'(u_dut.u_track_bank.s_dump_ql) ||
+            value[8] != longint'(u_dut.u_track_bank.s_dump_tx_tick) ||
+            value[9] != longint'(u_dut.u_track_bank.s_dump_init_carr) ||
+            value[10] != longint'(u_dut.u_track_bank.s_dump_init_code)) begin
+          dump_errors++;
+          fail($sformatf(
+               "channel %0d dump %0d: gen %0d first %0d sums %0h %0h %0h %0h %0h %0h tx %0d init %08h %08h, model gen %0d first %0d sums %0h %0h %0h %0h %0h %0h tx %0d init %08h %08h",
+               ch, dumps_compared[ch], u_dut.u_track_bank.s_dump_gen,
+               u_dut.u_track_bank.s_dump_first, u_dut.u_track_bank.s_dump_ie,
+               u_dut.u_track_bank.s_dump_qe, u_dut.u_track_bank.s_dump_ip,
+               u_dut.u_track_bank.s_dump_qp, u_dut.u_track_bank.s_dump_il,
+               u_dut.u_track_bank.s_dump_ql, u_dut.u_track_bank.s_dump_tx_tick,
+               u_dut.u_track_bank.s_dump_init_carr, u_dut.u_track_bank.s_dump_init_code,
+               value[0], value[1], value[2], value[3], value[4], value[5], value[6], value[7],
+               value[8], value[9], value[10]));
+        end
+        dumps_compared[ch]++;
+      end
+      void'(multi_bank_clock(
+          int'(u_dut.u_track_bank.smp_valid), int'(u_dut.u_track_bank.smp_data),
+          longint'(u_dut.u_track_bank.tick), int'(u_dut.u_track_bank.epoch_stb),
+          int'(u_dut.u_track_bank.ch_enable), int'(u_dut.u_track_bank.s_start_valid),
+          int'(u_dut.u_track_bank.s_start_ch), int'(u_dut.u_track_bank.s_start_carr),
+          int'(u_dut.u_track_bank.s_start_code), int'(u_dut.u_track_bank.s_start_chip),
+          int'(u_dut.u_track_bank.s_start_frac), longint'(u_dut.u_track_bank.s_start_tx_tick),
+          longint'(u_dut.u_track_bank.s_start_tick), int'(u_dut.u_track_bank.s_ho_valid),
+          int'(u_dut.u_track_bank.s_ho_ch), int'(u_dut.u_track_bank.s_ho_carr),
+          int'(u_dut.u_track_bank.s_ho_code), int'(u_dut.u_track_bank.s_ho_chip),
+          int'(u_dut.u_track_bank.s_ho_frac), longint'(u_dut.u_track_bank.s_ho_tx_tick),
+          longint'(u_dut.u_track_bank.s_ho_tick), int'(u_dut.u_track_bank.s_txc_valid),
+          int'(u_dut.u_track_bank.s_txc_ch), int'(u_dut.u_track_bank.s_txc_gen),
+          int'(u_dut.u_track_bank.s_txc_ticks), int'(u_dut.u_track_bank.aid_valid),
+          int'(u_dut.u_track_bank.carr_aid), int'(u_dut.u_track_bank.code_aid),
+          int'(u_dut.u_track_bank.code_aid_rem), int'(u_dut.u_track_bank.s_code_wr),
+          int'(u_dut.u_track_bank.s_code_addr), int'(u_dut.u_track_bank.s_code_wdata),
+          int'(u_dut.u_track_bank.s_upd_valid), int'(u_dut.u_track_bank.s_upd_ch),
+          int'(u_dut.u_track_bank.s_upd_gen), int'(u_dut.u_track_bank.s_upd_carr),
+          int'(u_dut.u_track_bank.s_upd_code), int'(u_dut.u_track_bank.s_dump_ack),
+          int'(u_dut.u_track_bank.s_dump_sel)));
+    end
+  end
+
+  // DAC port: mode 0, 24 bits MSB first, output changes when chip select rises
+  int frame_bits = 0;
+  logic [23:0] frame_shift = 0;
+  int frames = 0;
+  int frame_word[$];
+  longint frame_tick[$];
+  logic prev_sclk = 0;
+  logic prev_cs_n = 1;
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (!spi_cs_n && spi_sclk && !prev_sclk) begin
+        frame_shift = {frame_shift[22:0], spi_mosi};
+        frame_bits++;
+      end
+      if (spi_cs_n && !prev_cs_n) begin
+        frames++;
+        if (frame_bits != 24) fail($sformatf("SPI frame of %0d bits", frame_bits));
+        if (frame_shift[23:20] != spi_cmd[3:0])
+          fail($sformatf("SPI command %0h, expected %0h", frame_shift[23:20], spi_cmd[3:0]));
+        if (mode == 2) fail("SPI frame in measure-only mode");
+        multi_dac(tick_now(), int'(frame_shift[19:0]));
+        frame_word.push_back(int'(frame_shift[19:0]));
+        frame_tick.push_back(tick_now());
+        frame_bits = 0;
+      end
+    end
+    prev_sclk = spi_sclk;
+    prev_cs_n = spi_cs_n;
+  end
+
+  // pulse pin: rises only at the posted edge tick; the shadow registers are copied in that clock
+  logic prev_pps = 0;
+  longint pps_rise_tick;
+  int pps_high = 0;
+  int width_expected;
+  always @(negedge clk) begin
+    if (rst_n && ticking) begin
+      if (pps && !prev_pps) begin
+        pulses++;
+        pps_rise_tick = tick_now();
+        pps_high = 0;
+        edge_copy(pulses, pps_rise_tick);
+        checks++;
+        if (!posted_edge.exists(pulses))
+          fail($sformatf("pulse %0d at tick %0d without a posted edge", pulses, pps_rise_tick));
+        else if (posted_edge[pulses] != pps_rise_tick)
+          fail($sformatf("pulse %0d at tick %0d, posted edge %0d", pulses, pps_rise_tick,
+                         posted_edge[pulses]));
+        else check_pulse_truth(pulses);
+      end
+      if (pps) pps_high++;
+      if (!pps && prev_pps) begin
+        checks++;
+        if (pps_high != width_expected)
+          fail($sformatf("pulse %0d high for %0d clocks, expected %0d", pulses, pps_high,
+                         width_expected));
+      end
+    end
+    prev_pps = pps;
+  end
+
+  // a write that completes in the edge clock reaches the shadow after this copy
+  task automatic edge_copy(input int k, input longint at);
+    act_period[k] = shadow_period;
+    act_cable[k] = shadow_cable;
+    act_user[k] = shadow_user;
+    edge_mode[k] = shadow_mode;
+    edge_tick_of[k] = at;
+    bound[k+1] = (bound[k] + longint'(act_period[k]) * TICKS_PER_MS) & MASK48;
+  endtask
+
+  // pulse time against the true boundary with the user offset and the cable error of the register
+  task automatic check_pulse_truth(input int k);
+    real true_time;
+    real error_ns;
+    real tolerance;
+    real expected_ns;
+    if (!epoch_valid.exists(k - 1) || !epoch_valid[k-1]) begin
+      pulses_skipped++;
+      return;
+    end
+
+    // the epoch's bias tolerance, plus the bias rate over a period taken as wrong by up to twice
+    // the largest true rate, plus 1 ns for the noise of the filtered rate
+    tolerance = epoch_tol[k-1] + 1.0 +
+        2.0 * multi_freq_max() * real'(act_period[k-1]) * TICKS_PER_MS * TICK_NS;
+    true_time = real'(posted_edge[k]) + real'(posted_corr_ps[k]) / TICK_PS -
+        multi_bias(posted_edge[k]);
+    expected_ns = (real'(act_user[k-1]) + cable_phys_ps - real'(act_cable[k-1])) / 1000.0;
+    error_ns = (true_time - real'(bound[k])) * TICK_NS - expected_ns;
+    pulses_truth++;
+    if (abs_real(error_ns) > pulse_err_max) pulse_err_max = abs_real(error_ns);
+    if (pulse_err_seen && abs_real(error_ns - pulse_err_last) > pulse_step_max)
+      pulse_step_max = abs_real(error_ns - pulse_err_last);
+    pulse_err_last = error_ns;
+    pulse_err_seen = 1;
+    $display("pulse %0d: edge %0d corr %0d ps, %0d ms period, cable %0d ps, error against truth %.3f ns (tolerance %.3f ns)",
+             k, posted_edge[k], posted_corr_ps[k], act_period[k-1], act_cable[k-1], error_ns,
+             tolerance);
+    checks++;
+    if (abs_real(error_ns) > tolerance)
+      fail($sformatf("pulse %0d off truth by %.3f ns, tolerance %.3f ns", k, error_ns, tolerance));
+  endtask
+
+  task automatic load_scenario();
+    if (!$value$plusargs("scenario=%s", scenario_name)) $fatal(1, "no +scenario= given");
+    if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "no +out= given");
+    if (multi_load($sformatf("%s/multi_%s.txt", out_dir, scenario_name)) != 0)
+      $fatal(1, "cannot read %s/multi_%s.txt", out_dir, scenario_name);
+    kind = int'(multi_param("kind"));
+    sat_count = int'(multi_param("sats"));
+    mode = int'(multi_param("mode"));
+    period_ms = int'(multi_param("period_ms"));
+    cable_ps = int'(multi_param("cable_ps"));
+    cable_phys_ps = real'(cable_ps);
+    user_ps = int'(multi_param("user_ps"));
+    width = int'(multi_param("width"));
+    aid_gain = int'(multi_param("aid_gain"));
+    aid_ref = int'(multi_param("aid_ref"));
+    spi_cmd = int'(multi_param("spi_cfg")) >> 8;
+    valid_epochs = int'(multi_param("valid_epochs"));
+    median_thresh = int'(multi_param("median_thresh"));
+    slew_limit = int'(multi_param("slew_limit"));
+    bias_sigmas = multi_real("bias_sigmas");
+    noise_margin = multi_real("noise_margin");
+    watchdog = multi_param("watchdog_clocks");
+    if ($value$plusargs("valid_epochs=%d", valid_epochs))
+      watchdog += longint'(valid_epochs) * period_ms * TICKS_PER_MS;
+    width_expected = width == 0 ? 1 : width;
+    for (int c = 0; c < NCH; c++) begin
+      channel_sat[c] = -1;
+      channel_live[c] = 0;
+      commit_wanted[c] = 0;
+      commit_tick[c] = -1;
+      kept_used[c] = 0;
+      kept_resid[c] = 0;
+      kept_gen[c] = 0;
+      dumps_compared[c] = 0;
+      rejected_seen[c] = 0;
+    end
+    for (int s = 0; s < sat_count; s++) begin
+      sat_prn[s] = int'(multi_sat_param(s, "prn"));
+      sat_channel[s] = int'(multi_sat_param(s, "channel"));
+      sat_weight[s] = int'(multi_sat_param(s, "weight"));
+      sat_sigma[s] = multi_sat_real(s, "sigma_ns");
+      sat_error[s] = multi_sat_real(s, "pred_error_ticks");
+    end
+    shadow_mode = mode;
+    if (kind == KIND_SINGLE_MOVE || kind == KIND_SINGLE_REUSE) begin
+      single_ch = sat_channel[int'(multi_param("single_from"))];
+      shadow_mode = mode | (1 << 4) | (single_ch << 8);
+    end
+  endtask
+
+  task automatic load_code(input int sat);
+    int ch = sat_channel[sat];
+    for (int word = 0; word < 32; word++)
+      reg_write(A_CODE_RAM + 16'(4 * (32 * ch + word)), 32'(mw_ca_word(sat_prn[sat], word)));
+    reg_write(window(ch) + W_WEIGHT, 32'(sat_weight[sat]));
+  endtask
+
+  task automatic configure();
+    reg_write(A_PLL_K1, 32'(multi_param("pll_k1")));
+    reg_write(A_PLL_K2, 32'(multi_param("pll_k2")));
+    reg_write(A_PLL_K3, 32'(multi_param("pll_k3")));
+    reg_write(A_FLL_K1, 32'(multi_param("fll_k1")));
+    reg_write(A_FLL_K2, 32'(multi_param("fll_k2")));
+    reg_write(A_DLL_K, 32'(multi_param("dll_k")));
+    reg_write(A_LOCK_CFG, 32'(multi_param("lock_cfg")));
+    reg_write(A_CN0_CFG, 32'(multi_param("cn0_cfg")));
+    reg_write(A_PERIOD, 32'(period_ms));
+    reg_write(A_CABLE_PS, 32'(cable_ps));
+    reg_write(A_USER_PS, 32'(user_ps));
+    reg_write(A_WIDTH, 32'(width));
+    reg_write(A_MODE, 32'(shadow_mode));
+    reg_write(A_KP, 32'(multi_param("kp")));
+    reg_write(A_KI, 32'(multi_param("ki")));
+    reg_write(A_FILTER, 32'(multi_param("filter")));
+    reg_write(A_AID_GAIN, 32'(aid_gain));
+    reg_write(A_AID_REF, 32'(aid_ref));
+    reg_write(A_SPI_CFG, 32'(multi_param("spi_cfg")));
+    reg_write(A_HOLD_N, 32'(multi_param("hold_n")));
+    reg_write(A_MEDIAN_THRESH, 32'(median_thresh));
+    reg_write(A_SLEW_LIMIT, 32'(slew_limit));
+    reg_write(A_IRQ_ENABLE, (32'd1 << IRQ_PPS_POSTED) | (32'd1 << IRQ_EPOCH));
+    for (int s = 0; s < sat_count; s++) begin
+      if (multi_sat_param(s, "start") != 0) begin
+        load_code(s);
+        reg_write(window(sat_channel[s]) + W_CTRL, 32'd1);
+      end
+    end
+  endtask
+
+  // warm start of a satellite's channel from the truth at a sample tick a little ahead
+  task automatic warm_start(input int sat);
+    longint at;
+    int chip;
+    int fraction;
+    longint transmit_epoch;
+    int carrier_word;
+    int code_word;
+    int ch = sat_channel[sat];
+    at = ((tick_now() + 2000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+    multi_init(sat, at, chip, fraction, transmit_epoch, carrier_word, code_word);
+    $display("warm start of PRN %0d on channel %0d at tick %0d: chip %0d fraction 0x%08h tx %0d carrier 0x%08h code 0x%08h",
+             sat_prn[sat], ch, at, chip, fraction, transmit_epoch, carrier_word, code_word);
+    reg_write(window(ch) + W_INIT_CARR, carrier_word);
+    reg_write(window(ch) + W_INIT_CODE, code_word);
+    reg_write(window(ch) + W_INIT_CHIP, chip);
+    reg_write(window(ch) + W_INIT_FRAC, fraction);
+    reg_write(window(ch) + W_INIT_TX_LO, transmit_epoch[31:0]);
+    reg_write(window(ch) + W_INIT_TX_HI, 32'(transmit_epoch[47:32]));
+    reg_write(window(ch) + W_INIT_START_LO, at[31:0]);
+    reg_write(window(ch) + W_INIT_START_HI, 32'(at[47:32]));
+    reg_write(window(ch) + W_CMD, 32'd1);
+    channel_sat[ch] = sat;
+  endtask
+
+  // every listed channel in phase lock, then the settling time of the code loop
+  task automatic wait_lock(input bit [NCH-1:0] channels, input longint started);
+    logic [31:0] status;
+    bit [NCH-1:0] locked = 0;
+    longint limit = multi_param("lock_timeout_ms") * TICKS_PER_MS;
+    while (locked != channels) begin
+      wait_clocks(TICKS_PER_MS / 10);
+      for (int c = 0; c < NCH; c++) begin
+        if (channels[c] && !locked[c]) begin
+          reg_read(window(c) + W_STATUS, status);
+          if (status[1]) begin
+            locked[c] = 1;
+            expect_that(status[0], $sformatf("channel %0d not running at lock", c));
+            $display("channel %0d: phase lock after %.1f ms, status 0x%08h", c,
+                     real'(cycle - started) / TICKS_PER_MS, status);
+          end
+        end
+      end
+      // the run goes on without the channels that did not lock, so the other checks still report
+      if (cycle - started > limit) begin
+        expect_that(0, $sformatf("channels 0x%03h of 0x%03h locked within %0d ms", locked,
+                                 channels, multi_param("lock_timeout_ms")));
+        break;
+      end
+    end
+    lock_ms = real'(cycle - started) / TICKS_PER_MS;
+    while (cycle - started < multi_param("settle_ms") * TICKS_PER_MS) wait_clocks(1000);
+  endtask
+
+  task automatic start_schedule();
+    start_tick = (tick_now() + 2 * TICKS_PER_MS) & MASK48;
+    reg_write(A_START_LO, start_tick[31:0]);
+    reg_write(A_START_HI, 32'(start_tick[47:32]));
+    bound[0] = start_tick;
+    reg_write(A_CTRL, 32'd1);
+    edge_copy(0, write_done_tick);
+  endtask
+
+  // prediction of a channel's satellite, with its deliberate range error, committed at an epoch
+  task automatic commit_prediction(input int ch, input longint t_ref);
+    int sat = channel_sat[ch];
+    longint error;
+    multi_prediction(sat, t_ref, pred_c0[ch], pred_c1[ch], pred_c2[ch]);
+    error = longint'(sat_error[sat] * 4294967296.0);
+    pred_c0[ch] += error;
+    pred_tref[ch] = t_ref;
+    reg_write(window(ch) + W_PRED_C0_LO, pred_c0[ch][31:0]);
+    reg_write(window(ch) + W_PRED_C0_HI, pred_c0[ch][63:32]);
+    reg_write(window(ch) + W_PRED_C1, pred_c1[ch]);
+    reg_write(window(ch) + W_PRED_C2, pred_c2[ch]);
+    reg_write(window(ch) + W_PRED_TREF_LO, t_ref[31:0]);
+    reg_write(window(ch) + W_PRED_TREF_HI, 32'(t_ref[47:32]));
+    reg_write(window(ch) + W_CMD, 32'd2);
+    commit_tick[ch] = write_done_tick;
+    channel_live[ch] = 1;
+    $display("channel %0d: prediction of PRN %0d committed at tick %0d, range error %.3f ticks",
+             ch, sat_prn[sat], commit_tick[ch], sat_error[sat]);
+  endtask
+
+  function automatic longint mean_of(input bit [NCH-1:0] members, input int weights[NCH],
+                                     input longint values[NCH]);
+    logic signed [127:0] total = 0;
+    logic signed [127:0] weight = 0;
+    logic signed [127:0] magnitude;
+    logic signed [127:0] quotient;
+    logic signed [127:0] remainder;
+    for (int c = 0; c < NCH; c++) begin
+      if (members[c]) begin
+        total += 128'(signed'(weights[c])) * 128'(values[c]);
+        weight += 128'(signed'(weights[c]));
+      end
+    end
+    if (weight == 0) return 0;
+    magnitude = total < 0 ? -total : total;
+    quotient = magnitude / weight;
+    remainder = magnitude - quotient * weight;
+    if (2 * remainder >= weight) quotient += 1;
+    return longint'(total < 0 ? -quotient : quotient);
+  endfunction
+
+  // variance of the weighted mean of the residual noise of a set, ns squared
+  function automatic real mean_var(input bit [NCH-1:0] members, input int weights[NCH]);
+    real sum2 = 0.0;
+    real sum = 0.0;
+    for (int c = 0; c < NCH; c++) begin
+      if (members[c] && channel_sat[c] >= 0) begin
+        sum2 += real'(weights[c]) * real'(weights[c]) * sat_sigma[channel_sat[c]] *
+            sat_sigma[channel_sat[c]];
+        sum += real'(weights[c]);
+      end
+    end
+    return sum > 0 ? sum2 / (sum * sum) : 0.0;
+  endfunction
+
+  // one solved epoch: residuals, median test, used set, bias and transition offset by the rules of
+  // the time solution, and the bias against the truth of the scenario
+  task automatic handle_epoch();
+    logic [31:0] count;
+    logic [31:0] status;
+    logic [31:0] value;
+    longint sol_tick;
+    longint bias;
+    longint raw_bias;
+    longint toffs;
+    longint resid[NCH];
+    logic [31:0] resid_status[NCH];
+    int gen[NCH];
+    int weights[NCH];
+    bit [NCH-1:0] measured;
+    bit [NCH-1:0] measured_expected;
+    bit [NCH-1:0] locked_now;
+    bit [NCH-1:0] eligible;
+    bit [NCH-1:0] rejected;
+    bit [NCH-1:0] used;
+    bit [NCH-1:0] common;
+    bit [NCH-1:0] old_set;
+    bit [NCH-1:0] used_truth;
+    longint ranked[$];
+    longint median;
+    longint raw;
+    longint step;
+    longint limit;
+    logic signed [127:0] sum;
+    longint truth_values[NCH];
+    longint expected_tick;
+    int n;
+    int k;
+    int single;
+    int single_channel;
+    int edge_index;
+    real truth;
+    real error_ns;
+    real tolerance;
+    real variance;
+
+    reg_read(A_SOL_COUNT, count);
+    k = int'(count) - 1;
+    last_epoch_k = k;
+    reg_read(A_SOL_STATUS, status);
+    reg_read64(A_SOL_TICK_LO, sol_tick);
+    reg_read64(A_BIAS_LO, bias);
+    reg_read64(A_RAW_BIAS_LO, raw_bias);
+    reg_read64(A_TOFFS_LO, toffs);
+    for (int c = 0; c < NCH; c++) begin
+      reg_read64(window(c) + W_RESID_LO, resid[c]);
+      reg_read(window(c) + W_RESID_STATUS, resid_status[c]);
+      reg_read(window(c) + W_STATUS, value);
+      gen[c] = int'(value[7:4]);
+      locked_now[c] = value[1];
+      measured[c] = resid_status[c][1];
+      weights[c] = channel_sat[c] >= 0 ? sat_weight[channel_sat[c]] : 1;
+      measured_expected[c] = channel_live[c] && commit_tick[c] >= 0 && commit_tick[c] < sol_tick &&
+          locked_now[c];
+    end
+    expected_tick = ((bound[k] + CLOCKS_PER_SAMPLE - 1) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+    expect_that(sol_tick == expected_tick,
+                $sformatf("epoch %0d tick %0d, expected %0d", k, sol_tick, expected_tick));
+    expect_that(measured == measured_expected,
+                $sformatf("epoch %0d measured channels 0x%03h, expected 0x%03h", k, measured,
+                          measured_expected));
+
+    // single-satellite copy of the last edge before the solve
+    edge_index = -1;
+    foreach (edge_tick_of[index]) if (edge_tick_of[index] <= sol_tick) edge_index = index;
+    single = edge_index >= 0 ? (edge_mode[edge_index] >> 4) & 1 : 0;
+    single_channel = edge_index >= 0 ? (edge_mode[edge_index] >> 8) & 15 : 0;
+    for (int c = 0; c < NCH; c++)
+      eligible[c] = measured[c] && weights[c] != 0 && (!single || c == single_channel);
+
+    // median test
+    rejected = 0;
+    n = 0;
+    ranked.delete();
+    for (int c = 0; c < NCH; c++) if (eligible[c]) ranked.push_back(resid[c]);
+    n = ranked.size();
+    if (n >= 3 && median_thresh != 0) begin
+      ranked.sort();
+      if (n % 2 == 1) median = ranked[n/2];
+      else begin
+        sum = 128'(ranked[n/2-1]) + 128'(ranked[n/2]);
+        median = longint'(sum >= 0 ? (sum + 1) >>> 1 : -((-sum + 1) >>> 1));
+      end
+      for (int c = 0; c < NCH; c++) begin
+        sum = 128'(resid[c]) - 128'(median);
+        if (sum < 0) sum = -sum;
+        if (eligible[c] && sum > (128'(median_thresh) << 16)) rejected[c] = 1;
+      end
+    end
+    used = eligible & ~rejected;
+    for (int c = 0; c < NCH; c++) begin
+      expect_that(resid_status[c][0] == used[c] && resid_status[c][2] == rejected[c],
+                  $sformatf("epoch %0d channel %0d RESID_STATUS 0x%0h, expected used %0d rejected %0d",
+                            k, c, resid_status[c], used[c], rejected[c]));
+      if (rejected[c]) rejected_seen[c]++;
+    end
+    expect_that(status[24] == (used != 0) && status[11:0] == used &&
+                int'(status[19:16]) == $countones(used),
+                $sformatf("epoch %0d SOL_STATUS 0x%08h, expected used 0x%03h", k, status, used));
+
+    // the scenario's truth: every satellite with a range error rejected, every other one used
+    used_truth = 0;
+    for (int c = 0; c < NCH; c++)
+      if (eligible[c] && !(median_thresh != 0 && n >= 3 && sat_error[channel_sat[c]] != 0.0))
+        used_truth[c] = 1;
+    expect_that(used == used_truth, $sformatf("epoch %0d used set 0x%03h, truth 0x%03h", k, used,
+                                              used_truth));
+    epoch_valid[k] = used != 0;
+    if (used == 0) begin
+      $display("epoch %0d: tick %0d not valid, measured 0x%03h eligible 0x%03h", k, sol_tick,
+               measured, eligible);
+      return;
+    end
+
+    // raw bias, set change and transition offset
+    raw = mean_of(used, weights, resid);
+    old_set = 0;
+    common = 0;
+    for (int c = 0; c < NCH; c++) begin
+      old_set[c] = kept_used[c];
+      common[c] = used[c] && kept_used[c] && kept_gen[c] == gen[c];
+    end
+    variance = mean_var(used, weights);
+    if (common == used && common == old_set) step = 0;
+    else if (common != 0) begin
+      step = (raw - mean_of(common, weights, resid)) + (mean_of(common, weights, kept_resid) -
+                                                         kept_raw);
+      toffs_var += variance + 2.0 * mean_var(common, weights) + kept_var;
+    end else begin
+      step = raw - kept_raw;
+      toffs_var += variance + kept_var;
+    end
+    if (!any_valid) begin
+      toffs_expected = 0;
+      toffs_var = 0.0;
+    end else if (step != 0 || toffs_expected != 0) begin
+      sum = 128'(toffs_expected) + 128'(step);
+      limit = longint'(slew_limit) << 16;
+      if (sum > 128'(limit)) toffs_expected = longint'(sum) - limit;
+      else if (sum < -128'(limit)) toffs_expected = longint'(sum) + limit;
+      else toffs_expected = 0;
+    end
+    if (toffs_expected == 0) toffs_var = 0.0;
+    expect_that(raw_bias == raw && toffs == toffs_expected && bias == raw - toffs_expected,
+                $sformatf("epoch %0d: bias 0x%016h raw 0x%016h offset 0x%016h, expected 0x%016h 0x%016h 0x%016h",
+                          k, bias, raw_bias, toffs, raw - toffs_expected, raw, toffs_expected));
+
+    // truth: weighted mean of the true residuals of the used set; a set change also carries the
+    // true clock change since the previous valid epoch into the transition offset
+    for (int c = 0; c < NCH; c++)
+      truth_values[c] = used[c] ? longint'(multi_true_residual(
+          channel_sat[c], pred_c0[c], pred_c1[c], pred_c2[c], pred_tref[c], sol_tick) *
+                                           4294967296.0) : 0;
+    truth = real'(mean_of(used, weights, truth_values)) / 4294967296.0;
+    if (step != 0) toffs_drift += abs_real(truth - kept_truth) * TICK_NS;
+    if (toffs_expected == 0) toffs_drift = 0.0;
+    tolerance = bias_sigmas * noise_margin * $sqrt(variance + toffs_var) + toffs_drift;
+    epoch_tol[k] = tolerance;
+    if (tolerance > tol_max) tol_max = tolerance;
+    error_ns = (real'(bias) / 4294967296.0 - truth) * TICK_NS;
+    epochs_checked++;
+    if (switch_done) epochs_after_switch++;
+    bias_err_sum2 += error_ns * error_ns;
+    if (abs_real(error_ns) > bias_err_max) bias_err_max = abs_real(error_ns);
+    $display("epoch %0d: tick %0d used 0x%03h rejected 0x%03h bias %.4f ticks, true %.4f ticks, offset %.4f ticks, error %.3f ns (tolerance %.3f ns)",
+             k, sol_tick, used, rejected, real'(bias) / 4294967296.0, truth,
+             real'(toffs) / 4294967296.0, error_ns, tolerance);
+    expect_that(abs_real(error_ns) <= tolerance,
+                $sformatf("epoch %0d bias off truth by %.3f ns, tolerance %.3f ns", k, error_ns,
+                          tolerance));
+
+    // kept values for the next epoch
+    for (int c = 0; c < NCH; c++) begin
+      kept_resid[c] = measured[c] ? resid[c] : 0;
+      kept_used[c] = used[c];
+      kept_gen[c] = gen[c];
+    end
+    kept_raw = raw;
+    kept_var = variance;
+    kept_truth = truth;
+    any_valid = 1;
+
+    // DAC word of this epoch from the read-back bias and the reference integrator
+    if (mode == 0) begin
+      expected_word.push_back(chain_disc_step(bias, int'(multi_param("kp")),
+                                              int'(multi_param("ki")), 'h80000, 0, 'hFFFFF));
+      compare_frames();
+    end
+  endtask
+
+  task automatic compare_frames();
+    while (frames_compared < frame_word.size() && frames_compared < expected_word.size()) begin
+      expect_that(frame_word[frames_compared] == expected_word[frames_compared],
+                  $sformatf("frame %0d DAC word 0x%05h, expected 0x%05h", frames_compared + 1,
+                            frame_word[frames_compared], expected_word[frames_compared]));
+      frames_compared++;
+    end
+  endtask
+
+  // one posting: edge and correction against the target recomputed from the read-back values
+  task automatic handle_posting();
+    logic [31:0] edge_low;
+    logic [31:0] edge_high;
+    logic [31:0] corr;
+    logic [31:0] status;
+    logic [31:0] disc_status;
+    longint bias;
+    longint rate;
+    longint integ;
+    longint edge_read;
+    longint edge_expected;
+    longint correction;
+    int corr_expected;
+    int clamped;
+    real exact_ps;
+    real difference;
+    int k;
+    reg_read(A_EDGE_LO, edge_low);
+    reg_read(A_EDGE_HI, edge_high);
+    reg_read(A_CORR_PS, corr);
+    reg_read64(A_BIAS_LO, bias);
+    reg_read64(A_RATE_LO, rate);
+    reg_read(A_STATUS, status);
+    reg_read(A_DISC_STATUS, disc_status);
+    reg_read64(A_INTEG_LO, integ);
+    postings++;
+    k = postings;
+    if (mode == 0)
+      expect_that(integ == chain_disc_integrator(),
+                  $sformatf("posting %0d: integrator 0x%016h, expected 0x%016h", k, integ,
+                            chain_disc_integrator()));
+    expect_that(int'(status[17:8]) == act_period[k-1],
+                $sformatf("posting %0d: active period %0d ms, expected %0d", k, status[17:8],
+                          act_period[k-1]));
+    edge_read = {16'd0, edge_high[15:0], edge_low};
+    chain_target(bound[k], bias, rate, int'(disc_status[0]), act_period[k-1], act_cable[k-1],
+                 act_user[k-1], edge_expected, correction, corr_expected, exact_ps, clamped);
+    posted_edge[k] = edge_read;
+    posted_corr_ps[k] = int'($signed(corr));
+    difference = real'(posted_corr_ps[k]) - exact_ps;
+    if (abs_real(difference) > corr_err_max) corr_err_max = abs_real(difference);
+    $display("posting %0d: edge %0d corr %0d ps (exact %.4f ps), boundary %0d", k, edge_read,
+             posted_corr_ps[k], exact_ps, bound[k]);
+    expect_that(edge_read == edge_expected,
+                $sformatf("posting %0d edge %0d, expected %0d", k, edge_read, edge_expected));
+    expect_that(posted_corr_ps[k] == corr_expected,
+                $sformatf("posting %0d correction %0d ps, expected %0d ps", k, posted_corr_ps[k],
+                          corr_expected));
+    expect_that(abs_real(difference) < 1.0,
+                $sformatf("posting %0d correction %0d ps against the exact %.4f ps", k,
+                          posted_corr_ps[k], exact_ps));
+    expect_that(clamped == 0, $sformatf("posting %0d target clamped", k));
+    expect_that(edge_read - tick_now() > 0,
+                $sformatf("posting %0d read after its edge %0d", k, edge_read));
+  endtask
+
+  // every DAC word sent: register read-back and the aid words it gives
+  task automatic check_frames();
+    logic [31:0] dac_word;
+    logic [31:0] carr_aid;
+    logic [31:0] code_aid;
+    longint product;
+    longint rounded;
+    longint carr;
+    longint code;
+    int word;
+    compare_frames();
+    while (frames_checked < frame_word.size()) begin
+      word = frame_word[frames_checked];
+      frames_checked++;
+      if (frames_checked < frame_word.size()) continue;
+      reg_read(A_DAC_WORD, dac_word);
+      reg_read(A_CARR_AID, carr_aid);
+      reg_read(A_CODE_AID, code_aid);
+      product = longint'(aid_gain) * longint'(word - aid_ref);
+      rounded = product >= 0 ? (product + 32768) >>> 16 : -((-product + 32768) >>> 16);
+      carr = rounded > 64'sh7FFF_FFFF ? 64'sh7FFF_FFFF :
+             rounded < -64'sh8000_0000 ? -64'sh8000_0000 : rounded;
+      code = carr >= 0 ? carr / 1540 : -((-carr + 1539) / 1540);
+      expect_that(dac_word == 32'(word),
+                  $sformatf("DAC_WORD 0x%05h, frame sent 0x%05h", dac_word, word));
+      expect_that(carr_aid == 32'(carr) && code_aid == 32'(code),
+                  $sformatf("aid %0d/%0d for word 0x%05h, expected %0d/%0d", $signed(carr_aid),
+                            $signed(code_aid), word, carr, code));
+      if (carr != 0) aid_changes++;
+    end
+  endtask
+
+  task automatic check_faults(input logic [31:0] irq_status);
+    checks++;
+    if ((irq_status & IRQ_FAULTS) != 0)
+      fail($sformatf("fault interrupt status 0x%08h", irq_status & IRQ_FAULTS));
+  endtask
+
+  // a write timed to complete in a given clock, checked by the bus monitor
+  task automatic write_at(input longint at, input logic [15:0] address, input logic [31:0] data);
+    if (at - tick_now() < 2) $fatal(1, "write for tick %0d too late at %0d", at, tick_now());
+    wait_clocks(int'(at - 1 - tick_now()));
+    reg_write(address, data);
+    expect_that(write_done_tick == at,
+                $sformatf("write 0x%04h completed at tick %0d, meant for %0d", address,
+                          write_done_tick, at));
+  endtask
+
+  // period and cable delay written in the last millisecond before edge k, then a period and cable
+  // delay write completing in the clock of edge k + 1
+  task automatic late_writes(input int k);
+    int new_period = int'(multi_param("late_period_ms"));
+    int new_cable = int'(multi_param("late_cable_ps"));
+    longint edge_tick = posted_edge[k];
+    write_at(edge_tick - TICKS_PER_MS / 2, A_PERIOD, 32'(new_period));
+    reg_write(A_CABLE_PS, 32'(new_cable));
+    expect_that(edge_tick - write_done_tick > 0 && edge_tick - write_done_tick < TICKS_PER_MS,
+                $sformatf("last write at tick %0d, edge %0d", write_done_tick, edge_tick));
+    $display("period %0d ms and cable %0d ps written at tick %0d, %0d ticks before edge %0d",
+             new_period, new_cable, write_done_tick, edge_tick - write_done_tick, k);
+  endtask
+
+  task automatic edge_writes(input int k);
+    longint edge_tick = posted_edge[k];
+    write_at(edge_tick, A_PERIOD, 32'(multi_param("edge_period_ms")));
+    reg_write(A_CABLE_PS, 32'(multi_param("edge_cable_ps")));
+    $display("period %0d ms written in the clock of edge %0d (tick %0d), cable %0d ps after it",
+             multi_param("edge_period_ms"), k, edge_tick, multi_param("edge_cable_ps"));
+  endtask
+
+  // the sole satellite sets: its signal fades and its channel stops; another takes over
+  task automatic single_switch();
+    int from = int'(multi_param("single_from"));
+    int to = int'(multi_param("single_to"));
+    int old_ch = sat_channel[from];
+    int new_ch = sat_channel[to];
+    multi_fade(from, tick_now());
+    reg_write(window(old_ch) + W_CTRL, 32'd0);
+    channel_live[old_ch] = 0;
+    channel_sat[old_ch] = -1;
+    reg_write(A_MODE, 32'(mode | (1 << 4) | (new_ch << 8)));
+    $display("PRN %0d faded, channel %0d stopped at tick %0d; single-satellite channel %0d (PRN %0d)",
+             sat_prn[from], old_ch, tick_now(), new_ch, sat_prn[to]);
+    switch_done = 1;
+    if (kind == KIND_SINGLE_REUSE) fork
+      reuse_channel(to);
+    join_none
+  endtask
+
+  // the stopped channel takes the new satellite: code, start, lock, then its prediction
+  task automatic reuse_channel(input int sat);
+    int ch = sat_channel[sat];
+    longint started;
+    load_code(sat);
+    reg_write(window(ch) + W_CTRL, 32'd1);
+    warm_start(sat);
+    started = cycle;
+    wait_lock(12'(1) << ch, started);
+    commit_prediction(ch, (bound[last_epoch_k] + 2 * longint'(period_ms) * TICKS_PER_MS) & MASK48);
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    logic [31:0] irq_status;
+    longint tick_read;
+    longint read_cycle;
+    bit [NCH-1:0] started_channels;
+    longint started;
+    int late_k;
+
+    load_scenario();
+    chain_disc_reset();
+    mw_bank_reset();
+    repeat (20) @(negedge clk);
+    rst_n = 1;
+    @(negedge clk);
+
+    // tick of each clock from one read of the counter
+    reg_read(A_ID, value);
+    expect_that(value == 32'h4D57_0100, $sformatf("ID 0x%08h", value));
+    read_cycle = cycle;
+    reg_read(A_TICK_LO, value);
+    tick_read = value;
+    reg_read(A_TICK_HI, value);
+    tick_offset = {value[15:0], 32'(tick_read)} - read_cycle;
+    ticking = 1;
+
+    configure();
+    started = cycle;
+    started_channels = 0;
+    for (int s = 0; s < sat_count; s++) begin
+      if (multi_sat_param(s, "start") != 0) begin
+        warm_start(s);
+        started_channels[sat_channel[s]] = 1;
+      end
+    end
+    wait_lock(started_channels, started);
+    start_schedule();
+    late_k = kind == KIND_LATE_WRITE ? int'(multi_param("late_k")) : -1;
+
+    forever begin
+      while (irq !== 1'b1) begin
+        @(negedge clk);
+        if (frames_checked < frame_word.size()) check_frames();
+      end
+      reg_read(A_IRQ_STATUS, irq_status);
+      reg_write(A_IRQ_STATUS, irq_status);
+      check_faults(irq_status);
+      if (irq_status[IRQ_EPOCH]) begin
+        handle_epoch();
+        if (last_epoch_k == 0)
+          for (int c = 0; c < NCH; c++)
+            if (channel_sat[c] >= 0) commit_prediction(c, bound[1]);
+        if ((kind == KIND_SINGLE_MOVE || kind == KIND_SINGLE_REUSE) && !switch_done &&
+            epochs_checked >= int'(multi_param("switch_epoch")))
+          single_switch();
+      end
+      if (irq_status[IRQ_PPS_POSTED]) begin
+        handle_posting();
+        if (postings == late_k) late_writes(late_k);
+        if (postings == late_k + 1) edge_writes(late_k + 1);
+      end
+      if (epochs_checked >= valid_epochs && postings >= last_epoch_k + 1 &&
+          (!switch_done || epochs_after_switch >= int'(multi_param("after_epochs"))))
+        break;
+    end
+    while (pulses < postings && cycle < watchdog) @(negedge clk);
+
+    // last pulse's width, the counters, the aid and the dumps
+    wait_clocks(width_expected + 2);
+    check_frames();
+    reg_read(A_PPS_COUNT, value);
+    expect_that(value == 32'(pulses), $sformatf("PPS_COUNT %0d, pulses seen %0d", value, pulses));
+    expect_that(pulses == postings, $sformatf("%0d pulses for %0d postings", pulses, postings));
+    reg_read(A_IRQ_STATUS, irq_status);
+    check_faults(irq_status);
+    reg_read(A_DISC_STATUS, value);
+    if (mode == 2) begin
+      expect_that(frames == 0, $sformatf("%0d DAC frames in measure-only mode", frames));
+      expect_that(value[4], $sformatf("DISC_STATUS 0x%08h without measure-only", value));
+    end else begin
+      expect_that(frames > 0, "no DAC frame in steering mode");
+      expect_that(frames_compared == expected_word.size() && frames <= frames_compared + 1,
+                  $sformatf("%0d DAC frames for %0d valid steering epochs", frames,
+                            expected_word.size()));
+      expect_that(aid_changes > 0, "the aid never changed");
+      expect_that(value[4:0] == 0, $sformatf("DISC_STATUS 0x%08h in steering", value));
+    end
+    expect_that(pulses_truth >= valid_epochs - 1,
+                $sformatf("%0d pulses checked against truth", pulses_truth));
+    for (int c = 0; c < NCH; c++) begin
+      if (started_channels[c] || channel_sat[c] >= 0) begin
+        expect_that(dumps_compared[c] > 100 && multi_dump_count(c) - dumps_compared[c] <= 1 &&
+                    multi_dump_count(c) >= dumps_compared[c],
+                    $sformatf("channel %0d: %0d dumps compared, %0d in the model", c,
+                              dumps_compared[c], multi_dump_count(c)));
+        reg_read(window(c) + W_CN0, value);
+        $display("channel %0d: PRN %0d, C/N0 %.1f dB-Hz reported, %0d dumps equal to the model, rejected at %0d epochs",
+                 c, channel_sat[c] >= 0 ? sat_prn[channel_sat[c]] : 0, real'(value[15:0]) / 10.0,
+                 dumps_compared[c], rejected_seen[c]);
+      end
+    end
+    for (int s = 0; s < sat_count; s++)
+      if (sat_error[s] != 0.0)
+        expect_that(rejected_seen[sat_channel[s]] == epochs_checked,
+                    $sformatf("PRN %0d with a range error rejected at %0d of %0d epochs",
+                              sat_prn[s], rejected_seen[sat_channel[s]], epochs_checked));
+
+    $display("scenario %s: lock %.1f ms, %0d valid epochs, bias error max %.3f ns rms %.3f ns (largest tolerance %.3f ns)",
+             scenario_name, lock_ms, epochs_checked, bias_err_max,
+             $sqrt(bias_err_sum2 / (epochs_checked > 0 ? epochs_checked : 1)), tol_max);
+    $display("scenario %s: %0d postings, %0d pulses, %0d against truth (%0d after invalid epochs not), correction against exact max %.4f ps, pulse against truth max %.3f ns, largest change between pulses %.3f ns",
+             scenario_name, postings, pulses, pulses_truth, pulses_skipped, corr_err_max,
+             pulse_err_max, pulse_step_max);
+    $display("scenario %s: %0d DAC frames, %0d with a nonzero aid, %0d dump mismatches",
+             scenario_name, frames, aid_changes, dump_errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $fatal(1, "%0d of %0d checks failed", errors, checks);
+    $finish;
+  end
+
+endmodule
