@@ -302,11 +302,37 @@ learns the true transmit time from the navigation data and corrects X with
 the channel's transmit-epoch command (``CH_CMD.TXCORR``).
 
 The tracking bank takes the record like a host start. A running target
-channel is restarted on the new satellite. A channel whose enable bit is low
-ignores the record. A host start on the same channel in the same clock, or a
-host start waiting on that channel, wins, and the handover is dropped with
-``HANDOVER_DROP`` and the channel's handover-dropped status bit. A time step
-between the handover sample and t_s moves the start by the step.
+channel is restarted on the new satellite. A time step between the handover
+sample and t_s moves the start by the step.
+
+The host wins every conflict over the target channel, so a handover never
+replaces what the host has done to that channel during the search. The engine
+keeps a touched flag for the target. It is cleared by the accepted start and
+set by any of the following in a clock from the one after the start up to the
+clock before ``m_ho_valid`` would come:
+
+* a host start on the target channel (``host_start_valid`` with
+  ``host_start_ch`` = ``cfg_ch``),
+* the target channel's ``ch_enable`` bit low,
+* a host code write into the target's code region (``host_code_wr`` with
+  ``host_code_addr`` from 32 ``cfg_ch`` to 32 ``cfg_ch`` + 31).
+
+A handover on a touched target is not issued. In the clock where
+``m_ho_valid`` would have come, the engine raises the target channel's bit of
+``ho_drop_evt`` for one clock instead and sets ``stat_ho_drop``. The search
+ends there as usual, with ``done_evt`` and ``stat_detected``, and the
+``m_ho_*`` words are loaded with the dropped record, so the host can read
+it. The registers raise ``HANDOVER_DROP`` and the channel's handover-dropped
+status bit from ``ho_drop_evt``. The target channel must therefore be enabled
+and its code written before the start.
+
+From the clock of ``m_ho_valid`` on, the tracking bank's rules apply (see
+Starts in the Tracking chapter). A host start on the target in that clock, one
+waiting on the channel, and one that replaces the handover record while it
+waits for t_s all drop the handover with ``HANDOVER_DROP`` and the channel's
+handover-dropped status bit. An enable bit cleared in the clock of
+``m_ho_valid`` or in the two clocks after it makes the bank ignore the record
+without an event.
 
 With ``cfg_handover`` at 0 a passing dwell ends the search as a detection and
 starts nothing.
@@ -340,7 +366,8 @@ clock after an accepted start to the clock of ``done_evt``, and ``stat_done``
 is set in the clock of ``done_evt``, so both are high in that clock.
 ``stat_detected`` is set in the clock after a passing dwell decision, and
 ``stat_handover`` with ``m_ho_valid``, which comes in the clock of
-``done_evt``. ``stat_attempts`` is 1 from the clock after the start and counts
+``done_evt``. ``stat_ho_drop`` is set instead of ``stat_handover``, with
+``ho_drop_evt``, when the handover is dropped for a touched target. ``stat_attempts`` is 1 from the clock after the start and counts
 up in the clock after each failed decision that begins a new attempt.
 ``stat_state`` is 1 for the main capture and code read, 2 from the end of the
 main capture to the peak decision, and 3 from the dwell capture to the end of
@@ -349,10 +376,10 @@ ended by ``done_evt`` in clock d. It reads t - s in a clock t between them and
 holds after d.
 
 The handover words on ``m_ho_*`` are not cleared by a start and hold the last
-record.
+record, issued or dropped.
 
-``rst_n`` stops a search at once and clears every status bit, result and
-sample counter. The capture RAM is not reset, and no capture word is read in a
+``rst_n`` stops a search at once and clears every status bit, result, the
+touched flag and the sample counter. The capture RAM is not reset, and no capture word is read in a
 search before the same search has written it. No APB transfer completes while
 ``rst_n`` is low, so the first access after reset sees the reset values.
 
@@ -406,6 +433,18 @@ Ports
      - in
      - 1, 32
      - code read data
+   * - ``ch_enable``
+     - in
+     - 12
+     - ``CH_CTRL.ENABLE`` of every channel, as the tracking bank takes it
+   * - ``host_start_valid``, ``host_start_ch``
+     - in
+     - 1, 4
+     - host start to the tracking bank (``s_start_valid``, ``s_start_ch``)
+   * - ``host_code_wr``, ``host_code_addr``
+     - in
+     - 1, 9
+     - host code write to the tracking bank (``s_code_wr``, ``s_code_addr``)
    * - ``m_ho_valid``, ``m_ho_ch``
      - out
      - 1, 4
@@ -418,11 +457,15 @@ Ports
      - out
      - 48
      - handover transmit-epoch tick and start tick
+   * - ``ho_drop_evt``
+     - out
+     - 12
+     - handover dropped for a touched target, the target channel's bit for one clock
    * - ``done_evt``
      - out
      - 1
      - end of a search
-   * - ``stat_busy``, ``stat_done``, ``stat_detected``, ``stat_aborted``, ``stat_handover``, ``stat_refused``
+   * - ``stat_busy``, ``stat_done``, ``stat_detected``, ``stat_aborted``, ``stat_handover``, ``stat_refused``, ``stat_ho_drop``
      - out
      - 1
      - ``ACQ_STATUS`` bits
@@ -466,7 +509,7 @@ Modules
    * - ``mw_acq``
      - the unit: wiring, capture RAM, the multiplexing of its port
    * - ``mw_acq_ctrl``
-     - start, abort, attempts, main search and dwell sequence, decisions, status and results
+     - start, abort, attempts, main search and dwell sequence, decisions, status and results, touched flag and handover issue
    * - ``mw_acq_front``
      - carrier NCO, rotation, decimator, quantizer
    * - ``mw_acq_capture``
@@ -518,6 +561,6 @@ The clock counts below are those of the RTL at the defaults.
    * - whole search
      - the first capture request in the clock after the accepted start and the
        attempts back to back. ``done_evt`` comes in the clock after the last
-       decision, or with a handover 29 clocks after the handover sample. One
+       decision, or with a handover or its drop 29 clocks after the handover sample. One
        attempt with a handover takes 3,472,840 clocks (42.4 ms) at the nominal
        cadence, give or take a few clocks with the phase of the samples.

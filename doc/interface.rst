@@ -358,7 +358,7 @@ Interrupt status bits:
      - a time step was applied
    * - 15
      - ``HANDOVER_DROP``
-     - an acquisition handover lost to a host start on the same channel (the channel's ``CH_STATUS`` bit 11 is set as well)
+     - an acquisition handover dropped because the host started, disabled or rewrote the code of its channel during the search, or started the channel while the handover waited (the channel's ``CH_STATUS`` bit 11 is set as well)
    * - 16
      - ``RUN_ERR``
      - ``CTRL.RUN`` was written with ``START`` not at least 1 ms in the future; the schedule did not start
@@ -678,7 +678,11 @@ The engine and its results are described in the Acquisition chapter. An
 write to them during a search applies to the next search. The accepted start
 clears ``ACQ_STATUS`` and the search results (``ACQ_PEAK`` to ``ACQ_CAPT_HI``
 and ``ACQ_CLOCKS``) to zero. The ``ACQ_HO_*`` registers hold the last handover
-record until the next one is issued. A start while a search is running, or with
+record, issued or dropped, until the next one is formed. A handover is dropped
+instead of issued when, after the accepted start, the host starts the target
+channel, clears its ``CH_CTRL.ENABLE`` or writes its code region. The search
+then ends with ``ACQ_STATUS`` bit 6 set, bit 4 low, ``HANDOVER_DROP`` and the
+channel's ``CH_STATUS`` bit 11. A start while a search is running, or with
 ``ACQ_CFG.CH`` above 11, is refused. It changes nothing except the sticky
 ``ACQ_STATUS`` bit 5, which the next accepted start clears. ``ACQ_CMD.ABORT``
 during a search stops it in the completing clock. The engine is idle from the
@@ -728,7 +732,7 @@ write with both bits set is an abort.
      - ``ACQ_STATUS``
      - RO
      - 0
-     - bit 0 busy, bit 1 done, bit 2 detected, bit 3 aborted, bit 4 handover issued, bit 5 start refused (sticky), bits 10:8 attempts begun, bits 13:12 state (0 idle, 1 capture, 2 search, 3 dwell)
+     - bit 0 busy, bit 1 done, bit 2 detected, bit 3 aborted, bit 4 handover issued, bit 5 start refused (sticky), bit 6 handover dropped, bits 10:8 attempts begun, bits 13:12 state (0 idle, 1 capture, 2 search, 3 dwell)
    * - 0x051C
      - ``ACQ_PEAK``
      - RO
@@ -1035,7 +1039,13 @@ holds until the next strobe of the same kind unless stated otherwise.
      - a handover start, one clock of ``s_ho_valid`` with its record; the words hold until the next record and are read as ``ACQ_HO_*``
    * - ``ho_drop_evt``
      - tracking bank, registers
-     - one bit per channel, three clocks after the dropped handover; sets ``HANDOVER_DROP`` and the channel's ``CH_STATUS`` bit 11
+     - one bit per channel, three clocks after the dropped handover or after the host start that replaced a waiting handover; sets ``HANDOVER_DROP`` and the channel's ``CH_STATUS`` bit 11
+   * - ``acq_ho_drop_evt``
+     - acquisition, registers
+     - the target channel's bit, in the clock of ``acq_done_evt`` of a search whose handover was dropped for a touched target; merged with the tracking bank's ``ho_drop_evt`` by OR
+   * - ``ch_enable``, ``s_start_valid``, ``s_start_ch``, ``s_code_wr``, ``s_code_addr``
+     - registers, tracking bank and acquisition
+     - acquisition watches them to mark its target channel touched
    * - ``s_acq_*`` (``m_code_*`` of acquisition)
      - acquisition reads the tracking bank's code RAM
      - as the host code read port: one request outstanding at a time, answered by ``s_acq_rvalid`` for one clock at most 15 clocks later
@@ -1084,6 +1094,12 @@ Where requests meet
      - the latch sees the state before the sample
    * - Host start and acquisition handover to one channel in one clock, or a handover while a host start is waiting for its start tick
      - the host wins; the handover is dropped with ``HANDOVER_DROP`` and the channel's handover-dropped status bit
+   * - ``CH_CMD.START`` completing in the clock after ``s_ho_valid`` or later, while the handover waits for its start tick
+     - the host record replaces the handover, which is dropped with ``HANDOVER_DROP`` and the channel's handover-dropped status bit
+   * - ``CH_CMD.START``, ``CH_CTRL.ENABLE`` low or a code write on the target channel during a search, up to the clock before ``s_ho_valid``
+     - the handover is not issued; ``HANDOVER_DROP``, the channel's handover-dropped status bit and ``ACQ_STATUS`` bit 6
+   * - ``CH_CTRL.ENABLE`` cleared in the clock of ``s_ho_valid`` or the two after it
+     - the tracking bank ignores the handover without an event
    * - ``START`` and ``ABORT`` in one ``ACQ_CMD`` write
      - an abort; the start is not taken
    * - ``ACQ_CMD.START`` while a search is running

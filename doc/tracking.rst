@@ -344,6 +344,13 @@ The enable and channel number rule comes first: a handover for a channel above
 beside a host record. A handover beside a host record that is rejected for its
 start tick is still dropped with the event.
 
+A taken handover that is still waiting for its start tick is dropped when a
+host record for the same channel replaces it. The channel's bit of
+``ho_drop_evt`` is then high in clock c + 3 of that host record. A host record
+rejected for its start tick replaces nothing, and the handover keeps waiting.
+Once the channel runs on the handover, a host record restarts it without an
+event. The two drop rules can raise the bits of two channels in one clock.
+
 Enable and generation
 ---------------------
 
