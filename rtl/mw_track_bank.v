@@ -223,6 +223,7 @@ module mw_track_bank (
   wire [NCH-1:0] host_hit;
   wire [NCH-1:0] ho_hit;
   wire [NCH-1:0] ho_drop_hit;
+  wire [NCH-1:0] ho_replaced;
   wire [NCH-1:0] load_host;
   wire [NCH-1:0] load_ho;
   wire [NCH-1:0] start_err;
@@ -239,6 +240,19 @@ module mw_track_bank (
     end
   endgenerate
 
+  // a taken handover waits for its start tick until the channel runs or is
+  // disabled; a host record that replaces it drops it
+  reg [NCH-1:0] ho_waiting_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ho_waiting_reg <= {NCH{1'b0}};
+    end else begin
+      ho_waiting_reg <= load_ho | (ho_waiting_reg & ch_enable & ~load_host & ~ch_running);
+    end
+  end
+
+  assign ho_replaced = load_host & ho_waiting_reg & ~ch_running;
+
   reg [NCH-1:0] start_err_reg;
   reg [NCH-1:0] ho_drop_reg;
   always @(posedge clk) begin
@@ -247,7 +261,7 @@ module mw_track_bank (
       ho_drop_reg   <= {NCH{1'b0}};
     end else begin
       start_err_reg <= start_err;
-      ho_drop_reg   <= ho_drop_hit;
+      ho_drop_reg   <= ho_drop_hit | ho_replaced;
     end
   end
 

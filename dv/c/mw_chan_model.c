@@ -347,15 +347,16 @@ static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch) {
   }
 }
 
-static void start_channel(int ch, const uint32_t *words, uint64_t tx, uint64_t start_tick, uint64_t tick,
-                          int host) {
+/* returns 1 when the record is taken */
+static int start_channel(int ch, const uint32_t *words, uint64_t tx, uint64_t start_tick, uint64_t tick,
+                         int host) {
   channel_t *c = &channels[ch];
   uint64_t d = (start_tick - tick) & M48;
   uint64_t none[1] = {0};
-  if (ch >= NCH || !((enable_mask >> ch) & 1)) return;
+  if (ch >= NCH || !((enable_mask >> ch) & 1)) return 0;
   if (d >= (1ull << 47) || d < 64) {
     emit(OUT_START_ERR, ch, none, 0);
-    return;
+    return 0;
   }
   c->mode = WAITING;
   c->G = (c->G + 1) & 15;
@@ -377,6 +378,7 @@ static void start_channel(int ch, const uint32_t *words, uint64_t tx, uint64_t s
   c->start_tick = start_tick;
   c->waiting_host = host;
   fetch_window(ch);
+  return 1;
 }
 
 static void defer(int host, int ch, const uint32_t *words, uint64_t tx, uint64_t start_tick, uint64_t tick) {
@@ -450,7 +452,13 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
       handover->valid = 0;
     }
   }
-  if (host->valid) start_channel(host->ch, host->words, host->tx, host->start_tick, host->tick, 1);
+  if (host->valid) {
+    /* a host record that replaces a waiting handover drops it */
+    int ch = host->ch;
+    int waiting_handover = ch < NCH && channels[ch].mode == WAITING && !channels[ch].waiting_host;
+    if (start_channel(ch, host->words, host->tx, host->start_tick, host->tick, 1) && waiting_handover)
+      emit(OUT_HO_DROP, ch, none, 0);
+  }
   if (handover->valid)
     start_channel(handover->ch, handover->words, handover->tx, handover->start_tick, handover->tick, 0);
   host->valid = 0;

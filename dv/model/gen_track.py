@@ -172,7 +172,13 @@ class Run:
                             continue
                     decisions.append(record)
                 for record in decisions:
-                    bank.start(record["ch"], record, record["tick"], out, following, record["source"])
+                    # a host record that replaces a waiting handover drops it
+                    channel = bank.channels[record["ch"]]
+                    replacing = (record["source"] == "host" and channel.mode == bank_model.WAITING and
+                                 channel.waiting_source == "handover")
+                    taken = bank.start(record["ch"], record, record["tick"], out, following, record["source"])
+                    if taken and replacing:
+                        out.append(("ho_drop", record["ch"], following))
                 bank.enable_clear(cleared)
 
                 clock = self.clock_of(n, offset)
@@ -685,6 +691,46 @@ def scenario_meet(run):
     return run
 
 
+def scenario_hostmeet(run):
+    """Host starts that meet a handover waiting for its start tick on the same channel."""
+    run.add(0, 1, EV_ENABLE, 0xFFF)
+    words = (0x40000000, 0x10000000)
+    # channel 0: host start one clock after the handover replaces it at once, and drops it
+    run.start(100, 0, 0, *words, 11, 0, 1000, run.tick_of(400, 0), handover=True)
+    run.start(100, 1, 0, *words, 12, 0, 1100, run.tick_of(420, 0))
+    # channel 1: host start two clocks after the handover, channel 2: well before its start tick
+    run.start(110, 0, 1, *words, 21, 0, 2000, run.tick_of(430, 0), handover=True)
+    run.start(110, 2, 1, *words, 22, 0, 2100, run.tick_of(440, 0))
+    run.start(120, 0, 2, *words, 31, 0, 3000, run.tick_of(450, 0), handover=True)
+    run.start(180, 0, 2, *words, 32, 0, 3100, run.tick_of(460, 0))
+    # channel 3: a host start rejected for its start tick leaves the handover waiting
+    run.start(130, 0, 3, *words, 41, 0, 4000, run.tick_of(470, 0), handover=True)
+    run.start(130, 1, 3, *words, 42, 0, 4100, run.tick_of(129, 0))
+    # channel 4: a host start after the handover runs restarts the channel without a drop
+    run.start(140, 0, 4, *words, 51, 0, 5000, run.tick_of(300, 0), handover=True)
+    run.start(600, 0, 4, *words, 52, 0, 5100, run.tick_of(900, 0))
+    # channel 5: a handover lost to an enable clear is not dropped again by a later host start
+    run.start(150, 0, 5, *words, 61, 0, 6000, run.tick_of(480, 0), handover=True)
+    run.add(170, 0, EV_ENABLE, 0xFFF & ~(1 << 5))
+    run.add(175, 0, EV_ENABLE, 0xFFF)
+    run.start(180, 1, 5, *words, 62, 0, 6100, run.tick_of(490, 0))
+    # channels 6 and 7: host records decided in the start sample clock and in the clock after it
+    run.start(160, 0, 6, *words, 71, 0, 7000, run.tick_of(260, 0), handover=True)
+    run.start(259, 3, 6, *words, 72, 0, 7100, run.tick_of(500, 0))
+    run.start(165, 0, 7, *words, 81, 0, 8000, run.tick_of(270, 0), handover=True)
+    run.start(269, 4, 7, *words, 82, 0, 8100, run.tick_of(510, 0))
+    # channel 8: a handover that replaces a waiting handover, then a host start drops the second
+    run.start(190, 0, 8, *words, 91, 0, 9000, run.tick_of(520, 0), handover=True)
+    run.start(195, 0, 8, *words, 92, 0, 9100, run.tick_of(530, 0), handover=True)
+    run.start(200, 3, 8, *words, 93, 0, 9200, run.tick_of(540, 0))
+    # channel 9: a host start waiting, then a handover dropped, then the host start runs
+    run.start(205, 0, 9, *words, 101, 0, 10000, run.tick_of(550, 0))
+    run.start(206, 0, 9, *words, 102, 0, 10100, run.tick_of(560, 0), handover=True)
+    run.synthesize([])
+    epochs(run, 1000, 7001)
+    return run
+
+
 def scenario_step(run):
     """Time steps of the tick while channels wait: the tick of three clocks before decides."""
     run.add(0, 1, EV_ENABLE, 0xF)
@@ -790,6 +836,7 @@ SCENARIOS = dict(long=(scenario_long, 12 * 16368 + 600),
                  step=(scenario_step, 2 * 16368),
                  overrun=(scenario_overrun, 3 * 16368 + 400),
                  meet=(scenario_meet, 4 * 16368 + 400),
+                 hostmeet=(scenario_hostmeet, 2 * 16368 + 800),
                  basic=(scenario_basic, 3 * 16368 + 800),
                  wrap=(scenario_wrap, 2 * 16368 + 2500),
                  lowdop=(scenario_lowdop, 4 * 16368 + 600),

@@ -18,6 +18,10 @@ module mw_track_bank_chk #(
     input logic epoch_stb,
     input logic latch_done,
     input logic [`MW_NCH-1:0] ho_drop_evt,
+    input logic host_v2_reg,
+    input logic [`MW_CH_W-1:0] host_ch2_reg,
+    input logic ho_v2_reg,
+    input logic [`MW_CH_W-1:0] ho_ch2_reg,
 
     input logic [`MW_AID_REM_W-1:0] aid_rem_reg,
     input logic [`MW_AID_REM_W-1:0] rem_acc_reg
@@ -84,11 +88,21 @@ module mw_track_bank_chk #(
   a_acq_one_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) !(acq_req_reg && gnt1_reg[NREQ-1]));
 
+  // channels of the records decided in the clock before
+  logic [`MW_NCH-1:0] decided;
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < `MW_NCH; c++) begin
+      decided[c] <= (ho_v2_reg && ho_ch2_reg == c) || (host_v2_reg && host_ch2_reg == c);
+    end
+  end
+
   // strobes and remainder
   a_latch_done :
   assert property (@(posedge clk) disable iff (!rst_n) epoch_stb |=> latch_done);
-  a_ho_drop_one_channel :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ho_drop_evt));
+  a_ho_drop_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) (ho_drop_evt & ~decided) == '0);
+  a_ho_drop_two_channels :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(ho_drop_evt) <= 2);
   a_remainder_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       aid_rem_reg < `MW_AID_DIV && rem_acc_reg < `MW_AID_DIV |=> rem_acc_reg < `MW_AID_DIV);
@@ -108,6 +122,10 @@ bind mw_track_bank mw_track_bank_chk u_mw_track_bank_chk (
     .epoch_stb    (epoch_stb),
     .latch_done   (latch_done),
     .ho_drop_evt  (ho_drop_evt),
+    .host_v2_reg  (host_v2_reg),
+    .host_ch2_reg (host_ch2_reg),
+    .ho_v2_reg    (ho_v2_reg),
+    .ho_ch2_reg   (ho_ch2_reg),
     .aid_rem_reg  (aid_rem_reg),
     .rem_acc_reg  (rem_acc_reg)
 );
