@@ -881,6 +881,7 @@ SCENARIOS = dict(basic=(scenario_basic, "small"), cells_signal=(scenario_cells_s
                  reset_search=(scenario_reset_search, "small"),
                  refused_busy=(scenario_refused_busy, "small"), refused_ch=(scenario_refused_ch, "small"),
                  random_init=(scenario_random_init, "small"),
+                 random_handover=(scenario_handover, "medium"),
                  front_scales=(scenario_front_scales, "small"),
                  done_meet=(scenario_done_meet, "small"), abort_load=(scenario_abort_load, "small"), full=(scenario_full, "full"))
 

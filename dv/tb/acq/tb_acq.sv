@@ -494,9 +494,7 @@ module tb_acq;
   int dumps_seen = 0;
   int handovers_seen = 0;
   int dwell_end_seen = 0;
-  int done_seen = 0;
   longint done_cycle = 0;
-  int result_pending = 0;
   int results_checked = 0;
   int capture_index = -1;
   int capture_words = 0;
@@ -507,7 +505,6 @@ module tb_acq;
   int code_reads = 0;
   logic [31:0] code_read_mask;
   int reset_check_at = -1;
-  int searches_begun = 0;
   ho_t last_ho;
   int last_ho_valid = 0;
   longint post_check_at = -1;
@@ -687,7 +684,7 @@ module tb_acq;
     end
 
     // busy from the clock after the start to the done_evt clock
-    if (active && !result_pending && cycle >= start_cycle + 2 && !done_evt &&
+    if (active && cycle >= start_cycle + 2 && !done_evt &&
         !(aborting && cycle >= abort_cycle + 2)) begin
       checks++;
       if (!stat_busy) fail("stat_busy low during a search");
@@ -965,7 +962,6 @@ module tb_acq;
     code_reads = 0;
     code_read_mask = 0;
     search_written = 0;
-    searches_begun++;
     if (which >= MAX_SEARCHES) $fatal(1, "search %0d out of range", which);
   endtask
 
@@ -1098,10 +1094,7 @@ module tb_acq;
         if (step_state == 0) begin
           reset_left = int'(a[0]);
           step_state = 1;
-          if (active) begin
-            flush_search(sid);
-            searches_begun--;
-          end
+          if (active) flush_search(sid);
           active = 0;
           aborting = 0;
           last_ho_valid = 0;
