@@ -21,6 +21,12 @@ module mw_acq_ctrl #(
     input wire [ `MW_ACQ_THRESH_W-1:0] cfg_ratio,
     input wire [ `MW_ACQ_THRESH_W-1:0] cfg_dwell,
 
+    input wire [`MW_NCH-1:0] ch_enable,
+    input wire               host_start_valid,
+    input wire [        3:0] host_start_ch,
+    input wire               host_code_wr,
+    input wire [        3:0] host_code_ch,
+
     output wire                       abort,
     output wire [               31:0] run_if,
     output wire [`MW_ACQ_SCALE_W-1:0] run_scale,
@@ -84,6 +90,7 @@ module mw_acq_ctrl #(
     output wire [          31:0] m_ho_frac,
     output wire [`MW_TICK_W-1:0] m_ho_tx_tick,
     output wire [`MW_TICK_W-1:0] m_ho_tick,
+    output wire [   `MW_NCH-1:0] ho_drop_evt,
 
     output wire                         done_evt,
     output wire                         stat_busy,
@@ -92,6 +99,7 @@ module mw_acq_ctrl #(
     output wire                         stat_aborted,
     output wire                         stat_handover,
     output wire                         stat_refused,
+    output wire                         stat_ho_drop,
     output wire [`MW_ACQ_ATTEMPT_W-1:0] stat_attempts,
     output wire [  `MW_ACQ_STATE_W-1:0] stat_state,
     output wire [   `MW_ACQ_CELL_W-1:0] res_peak,
@@ -138,6 +146,7 @@ module mw_acq_ctrl #(
   localparam [31:0] HO_LEAD = `MW_ACQ_HO_LEAD;
   localparam [31:0] HO_START = 5 * `MW_ACQ_HO_LEAD;
   localparam [3:0] LAST_CH = 4'd11;
+  localparam NCH = `MW_NCH;
 
   localparam ST_W = 4;
   localparam [ST_W-1:0] ST_IDLE = 4'd0;
@@ -279,6 +288,8 @@ module mw_acq_ctrl #(
   reg [31:0] ho_frac_reg;
   reg [TICK_W-1:0] ho_tx_reg;
   reg [TICK_W-1:0] ho_start_reg;
+  reg touched_reg;
+  reg [NCH-1:0] ho_drop_reg;
 
   // status
   reg done_evt_reg;
@@ -287,6 +298,7 @@ module mw_acq_ctrl #(
   reg aborted_reg;
   reg handover_done_reg;
   reg refused_reg;
+  reg ho_drop_done_reg;
   reg [ATT_W-1:0] attempts_reg;
   reg [31:0] clocks_reg;
 
@@ -652,6 +664,32 @@ module mw_acq_ctrl #(
                          (dwell_tag_reg == {{(BIN_W - 1) {1'b0}}, 1'b1}) ? BIN_STEP : TWO_STEPS;
   wire ho_record = end_handover && !abort_go;
 
+  // target touched by the host since the start
+  wire [NCH-1:0] target;
+  genvar c;
+  generate
+    for (c = 0; c < NCH; c = c + 1) begin : g_target
+      localparam integer CH_VALUE = c;
+      assign target[c] = ch_reg == CH_VALUE[3:0];
+    end
+  endgenerate
+
+  wire touch_start = host_start_valid && host_start_ch == ch_reg;
+  wire touch_enable = |(target & ~ch_enable);
+  wire touch_code = host_code_wr && host_code_ch == ch_reg;
+  wire touch = touch_start || touch_enable || touch_code;
+  wire touched = touched_reg || touch;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      touched_reg <= 1'b0;
+    end else if (start_ok) begin
+      touched_reg <= 1'b0;
+    end else if (!idle && touch) begin
+      touched_reg <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ho_tick_reg    <= {TICK_W{1'b0}};
@@ -714,9 +752,16 @@ module mw_acq_ctrl #(
       ho_frac_reg  <= 32'd0;
       ho_tx_reg    <= {TICK_W{1'b0}};
       ho_start_reg <= {TICK_W{1'b0}};
+      ho_drop_reg  <= {NCH{1'b0}};
     end else begin
-      ho_valid_reg <= ho_record;
+      ho_valid_reg <= 1'b0;
+      ho_drop_reg  <= {NCH{1'b0}};
       if (ho_record) begin
+        if (touched) begin
+          ho_drop_reg <= target;
+        end else begin
+          ho_valid_reg <= 1'b1;
+        end
         ho_ch_reg    <= ch_reg;
         ho_carr_reg  <= prop_carr_word;
         ho_code_reg  <= prop_code_word;
@@ -736,6 +781,7 @@ module mw_acq_ctrl #(
   assign m_ho_frac    = ho_frac_reg;
   assign m_ho_tx_tick = ho_tx_reg;
   assign m_ho_tick    = ho_start_reg;
+  assign ho_drop_evt  = ho_drop_reg;
 
   // status
   always @(posedge clk) begin
@@ -746,6 +792,7 @@ module mw_acq_ctrl #(
       aborted_reg       <= 1'b0;
       handover_done_reg <= 1'b0;
       refused_reg       <= 1'b0;
+      ho_drop_done_reg  <= 1'b0;
       attempts_reg      <= {ATT_W{1'b0}};
       clocks_reg        <= 32'd0;
     end else begin
@@ -756,6 +803,7 @@ module mw_acq_ctrl #(
         aborted_reg       <= 1'b0;
         handover_done_reg <= 1'b0;
         refused_reg       <= 1'b0;
+        ho_drop_done_reg  <= 1'b0;
         attempts_reg      <= {{(ATT_W - 1) {1'b0}}, 1'b1};
         clocks_reg        <= 32'd1;
       end else begin
@@ -772,7 +820,11 @@ module mw_acq_ctrl #(
           detected_reg <= 1'b1;
         end
         if (ho_record) begin
-          handover_done_reg <= 1'b1;
+          if (touched) begin
+            ho_drop_done_reg <= 1'b1;
+          end else begin
+            handover_done_reg <= 1'b1;
+          end
         end
         if (new_attempt && !abort_go) begin
           attempts_reg <= attempts_reg + 1'b1;
@@ -791,6 +843,7 @@ module mw_acq_ctrl #(
   assign stat_aborted = aborted_reg;
   assign stat_handover = handover_done_reg;
   assign stat_refused = refused_reg;
+  assign stat_ho_drop = ho_drop_done_reg;
   assign stat_attempts = attempts_reg;
   assign stat_state    = (state_reg == ST_IDLE) ? `MW_ACQ_IDLE :
                          (state_reg == ST_CAPTURE) ? `MW_ACQ_CAPTURE :

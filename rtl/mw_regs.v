@@ -166,12 +166,14 @@ module mw_regs (
     output wire [ `MW_ACQ_THRESH_W-1:0] cfg_acq_ratio,
     output wire [ `MW_ACQ_THRESH_W-1:0] cfg_acq_dwell,
     input  wire                         acq_done_evt,
+    input  wire [          `MW_NCH-1:0] acq_ho_drop_evt,
     input  wire                         acq_stat_busy,
     input  wire                         acq_stat_done,
     input  wire                         acq_stat_detected,
     input  wire                         acq_stat_aborted,
     input  wire                         acq_stat_handover,
     input  wire                         acq_stat_refused,
+    input  wire                         acq_stat_ho_drop,
     input  wire [`MW_ACQ_ATTEMPT_W-1:0] acq_stat_attempts,
     input  wire [  `MW_ACQ_STATE_W-1:0] acq_stat_state,
     input  wire [   `MW_ACQ_CELL_W-1:0] acq_res_peak,
@@ -316,6 +318,9 @@ module mw_regs (
   // shadow copy for the loop and solution units, also at an accepted start of the schedule
   assign shadow_stb = edge_stb | (run_req & ~running);
 
+  // handover drops of the tracking bank and of acquisition
+  wire [  `MW_NCH-1:0] ho_drop_any = ho_drop_evt | acq_ho_drop_evt;
+
   // interrupts
   reg  [`MW_IRQ_W-1:0] irq_status_reg;
   reg                  irq_reg;
@@ -336,7 +341,7 @@ module mw_regs (
   assign irq_events[`MW_IRQ_OVERRUN]       = |overrun_evt;
   assign irq_events[`MW_IRQ_ACQ_DONE]      = acq_done_evt;
   assign irq_events[`MW_IRQ_STEP]          = step_evt;
-  assign irq_events[`MW_IRQ_HANDOVER_DROP] = |ho_drop_evt;
+  assign irq_events[`MW_IRQ_HANDOVER_DROP] = |ho_drop_any;
   assign irq_events[`MW_IRQ_RUN_ERR]       = run_err_evt;
 
   wire write_irq_status = write_global & (write_addr == `MW_REG_IRQ_STATUS);
@@ -440,6 +445,7 @@ module mw_regs (
       .stat_aborted   (acq_stat_aborted),
       .stat_handover  (acq_stat_handover),
       .stat_refused   (acq_stat_refused),
+      .stat_ho_drop   (acq_stat_ho_drop),
       .stat_attempts  (acq_stat_attempts),
       .stat_state     (acq_stat_state),
       .res_peak       (acq_res_peak),
@@ -542,7 +548,7 @@ module mw_regs (
       .start_err_evt   (start_err_evt),
       .deadline_evt    (deadline_evt),
       .overrun_evt     (overrun_evt),
-      .ho_drop_evt     (ho_drop_evt)
+      .ho_drop_evt     (ho_drop_any)
   );
 
   // transfer decode

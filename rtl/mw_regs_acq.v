@@ -32,6 +32,7 @@ module mw_regs_acq (
     input wire                         stat_aborted,
     input wire                         stat_handover,
     input wire                         stat_refused,
+    input wire                         stat_ho_drop,
     input wire [`MW_ACQ_ATTEMPT_W-1:0] stat_attempts,
     input wire [  `MW_ACQ_STATE_W-1:0] stat_state,
     input wire [   `MW_ACQ_CELL_W-1:0] res_peak,
@@ -142,6 +143,7 @@ module mw_regs_acq (
         read_data[`MW_ACQ_ST_ABORTED] = stat_aborted;
         read_data[`MW_ACQ_ST_HANDOVER] = stat_handover;
         read_data[`MW_ACQ_ST_REFUSED] = stat_refused;
+        read_data[`MW_ACQ_ST_HO_DROP] = stat_ho_drop;
         read_data[`MW_ACQ_ST_ATTEMPTS_LSB+:`MW_ACQ_ATTEMPT_W] = stat_attempts;
         read_data[`MW_ACQ_ST_STATE_LSB+:`MW_ACQ_STATE_W] = stat_state;
       end

@@ -269,6 +269,8 @@
 #define MW_ACQ_ST_HANDOVER (1u << 4u)
 #define MW_ACQ_ST_REFUSED_BIT 5u
 #define MW_ACQ_ST_REFUSED (1u << 5u)
+#define MW_ACQ_ST_HO_DROP_BIT 6u
+#define MW_ACQ_ST_HO_DROP (1u << 6u)
 
 /* multi-bit fields */
 #define MW_STS_PERIOD_SHIFT 8u

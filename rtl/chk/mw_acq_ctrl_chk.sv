@@ -11,6 +11,13 @@ module mw_acq_ctrl_chk #(
     input logic [`MW_TICK_W-1:0] tick,
     input logic                  acq_start,
     input logic                  acq_abort,
+    input logic [           3:0] cfg_ch,
+
+    input logic [`MW_NCH-1:0] ch_enable,
+    input logic               host_start_valid,
+    input logic [        3:0] host_start_ch,
+    input logic               host_code_wr,
+    input logic [        3:0] host_code_ch,
 
     input logic                         start_ok,
     input logic                         start_refused,
@@ -40,6 +47,7 @@ module mw_acq_ctrl_chk #(
 
     input logic                         m_ho_valid,
     input logic [                  3:0] m_ho_ch,
+    input logic [          `MW_NCH-1:0] ho_drop_evt,
     input logic                         done_evt,
     input logic                         stat_busy,
     input logic                         stat_done,
@@ -47,6 +55,7 @@ module mw_acq_ctrl_chk #(
     input logic                         stat_aborted,
     input logic                         stat_handover,
     input logic                         stat_refused,
+    input logic                         stat_ho_drop,
     input logic [`MW_ACQ_ATTEMPT_W-1:0] stat_attempts,
     input logic [  `MW_ACQ_STATE_W-1:0] stat_state,
     input logic [   `MW_ACQ_CELL_W-1:0] res_peak,
@@ -107,20 +116,38 @@ module mw_acq_ctrl_chk #(
     end
   end
 
+  // target channel and whether the host touched it since the start
+  logic [3:0] target;
+  logic touched;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      target  <= '0;
+      touched <= 1'b0;
+    end else if (start_ok) begin
+      target  <= cfg_ch;
+      touched <= 1'b0;
+    end else if (open && !done_evt) begin
+      if (host_start_valid && host_start_ch == target) touched <= 1'b1;
+      if (!ch_enable[target]) touched <= 1'b1;
+      if (host_code_wr && host_code_ch == target) touched <= 1'b1;
+    end
+  end
+
   // tick of the clock before
   logic [`MW_TICK_W-1:0] first_tick;
   always_ff @(posedge clk) first_tick <= tick;
 
   // reset
   a_reset :
-  assert property (@(posedge clk) !rst_n |=> idle && !done_evt && !m_ho_valid && !stat_busy && !stat_refused);
+  assert property (@(posedge clk) !rst_n |=> idle && !done_evt && !m_ho_valid && ho_drop_evt == '0 && !stat_busy &&
+      !stat_refused && !stat_ho_drop);
 
   // start, refusal, abort
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start_ok |-> idle && !acq_abort);
   a_start_clears :
   assert property (@(posedge clk) disable iff (!rst_n) start_ok |=> stat_busy && !stat_done && !stat_detected &&
-      !stat_aborted && !stat_handover && !stat_refused && stat_attempts == 1 && res_peak == '0 &&
+      !stat_aborted && !stat_handover && !stat_refused && !stat_ho_drop && stat_attempts == 1 && res_peak == '0 &&
       res_noise == '0 && res_dwell_peak == '0 && res_capt_tick == '0);
   a_start_loads_code :
   assert property (@(posedge clk) disable iff (!rst_n) start_ok |=> code_load && cap_req);
@@ -167,7 +194,19 @@ module mw_acq_ctrl_chk #(
   a_ho_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) m_ho_valid |-> handover_reg && m_ho_ch <= 4'd11);
   a_ho_not_after_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) aborted_open |-> !m_ho_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) aborted_open |-> !m_ho_valid && ho_drop_evt == '0);
+  a_ho_untouched :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ho_valid |-> !touched && m_ho_ch == target);
+  a_ho_drop_touched :
+  assert property (@(posedge clk) disable iff (!rst_n) ho_drop_evt != '0 |-> touched && !m_ho_valid && done_evt &&
+      stat_detected && stat_ho_drop && !stat_handover && handover_reg && ho_drop_evt == (`MW_NCH'(1) << target));
+  a_ho_drop_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) ho_drop_evt != '0 |=> ho_drop_evt == '0);
+  a_ho_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stat_handover && stat_ho_drop));
+  a_detected_handover_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) done_evt && stat_detected && handover_reg && !stat_aborted
+      |-> m_ho_valid || ho_drop_evt != '0);
   a_detected_after_dwell :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       stat_detected
@@ -222,6 +261,12 @@ bind mw_acq_ctrl mw_acq_ctrl_chk #(
     .tick            (tick),
     .acq_start       (acq_start),
     .acq_abort       (acq_abort),
+    .cfg_ch          (cfg_ch),
+    .ch_enable       (ch_enable),
+    .host_start_valid(host_start_valid),
+    .host_start_ch   (host_start_ch),
+    .host_code_wr    (host_code_wr),
+    .host_code_ch    (host_code_ch),
     .start_ok        (start_ok),
     .start_refused   (start_refused),
     .abort_go        (abort_go),
@@ -248,6 +293,7 @@ bind mw_acq_ctrl mw_acq_ctrl_chk #(
     .prop_done       (prop_done),
     .m_ho_valid      (m_ho_valid),
     .m_ho_ch         (m_ho_ch),
+    .ho_drop_evt     (ho_drop_evt),
     .done_evt        (done_evt),
     .stat_busy       (stat_busy),
     .stat_done       (stat_done),
@@ -255,6 +301,7 @@ bind mw_acq_ctrl mw_acq_ctrl_chk #(
     .stat_aborted    (stat_aborted),
     .stat_handover   (stat_handover),
     .stat_refused    (stat_refused),
+    .stat_ho_drop    (stat_ho_drop),
     .stat_attempts   (stat_attempts),
     .stat_state      (stat_state),
     .res_peak        (res_peak),

@@ -23,7 +23,10 @@ module mw_regs_chk (
     input logic m_code_rvalid,
 
     input logic acq_start,
-    input logic acq_abort
+    input logic acq_abort,
+
+    input logic [`MW_NCH-1:0] ho_drop_evt,
+    input logic [`MW_NCH-1:0] acq_ho_drop_evt
 );
 
   localparam logic [`MW_APB_AW-1:0] CMD_ADDR = `MW_REG_CH_BASE | {8'h00, `MW_CH_CMD};
@@ -137,26 +140,33 @@ module mw_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       acq_abort == (acq_cmd_done && s_apb_pwdata[`MW_ACQ_CMD_ABORT]));
 
+  // handover drops of the tracking bank and of acquisition
+  a_handover_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_events[`MW_IRQ_HANDOVER_DROP] == |(ho_drop_evt | acq_ho_drop_evt));
+
 endmodule
 
 bind mw_regs mw_regs_chk u_mw_regs_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_apb_psel    (s_apb_psel),
-    .s_apb_penable (s_apb_penable),
-    .s_apb_pwrite  (s_apb_pwrite),
-    .s_apb_paddr   (s_apb_paddr),
-    .s_apb_pwdata  (s_apb_pwdata),
-    .s_apb_prdata  (s_apb_prdata),
-    .s_apb_pready  (s_apb_pready),
-    .s_apb_pslverr (s_apb_pslverr),
-    .irq           (irq),
-    .irq_status_reg(irq_status_reg),
-    .irq_enable_reg(irq_enable_reg),
-    .irq_events    (irq_events),
-    .irq_clear     (irq_clear),
-    .m_code_rd     (m_code_rd),
-    .m_code_rvalid (m_code_rvalid),
-    .acq_start     (acq_start),
-    .acq_abort     (acq_abort)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_apb_psel     (s_apb_psel),
+    .s_apb_penable  (s_apb_penable),
+    .s_apb_pwrite   (s_apb_pwrite),
+    .s_apb_paddr    (s_apb_paddr),
+    .s_apb_pwdata   (s_apb_pwdata),
+    .s_apb_prdata   (s_apb_prdata),
+    .s_apb_pready   (s_apb_pready),
+    .s_apb_pslverr  (s_apb_pslverr),
+    .irq            (irq),
+    .irq_status_reg (irq_status_reg),
+    .irq_enable_reg (irq_enable_reg),
+    .irq_events     (irq_events),
+    .irq_clear      (irq_clear),
+    .m_code_rd      (m_code_rd),
+    .m_code_rvalid  (m_code_rvalid),
+    .acq_start      (acq_start),
+    .acq_abort      (acq_abort),
+    .ho_drop_evt    (ho_drop_evt),
+    .acq_ho_drop_evt(acq_ho_drop_evt)
 );

@@ -120,7 +120,7 @@ def _global_registers():
         ("ACQ_DOPP", 0x050C, RW, 0, 0xFFFF_FFFF),
         ("ACQ_RATIO", 0x0510, RW, 0x0180, 0xFFFF),
         ("ACQ_DWELL", 0x0514, RW, 0x0300, 0xFFFF),
-        ("ACQ_STATUS", 0x0518, RO, 0, 0x373F),
+        ("ACQ_STATUS", 0x0518, RO, 0, 0x377F),
         ("ACQ_PEAK", 0x051C, RO, 0, 0x1FF_FFFF),
         ("ACQ_SECOND", 0x0520, RO, 0, 0x1FF_FFFF),
         ("ACQ_CELL", 0x0524, RO, 0, 0x1F_07FF),
