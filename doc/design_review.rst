@@ -28,7 +28,7 @@ First review
      - Satellites A, B, C give +12, 0 and -3 ns (bias +3 ns). A sets. Comparing the new set with the old satellites still measured gives a step of 0, and the output jumps to -1.5 ns. A running transition offset was also counted twice when no old satellite remained.
      - high
      - Step = (new set at k minus common set at k) plus (common set at k-1 minus old set at k-1), on raw biases, with each channel's previous residual and used flag kept. With no common satellite, raw bias at k minus raw bias at k-1.
-     - ``sol_set_change``, ``sol_random``
+     - ``sol_set_change``, ``sol_random``; at the top level ``multi_single_move`` and ``multi_single_reuse``
    * - R3
      - Entering holdover dropped Kp b. A loop tracking 5e-10 per day of aging holds a steady bias, so the frequency stepped and cost 118 to 354 ns over 14,400 epochs.
      - high
@@ -111,7 +111,7 @@ Second review
      - A channel reused for another satellite between two epochs kept its residual history and, if the commit came late, the old satellite's prediction, so the bias stepped by the difference of the two prediction errors or by milliseconds.
      - high
      - Committed predictions and kept residuals carry the channel's generation. On a mismatch the channel has no prediction and counts as newly added.
-     - ``sol_channel_reuse``
+     - ``sol_channel_reuse``; at the top level ``multi_single_reuse``
    * - S6
      - A cold-started channel has no valid transmit-epoch tick, and the host had no way to correct a running channel's tick once the navigation data is decoded.
      - medium
@@ -156,7 +156,7 @@ no fix yet unless stated, and each open one is in the known-issues list.
      - MODE, KP, KI and PRESET written before ``CTRL.RUN`` were copied only at the first edge, so epoch 0 ran with the reset values and sent ``DAC_CENTER`` even in measure-only mode.
      - medium
      - The RUN request also acts as a copy strobe for the disciplining loop and the time solution.
-     - ``chain_measure`` (no DAC frame in measure-only mode)
+     - ``chain_measure`` and ``multi_measure`` (no DAC frame in measure-only mode)
    * - V5
      - P = 10 ms, a clamped offset of +Q and a step of -572,880 ticks at the edge: the next boundary is 368,278 ticks ahead and the schedule never moves back, so the train pauses for about the size of the step.
      - medium
