@@ -674,8 +674,16 @@ module tb_multi;
     int carrier_word;
     int code_word;
     int ch = sat_channel[sat];
+    logic [31:0] carr_aid;
+    logic [31:0] code_aid;
     at = ((tick_now() + 2000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
     multi_init(sat, at, chip, fraction, transmit_epoch, carrier_word, code_word);
+
+    // the init words exclude the aid in force
+    reg_read(A_CARR_AID, carr_aid);
+    reg_read(A_CODE_AID, code_aid);
+    carrier_word -= int'(carr_aid);
+    code_word -= int'(code_aid);
     $display("warm start of PRN %0d on channel %0d at tick %0d: chip %0d fraction 0x%08h tx %0d carrier 0x%08h code 0x%08h",
              sat_prn[sat], ch, at, chip, fraction, transmit_epoch, carrier_word, code_word);
     reg_write(window(ch) + W_INIT_CARR, carrier_word);
