@@ -23,8 +23,10 @@ OP_CFG, OP_SEND, OP_CADENCE, OP_START, OP_CAPTURE, OP_DWELL_END, OP_DONE = 1, 2,
 OP_ABORT, OP_WAIT, OP_WAIT_DUMPS, OP_RESET, OP_IDLE_CHECK, OP_START_ABORT, OP_AT_DONE = (
     8, 9, 10, 11, 12, 13, 14)
 
-# commands in the clock of done_evt
-AT_START, AT_ABORT = 1, 2
+OP_TOUCH = 15
+
+# commands in or before the clock of done_evt, and touches of the target channel
+AT_START, AT_ABORT, TOUCH_START, TOUCH_ENABLE, TOUCH_CODE = 1, 2, 4, 8, 16
 
 # expected records
 REC_CAPTURE, REC_WORD, REC_DUMP, REC_MAX, REC_PEAK, REC_HANDOVER, REC_RESULT = 1, 2, 3, 4, 5, 6, 7
@@ -197,7 +199,7 @@ class Bench:
                 else:
                     # a command in the clock of done_evt; after a start no sample may follow
                     self.take(1, signals("gap", attempt - 1))
-                    self.op(OP_AT_DONE, at_done[0], at_done[1])
+                    self.op(OP_AT_DONE, *at_done)
                     if not at_done[0] & AT_START:
                         self.take(after, signals("gap", attempt - 1))
         self.op(OP_DONE, search.id)
@@ -228,7 +230,8 @@ class Bench:
                                  peak["noise"]])
         for record in search.handovers:
             self.records.append([REC_HANDOVER, sid, record["ch"], record["carr"], record["code"],
-                                 record["chip"], record["frac"], record["tx_tick"], record["tick"]])
+                                 record["chip"], record["frac"], record["tx_tick"], record["tick"],
+                                 record["dropped"]])
         if not result:
             return
         result = search.result
@@ -237,7 +240,7 @@ class Bench:
                              result["peak_phase"], result["peak_bin"], result["noise"],
                              result["dwell_peak"], result["dwell_phase"], result["dwell_bin"] & 0x3F,
                              result["capt_tick"], status["detected"], status["handover"], search.aborted,
-                             search.refused, status["attempts"]])
+                             search.refused, status["attempts"], status["ho_drop"]])
 
     def write(self, directory):
         os.makedirs(directory, exist_ok=True)
@@ -856,6 +859,47 @@ def scenario_done_meet(bench):
     bench.op(OP_IDLE_CHECK, 100)
 
 
+def scenario_touch(bench):
+    """A host start, an enable bit low or a code write on the target channel from the clock after
+    the start to the clock before the handover drop the handover; the same on other channels,
+    before the start or in the handover clock do not."""
+    prologue(bench)
+    bench.set_cadence(1)
+    sizes = bench.sizes
+
+    def search_with(touches=(), before=(), at_done=None, dropped=False):
+        cfg = default_cfg(bench)
+        other = (cfg.ch + 1 + int(bench.rng.integers(0, 11))) % 12
+        signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)),
+                          int(bench.rng.integers(0, sizes.bins)), cn0=50.0)
+        bench.set_cfg(cfg)
+        for kind in before:
+            bench.op(OP_TOUCH, kind, touch_arg(kind, cfg.ch))
+        search = bench.new_search(cfg)
+        bench.op(OP_START, 1, search.id)
+        bench.garbage_cfg()
+        bench.aid()
+        for kind, own in touches:
+            bench.op(OP_TOUCH, kind, touch_arg(kind, cfg.ch if own else other))
+        if at_done is not None:
+            kind, early = at_done
+            at_done = (kind, 0, early, touch_arg(kind, cfg.ch))
+        search.touched = dropped
+        expect(bench.run(search, signals, at_done=at_done), [("peak", True), ("dwell", True)], "touch")
+        bench.take(20)
+
+    def touch_arg(kind, ch):
+        return 32 * ch + int(bench.rng.integers(0, 32)) if kind == TOUCH_CODE else ch
+
+    search_with(touches=[(TOUCH_START, True)], dropped=True)
+    search_with(touches=[(TOUCH_ENABLE, True)], dropped=True)
+    search_with(touches=[(TOUCH_CODE, True)], dropped=True)
+    search_with(touches=[(TOUCH_START, False), (TOUCH_ENABLE, False), (TOUCH_CODE, False)],
+                before=[TOUCH_START, TOUCH_ENABLE, TOUCH_CODE])
+    search_with(at_done=(TOUCH_CODE, 1), dropped=True)
+    search_with(at_done=(TOUCH_START | TOUCH_ENABLE | TOUCH_CODE, 0))
+
+
 def scenario_random_init(bench):
     scenario_basic(bench)
 
@@ -881,7 +925,7 @@ SCENARIOS = dict(basic=(scenario_basic, "small"), cells_signal=(scenario_cells_s
                  reset_search=(scenario_reset_search, "small"),
                  refused_busy=(scenario_refused_busy, "small"), refused_ch=(scenario_refused_ch, "small"),
                  random_init=(scenario_random_init, "small"),
-                 random_handover=(scenario_handover, "medium"),
+                 random_handover=(scenario_handover, "medium"), touch=(scenario_touch, "small"),
                  front_scales=(scenario_front_scales, "small"),
                  done_meet=(scenario_done_meet, "small"), abort_load=(scenario_abort_load, "small"), full=(scenario_full, "full"))
 

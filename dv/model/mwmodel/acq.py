@@ -244,6 +244,7 @@ class Search:
         self.result = dict(peak=0, second=0, peak_phase=0, peak_bin=0, noise=0, dwell_peak=0,
                            dwell_phase=0, dwell_bin=0, capt_tick=0)
         self.detected = 0
+        self.touched = False
         self.next = "main"
         self.done = False
 
@@ -364,12 +365,13 @@ class Search:
                       code=(CODE_NOMINAL + code_doppler(doppler) - capture["code_aid"]) & M32,
                       chip=chip, frac=frac, tick=start_tick,
                       tx_tick=(start_tick - TICKS_PER_CHIP * chip) & M48,
-                      ph=ph, count=count)
+                      ph=ph, count=count, dropped=int(self.touched))
         self.handovers.append(record)
         self.next = None
         self.done = True
         return record
 
     def status(self):
-        return dict(detected=self.detected, handover=int(bool(self.handovers)),
-                    attempts=self.attempts)
+        issued = [record for record in self.handovers if not record["dropped"]]
+        return dict(detected=self.detected, handover=int(bool(issued)),
+                    ho_drop=int(len(issued) < len(self.handovers)), attempts=self.attempts)

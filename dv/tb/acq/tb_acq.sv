@@ -39,6 +39,13 @@ module tb_acq;
   localparam OP_IDLE_CHECK = 12;
   localparam OP_START_ABORT = 13;
   localparam OP_AT_DONE = 14;
+  localparam OP_TOUCH = 15;
+
+  localparam AT_START = 1;
+  localparam AT_ABORT = 2;
+  localparam TOUCH_START = 4;
+  localparam TOUCH_ENABLE = 8;
+  localparam TOUCH_CODE = 16;
 
   localparam REC_CAPTURE = 1;
   localparam REC_WORD = 2;
@@ -73,6 +80,13 @@ module tb_acq;
   logic [31:0] cfg_dopp = 0;
   logic [`MW_ACQ_THRESH_W-1:0] cfg_ratio = 0;
   logic [`MW_ACQ_THRESH_W-1:0] cfg_dwell = 0;
+  logic [`MW_NCH-1:0] ch_enable = '1;
+  logic host_start_valid = 0;
+  logic [`MW_CH_W-1:0] host_start_ch = 0;
+  logic host_code_wr = 0;
+  logic [`MW_CODE_AW-1:0] host_code_addr = 0;
+  wire [`MW_NCH-1:0] ho_drop_evt;
+  wire stat_ho_drop;
   wire m_code_rd;
   wire [`MW_CODE_AW-1:0] m_code_addr;
   logic m_code_rvalid = 0;
@@ -132,6 +146,13 @@ module tb_acq;
       .m_code_addr    (m_code_addr),
       .m_code_rvalid  (m_code_rvalid),
       .m_code_rdata   (m_code_rdata),
+      .ch_enable      (ch_enable),
+      .host_start_valid(host_start_valid),
+      .host_start_ch  (host_start_ch),
+      .host_code_wr   (host_code_wr),
+      .host_code_addr (host_code_addr),
+      .ho_drop_evt    (ho_drop_evt),
+      .stat_ho_drop   (stat_ho_drop),
       .m_ho_valid     (m_ho_valid),
       .m_ho_ch        (m_ho_ch),
       .m_ho_carr      (m_ho_carr),
@@ -253,6 +274,7 @@ module tb_acq;
     logic [31:0] frac;
     logic [TICK_W-1:0] tx_tick;
     logic [TICK_W-1:0] start_tick;
+    logic dropped;
   } ho_t;
 
   dump_t exp_dump[$];
@@ -273,7 +295,7 @@ module tb_acq;
 
   int res_known[MAX_SEARCHES];
   int checked[MAX_SEARCHES];
-  logic [63:0] res_e[MAX_SEARCHES][16];
+  logic [63:0] res_e[MAX_SEARCHES][17];
 
   // +code_slow: every code reply takes 15 clocks, and an abort must meet a read in flight
   bit code_slow = 0;
@@ -308,7 +330,7 @@ module tb_acq;
     int fd;
     int code;
     int kind;
-    logic [63:0] v[16];
+    logic [63:0] v[17];
     int file_groups;
     int file_bins;
     int file_ms;
@@ -449,9 +471,9 @@ module tb_acq;
           exp_peak.push_back(peak);
         end
         REC_HANDOVER: begin
-          code = $fscanf(fd, "%h %h %h %h %h %h %h %h\n", v[0], v[1], v[2], v[3], v[4], v[5], v[6],
-                         v[7]);
-          if (code != 8) $fatal(1, "expected.txt: bad handover record");
+          code = $fscanf(fd, "%h %h %h %h %h %h %h %h %h\n", v[0], v[1], v[2], v[3], v[4], v[5],
+                         v[6], v[7], v[8]);
+          if (code != 9) $fatal(1, "expected.txt: bad handover record");
           ho.sid = v[0][7:0];
           ho.ch = v[1][3:0];
           ho.carr = v[2][31:0];
@@ -460,15 +482,16 @@ module tb_acq;
           ho.frac = v[5][31:0];
           ho.tx_tick = v[6][TICK_W-1:0];
           ho.start_tick = v[7][TICK_W-1:0];
+          ho.dropped = v[8][0];
           exp_ho.push_back(ho);
         end
         REC_RESULT: begin
-          code = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", v[0], v[1], v[2],
-                         v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11], v[12], v[13],
-                         v[14], v[15]);
-          if (code != 16 || v[0] >= MAX_SEARCHES) $fatal(1, "expected.txt: bad result record");
+          code = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", v[0], v[1],
+                         v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11], v[12], v[13],
+                         v[14], v[15], v[16]);
+          if (code != 17 || v[0] >= MAX_SEARCHES) $fatal(1, "expected.txt: bad result record");
           res_known[v[0]] = 1;
-          for (int k = 0; k < 16; k++) res_e[v[0]][k] = v[k];
+          for (int k = 0; k < 17; k++) res_e[v[0]][k] = v[k];
         end
         default: $fatal(1, "expected.txt: unknown record %0d", kind);
       endcase
@@ -507,6 +530,7 @@ module tb_acq;
   int reset_check_at = -1;
   ho_t last_ho;
   int last_ho_valid = 0;
+  int drops_seen = 0;
   longint post_check_at = -1;
   logic [255:0] post_status;
   logic post_refused;
@@ -540,6 +564,7 @@ module tb_acq;
 
   function automatic logic [255:0] status_word();
     return {
+      stat_ho_drop,
       stat_busy,
       stat_done,
       stat_detected,
@@ -561,6 +586,7 @@ module tb_acq;
 
   function automatic logic [255:0] status_rest();
     return {
+      stat_ho_drop,
       stat_done,
       stat_detected,
       stat_aborted,
@@ -603,10 +629,10 @@ module tb_acq;
   endtask
 
   task automatic check_result();
-    logic [63:0] e[16];
+    logic [63:0] e[17];
     int mask;
     if (!res_known[sid]) $fatal(1, "search %0d ended, but the model ends it by a reset", sid);
-    for (int k = 0; k < 16; k++) e[k] = res_e[sid][k];
+    for (int k = 0; k < 17; k++) e[k] = res_e[sid][k];
     mask = int'(e[1]);
     check64("stat_busy in the done_evt clock", stat_busy, 1);
     check64("stat_done in the done_evt clock", stat_done, 1);
@@ -615,6 +641,8 @@ module tb_acq;
     check64("stat_aborted", stat_aborted, e[13]);
     if (mask & CHECK_REFUSED) check64("stat_refused", stat_refused, e[14]);
     check64("stat_attempts", stat_attempts, e[15]);
+    check64("stat_ho_drop", stat_ho_drop, e[16]);
+    check64("dropped handovers", drops_seen, e[16]);
     if (mask & CHECK_MAIN) begin
       check64("res_peak", res_peak, e[2]);
       check64("res_second", res_second, e[3]);
@@ -630,7 +658,7 @@ module tb_acq;
     check64("res_capt_tick", res_capt_tick, e[10]);
     check64("res_clocks", res_clocks, done_cycle - start_cycle);
     check64("handover records", handovers_seen, e[12]);
-    if (e[12] != 0 && handovers_seen == 1)
+    if ((e[12] != 0 && handovers_seen == 1) || (e[16] != 0 && drops_seen == 1))
       check_wide("m_ho_* hold until the next record", {
                  m_ho_ch, m_ho_carr, m_ho_code, m_ho_chip, m_ho_frac, m_ho_tx_tick, m_ho_tick}, {
                  last_ho.ch, last_ho.carr, last_ho.code, last_ho.chip, last_ho.frac,
@@ -659,8 +687,9 @@ module tb_acq;
     // start, refused start
     if (clear_check_at == cycle) begin
       check64("stat_busy after start", stat_busy, 1);
-      check_wide("status cleared by start (done detected aborted handover refused)", {
-                 stat_done, stat_detected, stat_aborted, stat_handover, stat_refused}, 0);
+      check_wide("status cleared by start (done detected aborted handover refused ho_drop)", {
+                 stat_done, stat_detected, stat_aborted, stat_handover, stat_refused, stat_ho_drop},
+                 0);
       check_wide("results cleared by start (peak second phase bin noise)", {
                  res_peak, res_second, res_peak_phase, res_peak_bin, res_noise}, 0);
       check_wide("results cleared by start (dwell peak phase bin, capture tick)", {
@@ -814,8 +843,8 @@ module tb_acq;
       end
     end
 
-    // handover record
-    if (m_ho_valid) begin
+    // handover record, issued or dropped
+    if (m_ho_valid || ho_drop_evt != 0) begin
       if (!active || (aborting && cycle > abort_cycle + 1)) fail("handover while idle or after an abort");
       else if (exp_ho.size() == 0 || exp_ho[0].sid != sid) fail("handover not expected");
       else begin
@@ -823,7 +852,10 @@ module tb_acq;
         e = exp_ho.pop_front();
         last_ho = e;
         last_ho_valid = 1;
-        handovers_seen++;
+        check64("m_ho_valid (0 for a dropped handover)", m_ho_valid, !e.dropped);
+        check64("ho_drop_evt", ho_drop_evt, e.dropped ? (1 << e.ch) : 0);
+        if (e.dropped) drops_seen++;
+        else handovers_seen++;
         check64("m_ho_ch", m_ho_ch, e.ch);
         check64("m_ho_carr", m_ho_carr, e.carr);
         check64("m_ho_code", m_ho_code, e.code);
@@ -840,7 +872,7 @@ module tb_acq;
       else begin
         done_cycle = cycle - 1;
         if (aborting) check64("done_evt in the clock after the abort", done_cycle, abort_cycle + 1);
-        else if (res_e[sid][12] != 0)
+        else if (res_e[sid][12] != 0 || res_e[sid][16] != 0)
           check64("done_evt clocks after the handover sample", done_cycle - ho_sample_clock, 29);
         check_result();
         post_check_at = cycle + 1;
@@ -942,6 +974,19 @@ module tb_acq;
     issued = 1;
   endtask
 
+  // host start, enable bit low or code write, one clock each
+  task automatic touch(input int kind, input logic [63:0] where);
+    if (kind & TOUCH_START) begin
+      host_start_valid <= 1;
+      host_start_ch <= where[3:0];
+    end
+    if (kind & TOUCH_ENABLE) ch_enable <= ~(`MW_NCH'(1) << where[3:0]);
+    if (kind & TOUCH_CODE) begin
+      host_code_wr <= 1;
+      host_code_addr <= where[8:0];
+    end
+  endtask
+
   task automatic next_step();
     pc++;
     step_state = 0;
@@ -958,6 +1003,7 @@ module tb_acq;
     aborting = 0;
     dumps_seen = 0;
     handovers_seen = 0;
+    drops_seen = 0;
     dwell_end_seen = 0;
     code_reads = 0;
     code_read_mask = 0;
@@ -1049,9 +1095,14 @@ module tb_acq;
         end
       end
       OP_DONE: if (a[0] < MAX_SEARCHES && checked[a[0]]) next_step();
+      OP_TOUCH: begin
+        touch(int'(a[0]), a[1]);
+        next_step();
+      end
       OP_AT_DONE: begin
-        // a command in the clock of done_evt, 29 clocks after the handover sample
-        if (cycle == ho_sample_clock + 29) begin
+        // commands in the clock of done_evt, 29 clocks after the handover sample, or a[2] before
+        if (cycle == ho_sample_clock + 29 - longint'(a[2])) begin
+          touch(int'(a[0]), a[3]);
           if (a[0] & 1) begin
             acq_start <= 1;
             if (a[1] != 0) begin
@@ -1061,7 +1112,8 @@ module tb_acq;
           end
           if (a[0] & 2) acq_abort <= 1;
           next_step();
-        end else if (cycle > ho_sample_clock + 29) $fatal(1, "plan misses the done_evt clock");
+        end else if (cycle > ho_sample_clock + 29 - longint'(a[2]))
+          $fatal(1, "plan misses the done_evt clock");
       end
       OP_ABORT: begin
         acq_abort <= 1;
@@ -1146,6 +1198,9 @@ module tb_acq;
       aid_valid <= 0;
       acq_start <= 0;
       acq_abort <= 0;
+      host_start_valid <= 0;
+      host_code_wr <= 0;
+      ch_enable <= '1;
       monitor();
       respond();
       if (cycle > TEST_LIMIT) $fatal(1, "watchdog: test still running after %0d clocks", TEST_LIMIT);
