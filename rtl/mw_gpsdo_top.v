@@ -145,6 +145,7 @@ module mw_gpsdo_top (
   wire [          `MW_TICK_W-1:0] meas_tx_tick;
   wire [      `MW_CARR_CYC_W-1:0] meas_carr_cyc;
   wire [           `MW_NCO_W-1:0] meas_carr_phase;
+  wire                            meas_txc;
 
   // dumps and loop updates
   wire [             `MW_NCH-1:0] dump_pending;
@@ -411,6 +412,7 @@ module mw_gpsdo_top (
       .s_meas_tx_tick   (meas_tx_tick),
       .s_meas_carr_cyc  (meas_carr_cyc),
       .s_meas_carr_phase(meas_carr_phase),
+      .s_meas_txc       (meas_txc),
       .ch_running       (ch_running),
       .ch_gen           (ch_gen),
       .start_err_evt    (start_err_evt),
@@ -535,6 +537,7 @@ module mw_gpsdo_top (
       .m_meas_tx_tick   (meas_tx_tick),
       .m_meas_carr_cyc  (meas_carr_cyc),
       .m_meas_carr_phase(meas_carr_phase),
+      .m_meas_txc       (meas_txc),
       .ch_enable        (ch_enable),
       .ch_lock          (ch_lock),
       .ch_gen           (ch_gen),
@@ -577,6 +580,7 @@ module mw_gpsdo_top (
       .sol_done       (sol_done),
       .sol_valid      (sol_valid),
       .sol_bias       (sol_bias),
+      .sol_toffs      (sol_toffs),
       .shd_steer      (shd_steer),
       .shd_kp         (shd_kp),
       .shd_ki         (shd_ki),

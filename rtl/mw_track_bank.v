@@ -83,6 +83,7 @@ module mw_track_bank (
     output wire [    `MW_TICK_W-1:0] s_meas_tx_tick,
     output wire [`MW_CARR_CYC_W-1:0] s_meas_carr_cyc,
     output wire [     `MW_NCO_W-1:0] s_meas_carr_phase,
+    output wire                      s_meas_txc,
 
     output wire [          `MW_NCH-1:0] ch_running,
     output wire [`MW_NCH*`MW_GEN_W-1:0] ch_gen,
@@ -409,6 +410,7 @@ module mw_track_bank (
   wire [NCH*TICK_W-1:0] ch_meas_tx_tick;
   wire [NCH*`MW_CARR_CYC_W-1:0] ch_meas_carr_cyc;
   wire [NCH*NCO_W-1:0] ch_meas_carr_phase;
+  wire [NCH-1:0] ch_meas_txc;
   wire [NCH*GEN_W-1:0] gen;
 
   generate
@@ -473,6 +475,7 @@ module mw_track_bank (
           .meas_tx_tick   (ch_meas_tx_tick[c*TICK_W+:TICK_W]),
           .meas_carr_cyc  (ch_meas_carr_cyc[c*`MW_CARR_CYC_W+:`MW_CARR_CYC_W]),
           .meas_carr_phase(ch_meas_carr_phase[c*NCO_W+:NCO_W]),
+          .meas_txc       (ch_meas_txc[c]),
           .running        (ch_running[c]),
           .waiting_host   (waiting_host[c]),
           .gen            (gen[c*GEN_W+:GEN_W]),
@@ -487,7 +490,7 @@ module mw_track_bank (
 
   // dump read mux
   localparam DUMP_W = 6 * ACC_W + TICK_W + GEN_W + 1 + 2 * NCO_W;
-  localparam MEAS_W = 1 + GEN_W + CHIP_W + NCO_W + TICK_W + `MW_CARR_CYC_W + NCO_W;
+  localparam MEAS_W = 1 + GEN_W + CHIP_W + NCO_W + TICK_W + `MW_CARR_CYC_W + NCO_W + 1;
 
   wire [NCH*DUMP_W-1:0] ch_dump_rec;
   wire [NCH*MEAS_W-1:0] ch_meas_rec;
@@ -514,7 +517,8 @@ module mw_track_bank (
         ch_meas_frac[c*NCO_W+:NCO_W],
         ch_meas_tx_tick[c*TICK_W+:TICK_W],
         ch_meas_carr_cyc[c*`MW_CARR_CYC_W+:`MW_CARR_CYC_W],
-        ch_meas_carr_phase[c*NCO_W+:NCO_W]
+        ch_meas_carr_phase[c*NCO_W+:NCO_W],
+        ch_meas_txc[c]
       };
     end
   endgenerate
@@ -568,6 +572,6 @@ module mw_track_bank (
   assign latch_done = latch_done_reg;
   assign meas_tick = meas_tick_reg;
   assign {s_meas_valid, s_meas_gen, s_meas_chip, s_meas_frac, s_meas_tx_tick, s_meas_carr_cyc,
-          s_meas_carr_phase} = meas_rec_reg;
+          s_meas_carr_phase, s_meas_txc} = meas_rec_reg;
 
 endmodule

@@ -69,6 +69,7 @@ module mw_track_channel #(
     output wire [TICK_W-1:0] meas_tx_tick,
     output wire [ CYC_W-1:0] meas_carr_cyc,
     output wire [ NCO_W-1:0] meas_carr_phase,
+    output wire              meas_txc,
 
     output wire             running,
     output wire             waiting_host,
@@ -159,6 +160,8 @@ module mw_track_channel #(
   reg [TICK_W-1:0] meas_tx_reg;
   reg [CYC_W-1:0] meas_cyc_reg;
   reg [NCO_W-1:0] meas_phase_reg;
+  reg txc_since_reg;
+  reg meas_txc_reg;
 
   // code window and fetch
   reg [31:0] word_cur_reg;
@@ -458,12 +461,27 @@ module mw_track_channel #(
     end
   end
 
-  // epoch latch
+  // epoch latch; a correction taken at a code epoch in the latch clock
+  // belongs to the next latch, as the tick it moves does
+  wire txc_taken = code_epoch && tx_next_incl_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       meas_valid_reg <= 1'b0;
-    end else if (epoch_stb) begin
-      meas_valid_reg <= advance;
+      meas_txc_reg   <= 1'b0;
+      txc_since_reg  <= 1'b0;
+    end else begin
+      if (epoch_stb) begin
+        meas_valid_reg <= advance;
+        meas_txc_reg   <= txc_since_reg;
+      end
+      if (!enable || start_load) begin
+        txc_since_reg <= 1'b0;
+      end else if (txc_taken) begin
+        txc_since_reg <= 1'b1;
+      end else if (epoch_stb) begin
+        txc_since_reg <= 1'b0;
+      end
     end
   end
 
@@ -568,6 +586,7 @@ module mw_track_channel #(
   assign meas_tx_tick = meas_tx_reg;
   assign meas_carr_cyc = meas_cyc_reg;
   assign meas_carr_phase = meas_phase_reg;
+  assign meas_txc = meas_txc_reg;
 
   assign running = mode_reg == MODE_RUN;
   assign waiting_host = (mode_reg == MODE_WAIT) && host_reg;
