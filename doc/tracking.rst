@@ -392,7 +392,12 @@ processes that sample, which includes a channel whose start sample it is (it
 then latches the record's state). A code epoch, a word load or a correction at
 the same sample does not reach the latch. ``latch_done`` is high in the clock
 after ``epoch_stb``, and the latched values and ``meas_tick`` hold until the
-next epoch strobe. ``s_meas_*`` are registered: they show the latch of the
+next epoch strobe. The latch also holds a correction flag (``s_meas_txc``),
+high when a transmit-epoch correction was taken at a code epoch after the
+previous epoch latch of the channel. A correction taken at a code epoch in
+the clock of the epoch strobe belongs to the next latch, as the tick it moves
+does. A start or an enable clear clears the flag. ``s_meas_*`` are
+registered: they show the latch of the
 channel given by ``s_meas_sel`` in the previous clock. When ``s_meas_valid``
 is low the other values carry no meaning. An epoch strobe that comes with a
 sample that is not used (one clock after a used sample) leaves every channel's
