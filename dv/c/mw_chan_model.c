@@ -32,6 +32,7 @@ typedef struct {
   int corr_count;
   int64_t corr_clock[8];
   int32_t corr_value[8];
+  int txc_taken;
   int G;
   int epochs;
   int first;
@@ -44,7 +45,7 @@ typedef struct {
   int pending;
   uint64_t dump_values[9];
   int latch_valid;
-  uint64_t latch_values[6];
+  uint64_t latch_values[7];
 } channel_t;
 
 typedef struct {
@@ -263,6 +264,7 @@ static void code_epoch(int ch) {
     for (int i = 0; i < c->corr_count; i++) {
       if (c->corr_clock[i] <= clock_count - 3) {
         correction = c->corr_value[i];
+        c->txc_taken = 1;
       } else {
         keep = 1;
         kept_value = c->corr_value[i];
@@ -304,6 +306,8 @@ static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch) {
       c->latch_values[3] = c->X;
       c->latch_values[4] = c->C;
       c->latch_values[5] = c->P;
+      c->latch_values[6] = (uint64_t)c->txc_taken;
+      c->txc_taken = 0;
     }
     if (!process) continue;
     if (c->mode == WAITING) c->mode = RUNNING;
@@ -373,6 +377,7 @@ static int start_channel(int ch, const uint32_t *words, uint64_t tx, uint64_t st
   memset(c->sums, 0, sizeof(c->sums));
   c->pend_words_valid = 0;
   c->corr_count = 0;
+  c->txc_taken = 0;
   c->epochs = 0;
   c->first = 1;
   c->start_tick = start_tick;
@@ -470,6 +475,7 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
       c->mode = IDLE;
       c->pend_words_valid = 0;
       c->corr_count = 0;
+      c->txc_taken = 0;
       c->waiting_host = 0;
     }
   }
@@ -480,7 +486,10 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
     /* a sample right after a used sample is not used at all */
     if (epoch) {
       meas_tick = tick;
-      for (int ch = 0; ch < NCH; ch++) channels[ch].latch_valid = 0;
+      for (int ch = 0; ch < NCH; ch++) {
+        channels[ch].latch_valid = 0;
+        channels[ch].txc_taken = 0;
+      }
     }
   } else if (valid) {
     uint64_t lead = clock_count >= 3 ? (tick_history[(clock_count - 3) & 3] + 3) & M48 : tick;
@@ -490,12 +499,14 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
   if (valid && epoch) {
     for (int ch = 0; ch < NCH; ch++) {
       channel_t *c = &channels[ch];
-      uint64_t values[8] = {0};
+      uint64_t values[9] = {0};
       values[0] = (uint64_t)c->latch_valid;
-      if (c->latch_valid)
+      if (c->latch_valid) {
         for (int i = 0; i < 6; i++) values[1 + i] = c->latch_values[i];
+        values[8] = c->latch_values[6];
+      }
       values[7] = meas_tick;
-      emit(OUT_LATCH, ch, values, 8);
+      emit(OUT_LATCH, ch, values, 9);
     }
   }
 
@@ -548,6 +559,9 @@ void mw_bank_event(int index, int *kind, int *ch, long long *v0, long long *v1, 
   *v6 = (long long)e->values[6];
   *v7 = (long long)e->values[7];
 }
+
+/* further values of an event; slot 8 of a latch is its correction flag */
+long long mw_bank_event_value(int index, int slot) { return (long long)events[index].values[slot]; }
 
 /* signal: C/A codes, trajectories, thermal noise and 2-bit quantization */
 #define MAX_SIGNALS 12

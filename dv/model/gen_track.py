@@ -189,9 +189,7 @@ class Run:
                     if clock == last_used + 1:
                         # a sample right after a used sample is not used at all
                         if epoch:
-                            bank.meas_tick = tick
-                            for ch in bank.channels:
-                                ch.latch = (0,)
+                            bank.unused_epoch(tick)
                     else:
                         # an acknowledge in the next clock meets a new dump of its channel
                         following_events = self.events.get(following, [])
@@ -332,6 +330,7 @@ class Run:
                     latch = item[3]
                     if latch[0]:
                         values[:7] = list(latch[:7])
+                        values[8] = latch[7]
                     values[7] = latch[-1]
                 elif name in ("gen", "running"):
                     values[0] = item[3][0]
@@ -464,6 +463,101 @@ def scenario_txc(run):
     run.add(900, 0, EV_ENABLE, 0x3)
     run.add(950, 0, EV_ENABLE, 0x7)
     epochs(run, 1000, 2500)
+    return run
+
+
+def scenario_txc_latch(run):
+    """The latched correction flag: corrections taken between strobes, at the code epoch before a
+    strobe and at the strobe's own code epoch, and a flag cleared by a restart, by an enable clear
+    and by a strobe on a sample that is not used."""
+    run.add(0, 1, EV_ENABLE, 0xF)
+    specs = []
+    for ch in range(4):
+        spec = truth_start(run, ch, 4 + 6 * ch, 400 + 3 * ch, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-2500, 2500)))
+        run.code_write(3 + 7 * ch, 0, ch, spec["code_bits"])
+        launch(run, spec, 200 + 2 * ch, 1)
+        specs.append(spec)
+    run.synthesize(list(run.trajectories.values()))
+    epochs(run, 1500, 3001)
+
+    windows = []
+
+    def clear(low, high):
+        # regular strobes leave the windows that must see none
+        for key in [key for key in run.events if low <= key[0] <= high]:
+            run.events[key] = [(kind, args) for kind, args in run.events[key] if kind != EV_EPOCH]
+
+    def strobe(n, offset=0):
+        if not run.busy(n, offset, EV_EPOCH):
+            run.add(n, offset, EV_EPOCH)
+
+    def pick(ends, reach, taken):
+        for n in ends:
+            if not any(n <= point <= n + reach for point in taken) and \
+                    not any(low <= n + reach and n <= high for low, high in windows):
+                return n
+        sys.exit("txc_latch: no code epoch with a free window")
+
+    def at_epochs(run, out):
+        dumps = {}
+        for item in out:
+            if item[0] == "dump":
+                dumps.setdefault(item[1], []).append(item[2][0])
+        windows.clear()
+
+        # channel 1: taken at the code epoch of a strobe, from a command three clocks before it;
+        # a command two clocks before waits for the next code epoch, which a strobe also meets
+        d = dumps[1]
+        run.add(d[0] - 30, 3, EV_TXC, 1, 1, 12345)
+        run.add(d[1] - 1, 2, EV_TXC, 1, 1, (-3) & M32)
+        run.add(d[2] - 1, 3, EV_TXC, 1, 1, 77)
+        fixed = [d[0], d[1], d[2], d[3]]
+        for n in fixed:
+            strobe(n)
+
+        # channel 0: taken between strobes, taken at the code epoch one sample before a strobe, and
+        # taken before a strobe on a sample that is not used
+        d = dumps[0]
+        run.add(d[0] - 40, 2, EV_TXC, 0, 1, 2500)
+        run.add(d[1] - 40, 1, EV_TXC, 0, 1, (-700) & M32)
+        strobe(d[1] + 1)
+        fixed.append(d[1] + 1)
+        n = pick(d[2:5], 31, fixed)
+        run.add(n - 40, 3, EV_TXC, 0, 1, 81840 * 2)
+        clear(n, n + 31)
+        windows.append((n, n + 31))
+        run.add(n + 30, 1, EV_EXTRA, 1)
+        run.add(n + 30, 1, EV_EPOCH)
+
+        # channel 2: a restart between the code epoch that took a correction and the next strobe
+        d = dumps[2]
+        spec = specs[2]
+        run.add(d[0] - 40, 0, EV_TXC, 2, 1, (-9999) & M32)
+        n = pick(d[1:4], 700, fixed)
+        run.add(n - 40, 0, EV_TXC, 2, 1, 9999)
+        clear(n, n + 700)
+        windows.append((n, n + 700))
+        run.start(n + 20, 1, 2, spec["carr"], spec["code"], spec["chip"], spec["frac"], spec["tx"],
+                  run.tick_of(n + 600))
+        strobe(n + 650)
+        fixed.append(n + 650)
+
+        # channel 3: an enable clear and a restart after a correction was taken
+        d = dumps[3]
+        spec = specs[3]
+        run.add(d[0] - 40, 4, EV_TXC, 3, 1, 1)
+        n = pick(d[1:4], 700, fixed)
+        run.add(n - 40, 4, EV_TXC, 3, 1, 4242)
+        clear(n, n + 700)
+        windows.append((n, n + 700))
+        run.add(n + 20, 2, EV_ENABLE, 0x7)
+        run.add(n + 30, 2, EV_ENABLE, 0xF)
+        run.start(n + 40, 3, 3, spec["carr"], spec["code"], spec["chip"], spec["frac"], spec["tx"],
+                  run.tick_of(n + 600))
+        strobe(n + 650)
+
+    run.second_pass = at_epochs
     return run
 
 
@@ -842,6 +936,7 @@ SCENARIOS = dict(long=(scenario_long, 12 * 16368 + 600),
                  lowdop=(scenario_lowdop, 4 * 16368 + 600),
                  aid=(scenario_aid, 3 * 16368 + 400),
                  txc=(scenario_txc, 3 * 16368 + 500),
+                 txc_latch=(scenario_txc_latch, 5 * 16368 + 500),
                  restart=(scenario_restart, 4 * 16368 + 3000),
                  coderam=(scenario_coderam, 2 * 16368 + 400),
                  reset=(scenario_reset, 2 * 16368 + 6500),
@@ -884,6 +979,12 @@ def main():
         run.add(first, 0, EV_AID, 0x00000800, 0x00000001, 1000)
         run.add(second, 3, EV_AID, 0xFFFFFE00, 0x0, 3)
         out = run.execute()
+    if name == "txc_latch":
+        # the flag must be seen both set and clear on every channel
+        for ch in range(4):
+            flags = {item[3][7] for item in out if item[0] == "latch" and item[1] == ch and item[3][0]}
+            if flags != {0, 1}:
+                sys.exit(f"txc_latch: channel {ch} shows flags {sorted(flags)} only")
     run.write(args.out, out)
 
 

@@ -52,6 +52,7 @@ class Channel:
         self.sums = [0] * 6
         self.pend_words = None
         self.pend_corr = []
+        self.txc_taken = False
         self.G = 0
         self.epochs = 0
         self.first = False
@@ -122,6 +123,13 @@ class TrackBank:
         self.clock = 0
         self.positions = {}
 
+    # an epoch strobe with a sample that is not used latches nothing valid
+    def unused_epoch(self, tick):
+        self.meas_tick = tick
+        for channel in self.channels:
+            channel.latch = (0,)
+            channel.txc_taken = False
+
     def code_write(self, address, value):
         ch, word = divmod(address, 32)
         if ch < NCH:
@@ -151,9 +159,11 @@ class TrackBank:
                                    (channel.mode == WAITING and after_or_at(lead, channel.start_tick)))
             if epoch:
                 if process:
-                    channel.latch = (1, channel.G, channel.K, channel.F, channel.X, channel.C, channel.P)
+                    channel.latch = (1, channel.G, channel.K, channel.F, channel.X, channel.C, channel.P,
+                                     int(channel.txc_taken))
                 else:
                     channel.latch = (0,)
+                channel.txc_taken = False
             if not process:
                 continue
             if channel.mode == WAITING:
@@ -215,6 +225,7 @@ class TrackBank:
             newer = [item for item in channel.pend_corr if item[0] > self.clock - 3]
             if older:
                 correction = older[-1][1]
+                channel.txc_taken = True
             channel.pend_corr = newer[-1:] if newer else []
         channel.X = (channel.X + TICKS_PER_MS + correction) & M48
         armed = channel.epochs >= 1
@@ -260,6 +271,7 @@ class TrackBank:
         channel.sums = [0] * 6
         channel.pend_words = None
         channel.pend_corr = []
+        channel.txc_taken = False
         channel.epochs = 0
         channel.first = True
         channel.start_tick = record["start_tick"] & M48
@@ -279,6 +291,7 @@ class TrackBank:
                 channel.mode = IDLE
                 channel.pend_words = None
                 channel.pend_corr = []
+                channel.txc_taken = False
                 channel.waiting_source = None
 
     def ack(self, ch):

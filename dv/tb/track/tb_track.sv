@@ -88,6 +88,10 @@ module tb_track;
     output longint v6,
     output longint v7
   );
+  import "DPI-C" function longint mw_bank_event_value(
+    input int index,
+    input int slot
+  );
   import "DPI-C" function void mw_bank_dump(
     input int ch,
     output longint gen,
@@ -225,6 +229,7 @@ module tb_track;
   wire [`MW_TICK_W-1:0] s_meas_tx_tick;
   wire [`MW_CARR_CYC_W-1:0] s_meas_carr_cyc;
   wire [`MW_NCO_W-1:0] s_meas_carr_phase;
+  wire s_meas_txc;
   wire [NCH-1:0] ch_running;
   wire [NCH*`MW_GEN_W-1:0] ch_gen;
   wire [NCH-1:0] start_err_evt;
@@ -303,6 +308,7 @@ module tb_track;
       .s_meas_tx_tick   (s_meas_tx_tick),
       .s_meas_carr_cyc  (s_meas_carr_cyc),
       .s_meas_carr_phase(s_meas_carr_phase),
+      .s_meas_txc       (s_meas_txc),
       .ch_running       (ch_running),
       .ch_gen           (ch_gen),
       .start_err_evt    (start_err_evt),
@@ -567,8 +573,9 @@ module tb_track;
       entry.value = '{default: 0};
       for (int k = 0; k < 8; k++) entry.value[k] = v[k];
       if (kind == OUT_LATCH) begin
-        entry.sample = position(clock, offset);
-        entry.offset = offset;
+        entry.value[8] = mw_bank_event_value(i, 8);
+        entry.sample   = position(clock, offset);
+        entry.offset   = offset;
         expected.push_back(entry);
       end else if (kind == OUT_DUMP) begin
         if (!c_pending[ch]) begin
@@ -840,6 +847,7 @@ module tb_track;
             entry.value[4] = s_meas_tx_tick;
             entry.value[5] = s_meas_carr_cyc;
             entry.value[6] = s_meas_carr_phase;
+            entry.value[8] = s_meas_txc;
           end
           entry.value[7] = latch_tick;
           observed.push_back(entry);
