@@ -6,7 +6,7 @@ Tests that fail, targets not met and open findings are listed here, one line eac
 Failing tests
 -------------
 
-- ``cold_wrap``: after the handover at chip 1,022 (carrier 37 Hz off the signal) the channel declares phase lock 99 ms after its start and loses it 31 ms later, so no epoch becomes valid. The same start at chip 500 loses lock the same way, so the code wrap is not the cause.
+- ``cold_wrap``: the probe search drops its handover to the disabled channel as the Handover section of the Acquisition chapter requires, and the timed search hands over at chip 1,022 (carrier 37 Hz off the signal). The channel then declares phase lock 99 ms after its start and loses it at 131 ms, so no epoch becomes valid (1,569 of 4,351 checks fail, and every failure printed is the lost lock). The same start at chip 500 loses lock the same way, so the code wrap is not the cause.
 - ``multi_twelve``: with twelve warm-started channels the 35 dB-Hz channel (PRN 3 at 150 Hz Doppler) declares no phase lock within 250 ms, and the 36 dB-Hz channel (PRN 17) loses lock about 250 ms after its start (``LOCK_LOST``), so both leave the solution. Every other check of the run passes: the range error is rejected at every epoch, the bias is within 0.9 ns of truth and every dump of every channel equals the C bank model. The cause has not been found.
 
 Targets not met

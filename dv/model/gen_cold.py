@@ -85,6 +85,8 @@ def model_search(config, captures, samples, first_tick):
                      handover=config["handover"], if_word=config["if_word"], dopp=config["dopp"],
                      ratio=config["ratio"], dwell=config["dwell"])
     search = acq.Search(sizes, cfg, code_words(ca_code(config["prn"])))
+    # the target channel's enable bit low during the search drops the handover
+    search.touched = bool(config.get("touched", 0))
     aids = (config["carr_aid"], config["code_aid"])
     length = acq.DECIM * sizes.samples
     agrees = True
@@ -124,7 +126,8 @@ def expect(capture_path, result_path):
     status = search.status()
     result = search.result
     values = dict(
-        status=(1 << 1) | (status["detected"] << 2) | (status["handover"] << 4) | (status["attempts"] << 8),
+        status=((1 << 1) | (status["detected"] << 2) | (status["handover"] << 4) | (status["ho_drop"] << 6) |
+                (status["attempts"] << 8)),
         peak=result["peak"],
         second=result["second"],
         cell=result["peak_phase"] | (result["peak_bin"] << 16),
@@ -133,6 +136,7 @@ def expect(capture_path, result_path):
         dwell_cell=result["dwell_phase"] | ((result["dwell_bin"] & 0x3F) << 16),
         capt=result["capt_tick"],
         handover=status["handover"],
+        record=int(bool(search.handovers)),
     )
     if search.handovers:
         record = search.handovers[-1]

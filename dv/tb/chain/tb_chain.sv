@@ -904,6 +904,7 @@ module tb_chain;
   string acq_capture_kind[$];
   int acq_carr_aid;
   int acq_code_aid;
+  bit acq_target_off = 0;
 
   task automatic acq_configure();
     reg_write(`MW_REG_ACQ_CFG, 32'(channel) | (32'(chain_param("acq_scale")) << `MW_ACQ_CFG_SCALE_LSB) |
@@ -964,6 +965,7 @@ module tb_chain;
     $fdisplay(fd, "scale %0d", chain_param("acq_scale"));
     $fdisplay(fd, "attempts %0d", chain_param("acq_attempts"));
     $fdisplay(fd, "handover 1");
+    $fdisplay(fd, "touched %0d", acq_target_off);
     $fdisplay(fd, "if_word %0d", chain_param("acq_if"));
     $fdisplay(fd, "dopp %0d", chain_param("acq_dopp"));
     $fdisplay(fd, "ratio %0d", chain_param("acq_ratio"));
@@ -1100,7 +1102,7 @@ module tb_chain;
                           acq_result["status"]));
     keys = '{"status", "peak", "second", "cell", "noise", "dwell_peak", "dwell_cell", "capt"};
     foreach (keys[index]) acq_compare(acq_searches, keys[index]);
-    if (acq_expect.exists("handover") && acq_expect["handover"] != 0) begin
+    if (acq_expect.exists("record") && acq_expect["record"] != 0) begin
       keys = '{"ho_carr", "ho_code", "ho_chip", "ho_frac", "ho_start", "ho_tx"};
       foreach (keys[index]) acq_compare(acq_searches, keys[index]);
     end
@@ -1201,16 +1203,24 @@ module tb_chain;
                 $sformatf("aid %0d/%0d in force for the search", acq_carr_aid, acq_code_aid));
     acq_configure();
 
-    // a probe search on the disabled channel gives the timing of the handover
+    // a probe search on the disabled channel drops its handover, and its record gives the timing
     if (chain_param("acq_probe") != 0) begin
       channel_status(status_before);
+      acq_target_off = 1;
       acq_search(-1, probe_write);
-      expect_that(acq_result["status"][4], "probe search issued no handover");
+      acq_target_off = 0;
+      expect_that(acq_result["status"][`MW_ACQ_ST_HO_DROP] && !acq_result["status"][`MW_ACQ_ST_HANDOVER],
+                  $sformatf("probe search: ACQ_STATUS 0x%08h, the handover is not dropped",
+                            acq_result["status"]));
       while (tick_now() < acq_result["ho_start"] + 200) wait_clocks(100);
       channel_status(status_after);
-      expect_that(!status_after[0] && status_after[7:4] == status_before[7:4] && !status_after[11] && !status_after[8],
-                  $sformatf("disabled channel took the handover: CH_STATUS 0x%08h before 0x%08h",
-                            status_after, status_before));
+      reg_read(A_IRQ_STATUS, irq_status);
+      expect_that(!status_after[0] && status_after[7:4] == status_before[7:4] && status_after[11] && !status_after[8],
+                  $sformatf("probe drop: CH_STATUS 0x%08h before 0x%08h", status_after,
+                            status_before));
+      expect_that(irq_status[`MW_IRQ_HANDOVER_DROP] && !irq_status[IRQ_START_ERR],
+                  $sformatf("probe drop: IRQ_STATUS 0x%08h", irq_status));
+      reg_write(A_IRQ_STATUS, 32'd1 << `MW_IRQ_HANDOVER_DROP);
       probe_span = acq_result["ho_start"] - probe_write;
 
       // time the next start so that the start tick finds the code near chip 1,022
@@ -1245,9 +1255,11 @@ module tb_chain;
     start_cycle = cycle - (tick_now() - acq_result["ho_start"]);
     channel_status(status_after);
     reg_read(A_IRQ_STATUS, irq_status);
-    expect_that(status_after[0] && status_after[7:4] == status_before[7:4] + 4'd1 && !status_after[11] && !status_after[8],
+    // bit 11 is sticky, so a probe's drop still shows; a new drop would raise HANDOVER_DROP again
+    expect_that(status_after[0] && status_after[7:4] == status_before[7:4] + 4'd1 &&
+                status_after[11] == status_before[11] && !status_after[8],
                 $sformatf("handover start: CH_STATUS 0x%08h, before 0x%08h", status_after, status_before));
-    expect_that(!irq_status[15] && !irq_status[IRQ_START_ERR],
+    expect_that(!irq_status[`MW_IRQ_HANDOVER_DROP] && !irq_status[IRQ_START_ERR],
                 $sformatf("handover start: IRQ_STATUS 0x%08h", irq_status));
     wait_lock();
     apply_txcorr();
