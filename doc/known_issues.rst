@@ -37,7 +37,6 @@ These come from the third review in the design review and have no fix yet.
 Other weaknesses
 ----------------
 
-- The top level does not yet connect two inputs that the fixes of V2 and V9 added: ``sol_toffs`` of the disciplining loop (from the time solution's ``sol_toffs``) and ``m_meas_txc`` of the time solution (a per-channel transmit-epoch correction flag that the tracking bank does not yet keep with its latch). Until they are connected, lint reports the missing pins, and in the chain the drift rest ignores the transition offset and a correction on a used channel still steps the output bias. The unit tests drive both inputs.
 - A set change whose step is within ``SLEW_LIMIT`` leaves the transition offset at zero, so the output bias jumps, the loop pulls the jump in and the drift rest is not set for it.
 - A holdover entered during a pull-in that follows no loop event (for example a phase hit on the oscillator) still carries that pull-in into holdover, because the drift rest is not triggered.
 - A target is dropped, with no pulse and no interrupt, when the disciplining result arrives more than about three quarters of a period after its epoch.
