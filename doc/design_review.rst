@@ -23,7 +23,7 @@ First review
      - After the loop has steered, an acquisition bin holds the apparent Doppler with the steering aid in it (0.2 ppm is 315 Hz). The channel adds the aid again, so it starts up to 565 Hz off, outside the FLL pull-in range.
      - high
      - Aids are latched at the first captured sample and subtracted from the handover words. Init words from the host or acquisition exclude the aid.
-     - Channel side: ``track_aid`` (init words exclude the aid). Acquisition is not built, so the handover subtraction has no test yet.
+     - Channel side: ``track_aid`` (init words exclude the aid). Handover side: ``acq_handover`` and ``acq_random_handover`` (words checked against the model with nonzero aids latched at the capture), ``cold_basic`` (handover during steering, channel locks).
    * - R2
      - Satellites A, B, C give +12, 0 and -3 ns (bias +3 ns). A sets. Comparing the new set with the old satellites still measured gives a step of 0, and the output jumps to -1.5 ns. A running transition offset was also counted twice when no old satellite remained.
      - high
@@ -68,7 +68,7 @@ First review
      - One 4 ms search at 38 dB-Hz put the strongest cell on the signal in 61% of trials, so 9 of 10 could not be met.
      - high
      - A passing search is confirmed by a verification dwell on a fresh capture and retried up to a host count.
-     - Acquisition is not built; no test yet.
+     - ``acq_retry``, ``acq_fail_peak``, ``acq_fail_mixed``, ``acq_fail_all`` (dwell and attempts against the model); the detection figure of ``make acq-figure``.
    * - R11
      - The noise figures need 100 s or more of receiver time per C/N0 point, hours at sample level, and a run of the loop engine on model dumps would skip the replica quantization where R9 lives.
      - medium
@@ -115,8 +115,8 @@ Second review
    * - S6
      - A cold-started channel has no valid transmit-epoch tick, and the host had no way to correct a running channel's tick once the navigation data is decoded.
      - medium
-     - A host command adds a signed tick count to a running channel's transmit-epoch tick at its next code epoch, only while the channel's generation matches. The handover's initial value is part of the acquisition chapter, which is not written yet.
-     - ``track_txc``
+     - A host command adds a signed tick count to a running channel's transmit-epoch tick at its next code epoch, only while the channel's generation matches. The handover's initial value is X = start tick - 80 x chip index (Acquisition, Handover), so the pseudorange starts near zero.
+     - ``track_txc``; ``acq_handover`` (initial tick against the model); ``cold_basic`` (the host corrects the handed-over channel and the solution follows)
 
 Third review
 ------------
