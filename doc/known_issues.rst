@@ -9,11 +9,6 @@ Failing tests
 - ``cold_wrap``: the probe search drops its handover to the disabled channel as the Handover section of the Acquisition chapter requires, and the timed search hands over at chip 1,022 (carrier 37 Hz off the signal). The channel then declares phase lock 99 ms after its start and loses it at 131 ms, so no epoch becomes valid (1,569 of 4,351 checks fail, and every failure printed is the lost lock). The same start at chip 500 loses lock the same way, so the code wrap is not the cause.
 - ``multi_twelve``: with twelve warm-started channels the 35 dB-Hz channel (PRN 3 at 150 Hz Doppler) declares no phase lock within 250 ms, and the 36 dB-Hz channel (PRN 17) loses lock about 250 ms after its start (``LOCK_LOST``), so both leave the solution. Every other check of the run passes: the range error is rejected at every epoch, the bias is within 0.9 ns of truth and every dump of every channel equals the C bank model. The cause has not been found.
 
-Targets not met
----------------
-
-- Acquisition at 38 dB-Hz finds 5 of 10 seeded signals, against at least 9, with no detection in 10 noise-only captures (``make acq-figure``). The model gives the same decisions, and on its own runs the correct cell is the largest in only about half the searches, so 4 ms of noncoherent sums over 42,966 cells are short of the target at this C/N0.
-
 Targets not measured
 --------------------
 
@@ -37,6 +32,7 @@ These come from the third review in the design review and have no fix yet.
 Other weaknesses
 ----------------
 
+- The acquisition target at 38 dB-Hz is met with little margin. On the model's derivation streams one attempt finds the signal 46% of the time, so four attempts find it with a chance of about 0.91, and ten seeded signals give 9 or more with a chance of about 0.77 (``make acq-thresholds``). ``make acq-figure`` found 9 of 10 on its own seeds.
 - A set change whose step is within ``SLEW_LIMIT`` leaves the transition offset at zero, so the output bias jumps, the loop pulls the jump in and the drift rest is not set for it.
 - A holdover entered during a pull-in that follows no loop event (for example a phase hit on the oscillator) still carries that pull-in into holdover, because the drift rest is not triggered.
 - A target is dropped, with no pulse and no interrupt, when the disciplining result arrives more than about three quarters of a period after its epoch.

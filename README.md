@@ -78,6 +78,7 @@ multiply driven nets, `make formal` runs the SymbiYosys proofs and
 | Time error after 14,400 epochs of holdover at 5e-10 per day of aging, with the drift learned over 20,000 epochs from a cold pull-in | 300 ns | 26.76 ns | `make holdover-figure` |
 | Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
 | Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.54 ns, 230,238 cells | `make synth` |
+| Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 
 The warm-start chain tests (`make test`, `chain_steer`, `chain_steer_seed5`,
 `chain_measure`, `chain_long` and `chain_fifo_full`) close the whole block
@@ -86,7 +87,6 @@ around a signal and oscillator model at 50 dB-Hz, with 10 ms periods and one
 tolerance of 14.1 ns, the pulses at 10 ms periods are within 3.4 ns of the true
 boundaries, and every posted correction is within 0.45 ps of the exact value.
 
-Not measured yet: the acquisition detection figures (acquisition is not
-built), the PLL jitter and pseudorange noise against the thermal-noise
+Not measured yet: the PLL jitter and pseudorange noise against the thermal-noise
 formulas, and place and route (`make pnr` has not been run). The open items
 are listed in `doc/known_issues.rst`.
