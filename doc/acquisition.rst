@@ -256,6 +256,16 @@ sum and the dwell results), so at the end of a search all results belong to its
 last attempt. The dwell results are zero when that attempt failed its peak
 test.
 
+The reset values are the recommended settings: ``ACQ_RATIO`` 0x0100 (1.0),
+``ACQ_DWELL`` 0x03AB (3.668) and four attempts. With a ratio of 1.0 every peak
+goes to the dwell, which alone keeps false detections down, because a higher
+ratio turns away correct peaks at 38 dB-Hz faster than it allows a lower dwell
+threshold. The dwell threshold is the smallest that keeps the chance of a false
+detection over four noise-only attempts at or below 1%. Both were derived from
+the model alone, on streams apart from those of the detection figure, and the
+detection target is measured with them (``make acq-figure``, described in the
+verification guide).
+
 Phase propagation
 -----------------
 
@@ -302,8 +312,15 @@ learns the true transmit time from the navigation data and corrects X with
 the channel's transmit-epoch command (``CH_CMD.TXCORR``).
 
 The tracking bank takes the record like a host start. A running target
-channel is restarted on the new satellite. A time step between the handover
-sample and t_s moves the start by the step.
+channel is restarted on the new satellite.
+
+A time step (``tstep_stb`` with D = ``tstep_ticks``) in a clock from the
+handover sample to the clock before ``m_ho_valid`` adds D to t_h for the
+start tick, so the record still starts at the sample with the count M_h + L.
+X is formed from the start tick without these steps, so the channel's
+pseudorange jumps by D as those of running channels do. A step in the clock
+of ``m_ho_valid`` or later is applied by the tracking bank (Starts in the
+Tracking chapter).
 
 The host wins every conflict over the target channel, so a handover never
 replaces what the host has done to that channel during the search. The engine
@@ -405,6 +422,10 @@ Ports
      - in
      - 48
      - T of the current clock
+   * - ``tstep_stb``, ``tstep_ticks``
+     - in
+     - 1, 32
+     - time step from the time base, moves the handover start tick
    * - ``aid_valid``, ``carr_aid``, ``code_aid``
      - in
      - 1, 32, 32

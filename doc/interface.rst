@@ -721,12 +721,12 @@ write with both bits set is an abort.
    * - 0x0510
      - ``ACQ_RATIO``
      - RW
-     - 0x0180
+     - 0x0100
      - bits 15:0 peak-to-second-peak ratio, unsigned with 8 fractional bits
    * - 0x0514
      - ``ACQ_DWELL``
      - RW
-     - 0x0300
+     - 0x03AB
      - bits 15:0 dwell threshold over the noise floor, unsigned with 8 fractional bits
    * - 0x0518
      - ``ACQ_STATUS``

@@ -379,8 +379,8 @@
 `define MW_ACQ_CELL_BIN_LSB 16
 `define MW_RST_ACQ_CFG 32'h0000_1430
 `define MW_RST_ACQ_IF 32'h4000_0000
-`define MW_RST_ACQ_RATIO 16'h0180
-`define MW_RST_ACQ_DWELL 16'h0300
+`define MW_RST_ACQ_RATIO 16'h0100
+`define MW_RST_ACQ_DWELL 16'h03ab
 
 // loop engine steps of one dump
 `define MW_LSTEP_W 7

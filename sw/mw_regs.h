@@ -353,7 +353,7 @@
 #define MW_RST_FIFO_THRESH 0x1u
 #define MW_RST_ACQ_CFG 0x1430u
 #define MW_RST_ACQ_IF 0x40000000u
-#define MW_RST_ACQ_RATIO 0x180u
-#define MW_RST_ACQ_DWELL 0x300u
+#define MW_RST_ACQ_RATIO 0x100u
+#define MW_RST_ACQ_DWELL 0x3abu
 
 #endif
