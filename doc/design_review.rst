@@ -212,3 +212,53 @@ no fix yet unless stated, and each open one is in the known-issues list.
      - medium
      - none yet; the signal model must band-limit the signal as the front end does
      - none
+
+Fourth review
+-------------
+
+The acquisition chapter was reviewed against the requirements and the
+architecture after it was written, by a reviewer who had no part in it and
+read no RTL. The word widths at every stage, the search and dwell clock
+counts, the handover lead against the 64-tick start rule, the phase
+propagation and its fold, the aid subtraction and the peak tracker were
+recomputed and hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - With the first reset values (ratio 1.5, dwell 3.0) a Monte Carlo of the cell statistics at 38 dB-Hz found the signal in 42% of searches over four attempts, because a correct peak reaches 1.5 times the largest noise cell only about 17% of the time.
+     - high
+     - The reset values are the recommended settings, ratio 1.0 and dwell 3.668, derived from the model on streams apart from the figure's, and the target is measured with them.
+     - ``make acq-figure`` (9 of 10 found, 0 of 10 noise detections)
+   * - A2
+     - A time step of +4,000 ticks between the handover sample and the start tick starts the channel 800 samples (50 chips) ahead of the signal, with no event.
+     - medium
+     - A waiting start record follows the step, and the engine moves its held handover tick by a step that falls before the record is issued.
+     - see the known issues until the fix lands
+   * - A3
+     - A host warm start of the target channel on another satellite during a search is overwritten by the handover, which starts the channel on the old satellite's phase and Doppler with the new code.
+     - medium
+     - A host start on the target, its enable bit low or a host code write to its region after the accepted start marks the target touched, and the handover is dropped with ``HANDOVER_DROP``, the channel's status bit and ``ACQ_STATUS`` bit 6.
+     - ``acq_touch``; ``cold_wrap`` (handover to a disabled channel dropped)
+   * - A4
+     - A host start one clock after a handover replaced the waiting handover without ``HANDOVER_DROP``, and a handover to a disabled channel was ignored without an event.
+     - low
+     - A host record that replaces a waiting handover raises the drop event; the disabled target is covered by A3.
+     - ``track_hostmeet``, ``track_cmodel_hostmeet``
+   * - A5
+     - A code write during the code load of a search reaches the current search for the words not yet read, against the chapter's "next search only".
+     - low
+     - The chapter states the order-free rule for a word being read and that the code should be written before the start.
+     - specification only
+   * - A6
+     - An abort with a code read in flight followed by a quick restart could take the old reply as the new search's first word.
+     - low
+     - The first request of a search waits for a discarded reply, which is never taken as code.
+     - ``acq_abort_load``
