@@ -262,3 +262,40 @@ recomputed and hold.
      - low
      - The first request of a search waits for a discarded reply, which is never taken as code.
      - ``acq_abort_load``
+
+Loop engine after the cold-start tests
+--------------------------------------
+
+The cold-start tests found faults in the loop engine's specification. The
+fixes below change its chapter and were worked through the same way. None
+adds a step to a service, so the service length and the budgets above stand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A handover 37 Hz off at 50 dB-Hz: the second-order FLL overshoots, the phase-lock detector passes while the frequency sweeps through the signal's, and lock is declared with the rate integrator at 190 to 270 Hz/s. The PLL cannot absorb that rate and loses lock 20 to 31 ms later.
+     - high
+     - The rate integrator restarts from 0 at the dump that declares lock, and the recommended FLL is first order (``FLL_K2`` = 0). The chapter states a pull-in range of 200 Hz.
+     - ``loop_handover``; ``loop_handover_edge`` (250 Hz, a known issue)
+   * - L2
+     - Before bit sync a C/N0 block ends at ``ms`` = 19 whatever the bit edges, so a block with a data transition loses narrowband power: a 50 dB-Hz signal read 29.5 to 35.5 dB-Hz.
+     - high
+     - The prompt's sign wipes the data from the estimator's inputs. The chapter states a bound of -3 to +1 dB from 35 to 50 dB-Hz.
+     - ``loop_cn0``, ``loop_handover``
+   * - L3
+     - A dump lost to an overrun shifts ``ms`` against the code epochs, so every later navigation bit and C/N0 block straddles a bit edge until the channel restarts.
+     - medium
+     - The engine keeps bits 7:0 of the last transmit-epoch tick. A dump that is not one code period on is a gap, which drops the previous prompt and restarts bit synchronization.
+     - ``loop_gap`` (every navigation bit against its source's bit edges)
+   * - L4
+     - No proof covered the loop engine's integrators against wind-up.
+     - medium
+     - Bounded proof that the rate, frequency and DLL states take the saturated exact sums, with the same properties in a bound checker.
+     - ``loop_windup`` (depth 32), ``mw_loop_filter_chk``

@@ -6,7 +6,8 @@ Tests that fail, targets not met and open findings are listed here, one line eac
 Failing tests
 -------------
 
-- ``cold_wrap``: the probe search drops its handover to the disabled channel as the Handover section of the Acquisition chapter requires, and the timed search hands over at chip 1,022 (carrier 37 Hz off the signal). The channel then declares phase lock 99 ms after its start and loses it at 131 ms, so no epoch becomes valid (1,569 of 4,351 checks fail, and every failure printed is the lost lock). The same start at chip 500 loses lock the same way, so the code wrap is not the cause.
+- ``cold_wrap``: the probe search drops its handover to the disabled channel as the Handover section of the Acquisition chapter requires, and the timed search hands over at chip 1,022 (carrier 37 Hz off the signal). The channel then declares phase lock 99 ms after its start and loses it at 131 ms, so no epoch becomes valid (1,569 of 4,351 checks fail, and every failure printed is the lost lock). The same start at chip 500 loses lock the same way, so the code wrap is not the cause. The loop engine now clears its rate integrator at the hand-off and recommends a first-order FLL (``FLL_K2`` = 0), which holds lock from the same kind of start in ``loop_handover``, but the cold tests still program ``FLL_K2`` = 0x000D_BAD4 and have not been run with the change.
+- ``loop_handover_edge``: a start 250 Hz off at 38 dB-Hz is pulled to the alias 500 Hz from the signal, because the 1 ms FLL discriminator's range ends at 250 Hz and noise decides the sign there. The loop engine guarantees a pull-in range of 200 Hz, short of the acquisition's half bin.
 - ``multi_twelve``: with twelve warm-started channels the 35 dB-Hz channel (PRN 3 at 150 Hz Doppler) declares no phase lock within 250 ms, and the 36 dB-Hz channel (PRN 17) loses lock about 250 ms after its start (``LOCK_LOST``), so both leave the solution. Every other check of the run passes: the range error is rejected at every epoch, the bias is within 0.9 ns of truth and every dump of every channel equals the C bank model. The cause has not been found.
 
 Targets not measured
@@ -37,13 +38,13 @@ Other weaknesses
 - A holdover entered during a pull-in that follows no loop event (for example a phase hit on the oscillator) still carries that pull-in into holdover, because the drift rest is not triggered.
 - A target is dropped, with no pulse and no interrupt, when the disciplining result arrives more than about three quarters of a period after its epoch.
 - ``disc_bias`` and ``stat_bavg`` show a time step up to three clocks after ``tstep_stb``, except at ``disc_done``.
-- Every chain run reports a C/N0 of 29.5 to 35.5 dB-Hz for a signal synthesized at 50 dB-Hz. No test checks the C/N0 at the top level and the cause has not been found.
+- The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and ``loop_cn0`` checks it from 35 to 50 dB-Hz, but no test checks the C/N0 at the top level and the chain runs have not been repeated.
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
-- The recommended 10 Hz FLL does not hold lock below about 33 dB-Hz with 1 ms dumps, and the C/N0 estimate reads low for weak signals.
-- The bit-sync counter counts served dumps, so a dump lost to an overrun shifts bit sync until the channel restarts.
+- At 38 dB-Hz a phase lock declared early after a handover can be lost once and regained (2 of the 12 starts at 38 dB-Hz on three seeds of the ``loop_handover`` scenario, all locked again by dump 700), because the FLL's frequency noise leaves the hand-off several Hz off. Lock below 35 dB-Hz has not been measured with the recommended first-order FLL.
+- A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
 - ``mw_time_solution.v`` and ``mw_discipline.v`` are about 680 lines, over the house guide of 600.
 - The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample, and an epoch strobe on such a sample marks every channel's latch invalid. The interface specification says such a sample is still used.
-- A forward time step within 48 clocks of a start record can delay the start until the channel's code words arrive. A transmit-epoch correction applies at a code epoch only if it was pending two clocks before that sample.
+- A transmit-epoch correction applies at a code epoch only if it was pending two clocks before that sample.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. Its effect on the noise targets is known only once the noise runs are made.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
 - Not exercised in simulation: saturation of ``FIFO_DROPS`` at 2^32 - 1, the 2^48 wrap of T, a W1C write in the clock of its own event at the top level, a host code write and a channel fetch of the same word in one clock, and the worst-case solve of about 1,940 clocks.

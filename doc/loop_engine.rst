@@ -10,7 +10,8 @@ detector, a C/N0 estimate and the bit synchronizer, and it writes navigation-bit
 records or raw 1 ms records to the dump FIFO.
 
 The carrier loop is a third-order PLL with a Costas two-quadrant arctangent
-discriminator, assisted by a second-order FLL until phase lock is declared.
+discriminator, assisted by an FLL (first or second order, by its gains) until
+phase lock is declared.
 The code loop is a first-order DLL with a normalized early-minus-late envelope
 discriminator, aided by the carrier loop's frequency change divided by 1540.
 
@@ -205,6 +206,9 @@ Channel state
    * - ``cn0``
      - 16-bit unsigned
      - last estimate, 0.1 dB-Hz
+   * - ``txl``
+     - 8-bit unsigned
+     - ``m_dump_tx_tick`` bits 7:0 of the last dump processed
 
 Reset clears ``valid`` for every channel. The rest of the state is not reset,
 because a channel is always seeded before its state is used.
@@ -235,8 +239,24 @@ Processing of a dump
 --------------------
 
 The steps below run in this order on the captured sums IE, QE, IP, QP, IL, QL
-(18-bit signed) and on the state as it stood before the dump (after seeding).
-``locked`` and ``bitsync`` mean their values before the dump throughout.
+(18-bit signed) and on the state as it stood before the dump (after seeding
+and the gap rule). ``locked`` and ``bitsync`` mean their values before the dump
+throughout.
+
+Gaps
+~~~~
+
+Consecutive dumps of a channel are one code period apart, so their transmit-epoch
+ticks differ by 81,840 (176 modulo 2^8). A dump with ``prev_valid`` set whose
+``m_dump_tx_tick`` bits 7:0 minus ``txl``, modulo 2^8, is not 176 follows a
+gap: a dump lost to an overrun, or a transmit-epoch correction. Before such a
+dump is processed, ``prev_valid``, ``ip_prev``, ``qp_prev``, the histogram,
+``hmax``, ``hbin``, ``bitsync``, ``nav_i``, ``nav_q``, ``nav_on`` and
+``blk_ok`` are cleared. The dump therefore has no previous prompt (no FLL
+error and no histogram entry), the bit edge is searched for again, and the
+C/N0 block in progress is dropped. Every other state value, ``ms`` included,
+is kept. A gap of a multiple of 16 code periods with no correction is not
+seen, and neither is a correction that is a multiple of 256 ticks.
 
 CORDIC
 ~~~~~~
@@ -352,7 +372,8 @@ The FLL assists while the channel is not phase locked::
     pf1 = P(FLL_K1, ef) if not locked, else 0
     pf2 = P(FLL_K2, ef) if not locked, else 0
 
-    a  = sat48(a + P(PLL_K3, ep) + pf2)
+    a  = 0                                       if the dump declares phase lock
+    a  = sat48(a + P(PLL_K3, ep) + pf2)         otherwise
     f  = sat48(f + P(PLL_K2, ep) + pf1 + a)      (a as just updated)
     v  = sat48(f + P(PLL_K1, ep))
     cw = v >>> 24
@@ -361,10 +382,15 @@ The FLL assists while the channel is not phase locked::
 saturate at +-2^23 word LSB (+-32 kHz) and never wrap. ``cw`` is a signed
 integer in [-2^23, 2^23 - 1].
 
-Hand-off: when phase lock is declared the FLL terms stop from the next dump.
-The integrators are shared, so they carry the frequency the FLL reached and
-nothing else changes. If lock is lost, the FLL terms return from the next
-dump.
+A dump declares phase lock when the phase-lock detector (below), evaluated
+on the dump's own prompt, sets ``locked`` from 0.
+
+Hand-off: when phase lock is declared, ``f`` keeps the frequency the FLL
+reached and ``a`` restarts from 0, because during the pull-in it holds the
+FLL's transient rather than a Doppler rate. Kept, a rate of a few hundred Hz
+per second drove the PLL out of lock within tens of milliseconds of the
+hand-off. The FLL terms stop from the next dump. If lock is lost, the FLL
+terms return from the next dump.
 
 Carrier aiding
 ~~~~~~~~~~~~~~
@@ -464,8 +490,14 @@ The estimator is the narrowband-wideband power ratio over blocks of 20 dumps.
 ``CN0_CFG`` fields: bits 2:0 ``WIN``, the window being 2^``WIN`` blocks, and
 bits 15:8 ``BS_N`` (above). Other bits are ignored. Per dump::
 
-    i = IP >>> 7,  q = QP >>> 7
+    i = IP >>> 7,  q = QP >>> 7                 if IP >= 0
+    i = -(IP >>> 7) - 1,  q = -(QP >>> 7) - 1   if IP < 0
     si = si + i,  sq = sq + q,  w = w + i*i + q*q
+
+The sign of IP wipes the navigation bit from i and q, so a block that
+straddles a bit edge keeps its narrowband power. Without it, every block that
+held a data transition before bit sync read up to 20 dB low. In hardware the
+negation is an inversion of the 11-bit values.
 
 A block ends at a dump whose ``ms`` equals E, with E = (``hbin`` + 19) mod 20
 when ``bitsync`` holds and E = 19 otherwise. At a block end, if ``blk_ok`` is
@@ -531,16 +563,23 @@ EXP[p] = 300 + round(100 (p - 16) log10 2) and MANT[m] = round(100 log10(1 +
    * - 24
      - 25, 25, 26, 27, 28, 28, 29, 30
 
-``cn0`` is 0 from seeding until the first window completes. Note that the
-input shift of 7 keeps every sum inside its width but leaves the estimate
-biased at low C/N0 by the quantization of i and q.
+``cn0`` is 0 from seeding until the first window completes. The input shift
+of 7 keeps every sum inside its width.
+
+With the recommended settings on a phase-locked channel, the mean of the
+estimates lies within 3 dB below and 1 dB above the C/N0 of the signal at the
+input of the 2-bit sampler, from 35 to 50 dB-Hz. Most of the shortfall is the
+2-bit quantization (0.55 dB) and the replica's own losses. ``loop_cn0``
+checks this bound at 35, 40, 45 and 50 dB-Hz and ``loop_handover`` at 38 and
+50 dB-Hz.
 
 End of the dump
 ~~~~~~~~~~~~~~~
 
-``ip_prev`` = IP, ``qp_prev`` = QP, ``prev_valid`` = 1, and ``ms`` = (``ms`` +
-1) mod 20. ``ms`` counts served dumps, so a dump lost to an overrun shifts the
-bit phase, and bit sync must then be found again after a restart.
+``ip_prev`` = IP, ``qp_prev`` = QP, ``prev_valid`` = 1, ``txl`` =
+``m_dump_tx_tick`` bits 7:0, and ``ms`` = (``ms`` + 1) mod 20. ``ms`` counts
+processed dumps, and the gap rule restarts bit synchronization wherever that
+count and the code epochs part.
 
 Records
 -------
@@ -606,8 +645,8 @@ Recommended settings
 --------------------
 
 For 1 ms dumps, a 15 Hz third-order PLL (omega0 = Bn / 0.7845, coefficients
-2.4, 1.1, 1), a 10 Hz second-order FLL (omega0 = Bn / 0.53, coefficient
-1.414) and a 1 Hz DLL with one chip between early and late:
+2.4, 1.1, 1), a first-order FLL of 6.7 Hz noise bandwidth (gain 4 Bn T =
+0.0267) and a 1 Hz DLL with one chip between early and late:
 
 .. list-table::
    :header-rows: 1
@@ -633,9 +672,9 @@ For 1 ms dumps, a 15 Hz third-order PLL (omega0 = Bn / 0.7845, coefficients
      - 7, 56014
      - 1.414 omega0 T
    * - ``FLL_K2``
-     - 0x000D_BAD4
-     - 13, 47828
-     - omega0^2 T^2
+     - 0x0000_0000
+     - 0, 0
+     - none (first-order FLL)
    * - ``DLL_K``
      - 0x0006_8333
      - 6, 33587
@@ -654,6 +693,36 @@ Hz to Hz per dump (FLL) and a code error in chips to chips per second (DLL),
 with one carrier-word LSB = 16.368 MHz / 2^32 and one code-word LSB = 16.368
 Mchip/s / 2^32. Other bandwidths scale M accordingly.
 
+The FLL is first order because a second-order FLL overshoots a frequency step
+by about 20%, and the phase-lock detector passes while the frequency sweeps
+through the signal's. Lock was then declared with the frequency mid-transient
+and lost again: with ``FLL_K2`` = 0x000D_BAD4, a start 37 Hz off at 50 dB-Hz
+declared lock after 137 ms and lost it 20 ms later. A stationary receiver
+sees Doppler rates below 1 Hz/s, which leave a first-order FLL less than
+0.1 Hz behind.
+
+Pull-in range
+~~~~~~~~~~~~~
+
+With the recommended settings, a channel started up to 200 Hz off the
+signal's carrier (with the code within 0.13 chip) reaches phase lock and
+holds it with the carrier within 2 Hz, down to 38 dB-Hz. ``loop_handover``
+checks starts 37, 100 and 200 Hz off at 38 and 50 dB-Hz in the closed loop:
+every channel is locked at every dump from dump 700 to dump 1,200. At
+38 dB-Hz a lock declared early can still be lost once and is then regained
+within that bound (2 of 12 such starts on three seeds), because the FLL's
+frequency noise (several Hz rms) leaves some hand-offs outside what the PLL
+absorbs.
+
+The guaranteed range is narrower than the acquisition's half bin of 250 Hz.
+The FLL discriminator measures at most 0.25 cycle per 1 ms dump, so its range
+is +-250 Hz, and at its edge noise decides the sign. A start 250 Hz off can
+therefore be pulled to the alias 500 Hz from the signal
+(``loop_handover_edge``, a listed known issue). Such a false lock reads a
+C/N0 near 0, which the host can take as a cue to restart the channel. A
+handover from a neighbouring dwell bin (up to 750 Hz off) is outside the
+range.
+
 Implementation
 --------------
 
@@ -663,9 +732,9 @@ limbs, the 16-iteration CORDIC and one ``mw_div_iter`` (48-bit numerator,
 32-bit denominator). Every service runs the same steps: both FLL and C/N0
 operations run even where their result is not used, so the service length
 does not depend on the data. No path has more than one multiplier stage or one
-carry chain of 32 bits. The channel state (663 bits a channel, 7,956 bits in
+carry chain of 32 bits. The channel state (671 bits a channel, 8,052 bits in
 all) is held in a two-port RAM behind ``mw_ram_2p``, 256 words of 32 bits in
-the shipped build, 21 words a channel with the state in their upper 663 bits
+the shipped build, 21 words a channel with the state in their upper 671 bits
 and channel c at words 21 c to 21 c + 20. The flags ``valid``, the
 generations and the values behind ``ch_lock``, ``ch_bitsync`` and ``ch_cn0``
 are kept in flops, so no RAM word is read before it has been written.
@@ -728,3 +797,15 @@ k-induction at depth 4. Because the sequence is a fixed schedule, its
 harness adds the clock count since the capture clock in every step as
 invariants (the commit clock is the 215th), and these invariants are proved
 with the rest. Both pass when sby runs them from the repository root.
+
+The bound checker ``mw_loop_filter_chk`` asserts that the rate and frequency
+integrators take the saturated exact sum of their addends, clamped to
+[-2^47, 2^47 - 1], and that the DLL step fits its 21 bits. The SymbiYosys
+proof ``loop_windup`` shows the same of ``mw_loop_filter`` alone, with every
+gain product, shift, channel state and lock flag free: each two-clock
+addition of the accumulator is exact, ``a`` and ``f`` equal the saturated
+accumulator after their steps, and the DLL step and fraction are the exact
+split of their sum (for a DLL product within the discriminator's range). It
+is a bounded model check of depth 32, which covers a whole service of the
+filter's 28 steps, and because a service loads every register it uses before
+using it, that service stands for every service.

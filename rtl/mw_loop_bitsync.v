@@ -8,6 +8,7 @@ module mw_loop_bitsync #(
     input wire [`MW_LSTEP_W-1:0] step,
     input wire                   start,
     input wire                   seed,
+    input wire                   restart,
     input wire                   locked_start,
 
     input  wire [STATE_W-1:0] state_in,
@@ -70,6 +71,9 @@ module mw_loop_bitsync #(
   reg declared_reg;
   reg nav_push_reg;
 
+  // a gap in the dumps restarts the search for the bit edge
+  wire clear = seed || restart;
+
   // bit-edge histogram
   wire sign_change = dump_ip[ACC_W-1] ^ ip_prev_sign;
   wire hist_update = locked_start && prev_valid && !bitsync_start_reg && sign_change;
@@ -96,17 +100,17 @@ module mw_loop_bitsync #(
     case (step)
       `MW_LSTEP_IDLE: begin
         if (start) begin
-          bitsync_start_reg <= !seed && in_bitsync;
+          bitsync_start_reg <= !clear && in_bitsync;
           declared_reg <= 1'b0;
           nav_push_reg <= 1'b0;
           ms_reg <= seed ? {MS_W{1'b0}} : in_ms;
-          hist_reg <= seed ? {HIST_W{1'b0}} : in_hist;
-          hmax_reg <= seed ? {COUNT_W{1'b0}} : in_hmax;
-          hbin_reg <= seed ? {MS_W{1'b0}} : in_hbin;
-          bitsync_reg <= !seed && in_bitsync;
-          nav_i_reg <= seed ? {NAV_W{1'b0}} : in_nav_i;
-          nav_q_reg <= seed ? {NAV_W{1'b0}} : in_nav_q;
-          nav_on_reg <= !seed && in_nav_on;
+          hist_reg <= clear ? {HIST_W{1'b0}} : in_hist;
+          hmax_reg <= clear ? {COUNT_W{1'b0}} : in_hmax;
+          hbin_reg <= clear ? {MS_W{1'b0}} : in_hbin;
+          bitsync_reg <= !clear && in_bitsync;
+          nav_i_reg <= clear ? {NAV_W{1'b0}} : in_nav_i;
+          nav_q_reg <= clear ? {NAV_W{1'b0}} : in_nav_q;
+          nav_on_reg <= !clear && in_nav_on;
         end
       end
 

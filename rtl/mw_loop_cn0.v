@@ -8,6 +8,7 @@ module mw_loop_cn0 #(
     input wire [`MW_LSTEP_W-1:0] step,
     input wire                   start,
     input wire                   seed,
+    input wire                   restart,
 
     input  wire [STATE_W-1:0] state_in,
     output wire [STATE_W-1:0] state_out,
@@ -118,7 +119,7 @@ module mw_loop_cn0 #(
           si_reg <= seed ? {BLK_W{1'b0}} : in_si;
           sq_reg <= seed ? {BLK_W{1'b0}} : in_sq;
           w_reg <= seed ? {WIDE_W{1'b0}} : in_w;
-          blk_ok_reg <= seed || in_blk_ok;
+          blk_ok_reg <= seed || (in_blk_ok && !restart);
           nblk_reg <= seed ? {COUNT_W{1'b0}} : in_nblk;
           nb_reg <= seed ? {NB_W{1'b0}} : in_nb;
           wb_reg <= seed ? {WB_W{1'b0}} : in_wb;

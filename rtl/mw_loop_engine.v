@@ -50,7 +50,7 @@ module mw_loop_engine #(
     output wire [          NCH-1:0] lock_lost_evt
 );
 
-  localparam STATE_W = 663;
+  localparam STATE_W = 671;
   localparam GAIN_USED = 21;
   localparam CH_W = `MW_CH_W;
   localparam GEN_W = `MW_GEN_W;
@@ -216,6 +216,7 @@ module mw_loop_engine #(
       .dump_ql      (ql_reg),
       .init_carr    (init_carr_reg),
       .init_code    (init_code_reg),
+      .dump_tx_low  (tx_reg[7:0]),
       .state_in     (state_buf_reg[STATE_WORDS*32-1:PAD_W]),
       .cfg_pll_k1   (pll_k1_reg),
       .cfg_pll_k2   (pll_k2_reg),

@@ -10,6 +10,7 @@ module mw_loop_filter #(
     input wire                   seed,
     input wire                   div_busy,
     input wire                   locked_start,
+    input wire                   lock_declared,
 
     input  wire [STATE_W-1:0] state_in,
     output wire [STATE_W-1:0] state_out,
@@ -154,8 +155,9 @@ module mw_loop_filter #(
           `MW_LSTEP_F_A_HI, `MW_LSTEP_V_K1_HI, `MW_LSTEP_DLL_HI: begin
         sum_reg[SUM_W-1:LIMB_W] <= limb_hi;
       end
+      // the rate integrator holds the pull-in transient at the hand-off, so it restarts
       `MW_LSTEP_A_SAT: begin
-        a_reg   <= sum_sat;
+        a_reg   <= lock_declared ? {FILT_W{1'b0}} : sum_sat;
         sum_reg <= {{(SUM_W - FILT_W) {f_reg[FILT_W-1]}}, f_reg};
       end
       `MW_LSTEP_F_SAT: begin

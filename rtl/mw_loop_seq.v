@@ -1,7 +1,7 @@
 `include "mw_defs.vh"
 
 module mw_loop_seq #(
-    parameter STATE_W   = 663,
+    parameter STATE_W   = 671,
     parameter GAIN_USED = 21
 ) (
     input wire clk,
@@ -17,6 +17,7 @@ module mw_loop_seq #(
     input wire signed [`MW_ACC_W-1:0] dump_ql,
     input wire        [`MW_NCO_W-1:0] init_carr,
     input wire        [`MW_NCO_W-1:0] init_code,
+    input wire        [          7:0] dump_tx_low,
     input wire        [  STATE_W-1:0] state_in,
     input wire        [GAIN_USED-1:0] cfg_pll_k1,
     input wire        [GAIN_USED-1:0] cfg_pll_k2,
@@ -47,7 +48,9 @@ module mw_loop_seq #(
   localparam LOCK_W = 61;
   localparam BITSYNC_W = 226;
   localparam CN0_STATE_W = 144;
-  localparam FIELDS_W = 2 * `MW_NCO_W + FILTER_W + 2 * ACC_W + 1 + LOCK_W + BITSYNC_W + CN0_STATE_W;
+  localparam TXL_W = 8;
+  localparam FIELDS_W = 2 * `MW_NCO_W + FILTER_W + 2 * ACC_W + 1 + LOCK_W + BITSYNC_W + CN0_STATE_W + TXL_W;
+  localparam [TXL_W-1:0] EPOCH_TXL = 8'd176;
 
   // datapath widths
   localparam ANGLE_W = 21;
@@ -95,9 +98,14 @@ module mw_loop_seq #(
   wire [LOCK_W-1:0] in_lock;
   wire [BITSYNC_W-1:0] in_bitsync;
   wire [CN0_STATE_W-1:0] in_cn0;
+  wire [TXL_W-1:0] in_tx_low;
 
   assign {in_init_carr, in_init_code, in_filter, in_ip_prev, in_qp_prev, in_prev_valid, in_lock,
-          in_bitsync, in_cn0} = state_in;
+          in_bitsync, in_cn0, in_tx_low} = state_in;
+
+  // a dump that does not follow the last one by one code period (81,840 mod 2^8) is a gap
+  wire [TXL_W-1:0] tx_step = dump_tx_low - in_tx_low;
+  wire gap = !seed && in_prev_valid && (tx_step != EPOCH_TXL);
 
   // working state
   reg [`MW_NCO_W-1:0] init_carr_reg;
@@ -105,6 +113,7 @@ module mw_loop_seq #(
   reg signed [ACC_W-1:0] ip_prev_reg;
   reg signed [ACC_W-1:0] qp_prev_reg;
   reg prev_valid_reg;
+  reg [TXL_W-1:0] tx_low_reg;
 
   // control of this dump
   reg [`MW_LSTEP_W-1:0] step_reg;
@@ -234,27 +243,28 @@ module mw_loop_seq #(
   mw_loop_filter #(
       .STATE_W(FILTER_W)
   ) u_filter (
-      .clk         (clk),
-      .step        (step_reg),
-      .start       (start),
-      .seed        (seed),
-      .div_busy    (div_busy),
-      .locked_start(locked_start),
-      .state_in    (in_filter),
-      .state_out   (filter_state),
-      .shift_k1    (cfg_pll_k1[20:16]),
-      .shift_k2    (cfg_pll_k2[20:16]),
-      .shift_k3    (cfg_pll_k3[20:16]),
-      .shift_f1    (cfg_fll_k1[20:16]),
-      .shift_f2    (cfg_fll_k2[20:16]),
-      .shift_d     (cfg_dll_k[20:16]),
-      .product     (mul_product),
-      .quot        (div_quot[Q_W-1:0]),
-      .rem         (div_rem[REM_W-1:0]),
-      .aid_num     (aid_num),
-      .cw          (cw),
-      .q           (q),
-      .di          (di)
+      .clk          (clk),
+      .step         (step_reg),
+      .start        (start),
+      .seed         (seed),
+      .div_busy     (div_busy),
+      .locked_start (locked_start),
+      .lock_declared(locked && !locked_start),
+      .state_in     (in_filter),
+      .state_out    (filter_state),
+      .shift_k1     (cfg_pll_k1[20:16]),
+      .shift_k2     (cfg_pll_k2[20:16]),
+      .shift_k3     (cfg_pll_k3[20:16]),
+      .shift_f1     (cfg_fll_k1[20:16]),
+      .shift_f2     (cfg_fll_k2[20:16]),
+      .shift_d      (cfg_dll_k[20:16]),
+      .product      (mul_product),
+      .quot         (div_quot[Q_W-1:0]),
+      .rem          (div_rem[REM_W-1:0]),
+      .aid_num      (aid_num),
+      .cw           (cw),
+      .q            (q),
+      .di           (di)
   );
 
   // bit synchronization and navigation sums
@@ -270,6 +280,7 @@ module mw_loop_seq #(
       .step        (step_reg),
       .start       (start),
       .seed        (seed),
+      .restart     (gap),
       .locked_start(locked_start),
       .state_in    (in_bitsync),
       .state_out   (bitsync_state),
@@ -288,8 +299,10 @@ module mw_loop_seq #(
   );
 
   // C/N0 estimator
-  wire signed [CN0_IN_W-1:0] cn0_i = dump_ip[ACC_W-1:CN0_SHIFT];
-  wire signed [CN0_IN_W-1:0] cn0_q = dump_qp[ACC_W-1:CN0_SHIFT];
+  // the sign of the prompt wipes the navigation bit, so a block across a bit edge keeps its power
+  wire [CN0_IN_W-1:0] cn0_wipe = {CN0_IN_W{dump_ip[ACC_W-1]}};
+  wire signed [CN0_IN_W-1:0] cn0_i = dump_ip[ACC_W-1:CN0_SHIFT] ^ cn0_wipe;
+  wire signed [CN0_IN_W-1:0] cn0_q = dump_qp[ACC_W-1:CN0_SHIFT] ^ cn0_wipe;
   wire [CN0_STATE_W-1:0] cn0_state;
   wire signed [CN0_IN_W-1:0] cn0_q_held;
   wire signed [BLK_W-1:0] si;
@@ -304,6 +317,7 @@ module mw_loop_seq #(
       .step      (step_reg),
       .start     (start),
       .seed      (seed),
+      .restart   (gap),
       .state_in  (in_cn0),
       .state_out (cn0_state),
       .cn0_win   (cfg_cn0_win),
@@ -445,9 +459,9 @@ module mw_loop_seq #(
         if (start) begin
           init_carr_reg <= seed ? init_carr : in_init_carr;
           init_code_reg <= seed ? init_code : in_init_code;
-          ip_prev_reg <= seed ? {ACC_W{1'b0}} : in_ip_prev;
-          qp_prev_reg <= seed ? {ACC_W{1'b0}} : in_qp_prev;
-          prev_valid_reg <= !seed && in_prev_valid;
+          ip_prev_reg <= (seed || gap) ? {ACC_W{1'b0}} : in_ip_prev;
+          qp_prev_reg <= (seed || gap) ? {ACC_W{1'b0}} : in_qp_prev;
+          prev_valid_reg <= !seed && in_prev_valid && !gap;
         end
       end
       `MW_LSTEP_WORD_SUM: begin
@@ -459,6 +473,7 @@ module mw_loop_seq #(
         ip_prev_reg <= dump_ip;
         qp_prev_reg <= dump_qp;
         prev_valid_reg <= 1'b1;
+        tx_low_reg <= dump_tx_low;
       end
       default: ;
     endcase
@@ -474,7 +489,8 @@ module mw_loop_seq #(
     prev_valid_reg,
     lock_state,
     bitsync_state,
-    cn0_state
+    cn0_state,
+    tx_low_reg
   };
   assign upd_carr = carr_word_reg;
   assign upd_code = code_word_reg;

@@ -18,7 +18,7 @@ from mwmodel import signal
 NCH = loop.NCH
 EV_DUMP, EV_GEN, EV_RESET, EV_CONFIG, EV_END, EV_GEN_AT_ACK = 1, 2, 3, 4, 5, 6
 RECOMMENDED = dict(pll_k1=0x0006BC25, pll_k2=0x000DD30D, pll_k3=0x0013EAC9, fll_k1=0x0007DACE,
-                   fll_k2=0x000DBAD4, dll_k=0x00068333, lock=0x01432184, cn0=0x00001403, nav_raw=0)
+                   fll_k2=0x00000000, dll_k=0x00068333, lock=0x01432184, cn0=0x00001403, nav_raw=0)
 BATCH_SPACING = 5000
 ACC_MAX = (1 << 17) - 1
 
@@ -80,6 +80,8 @@ class Run:
         self.first = [True] * NCH
         self.cycle = 10
         self.sources = [None] * NCH
+        self.tx = [int(rng.integers(0, 1 << 48)) for _ in range(NCH)]
+        self.bit_ends = [[] for _ in range(NCH)]
         self.event(1, EV_RESET, 5)
 
     def event(self, cycle, kind, *args):
@@ -116,7 +118,9 @@ class Run:
         dump = dict(values)
         dump["gen"] = self.gens[ch] if gen is None else gen
         dump["first"] = int(self.first[ch]) if first is None else first
-        dump["tx"] = int(self.rng.integers(0, 1 << 48))
+        # consecutive code periods, 81,840 ticks apart
+        self.tx[ch] = (self.tx[ch] + 81840) & ((1 << 48) - 1)
+        dump["tx"] = self.tx[ch]
         dump["init_carr"], dump["init_code"] = self.init[ch]
         self.first[ch] = False
         return dump
@@ -129,6 +133,8 @@ class Run:
     def serve(self, ch, dump):
         carr, code, lost, record = loop.step(self.states[ch], dump, ch, self.config)
         lock, fll, bitsync, cn0 = loop.status(self.states[ch])
+        if record is not None and record[0] >> 28 == 1 and self.sources[ch] is not None:
+            self.bit_ends[ch].append(self.sources[ch].count)
         if self.sources[ch] is not None:
             offset = (carr - dump["init_carr"]) & loop.M32
             self.sources[ch].feedback(offset - (1 << 32) if offset >> 31 else offset)
@@ -249,6 +255,43 @@ def scenario_track(run):
         run.batch()
 
 
+def scenario_gap(run):
+    """Dumps lost to an overrun and a transmit-epoch correction: the bit edge is found again, and
+    every navigation bit spans exactly one bit of its source."""
+    run.set_config(lock=(3 << 20) | (6 << 12) | (24 << 4) | 2, cn0=(3 << 8) | 2, nav_raw=0x001)
+    for ch in range(NCH):
+        run.restart(ch)
+        run.sources[ch] = Source(run.rng, 6000 + 400 * ch, 600, bit_offset=(7 * ch) % 20,
+                                 phase_noise=0.002, doppler=float(run.rng.uniform(-20, 20)))
+    for index in range(700):
+        if index in (150, 270):
+            # one dump of channels 1 and 4 lost, three of channel 7
+            for ch, lost in ((1, 1), (4, 1), (7, 3)):
+                for _ in range(lost):
+                    run.sources[ch].next()
+                    run.sources[ch].words.append(run.sources[ch].words[-1])
+                    run.tx[ch] = (run.tx[ch] + 81840) & ((1 << 48) - 1)
+        if index == 200:
+            # a transmit-epoch correction on channel 8
+            run.tx[8] += 12345
+        run.batch()
+    check_bit_edges(run, after=300)
+
+
+def check_bit_edges(run, after):
+    """Every navigation bit of the model spans exactly one bit of its source, and every channel
+    that sends navigation bits has some after the given dump."""
+    for ch in range(NCH):
+        if (run.config.nav_raw >> ch) & 1:
+            continue
+        source = run.sources[ch]
+        for count in run.bit_ends[ch]:
+            if (count + source.bit_offset) % 20 != 0:
+                raise AssertionError(f"channel {ch}: a navigation bit ends at dump {count}, off the bit edge")
+        if not any(count > after for count in run.bit_ends[ch]):
+            raise AssertionError(f"channel {ch}: no navigation bit after dump {after}")
+
+
 def scenario_restart(run):
     """Restarts mid-queue: stale at capture, stale at commit, a new generation without the first flag,
     reset under traffic and a dump in the first clock after reset."""
@@ -346,6 +389,7 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
         handle.write(" ".join(f"{v:x}" for v in (c.pll_k1, c.pll_k2, c.pll_k3, c.fll_k1, c.fll_k2, c.dll_k,
                                                   c.lock, c.cn0, c.nav_raw)) + "\n")
         handle.write(f"{run.noise_seed} 1.0 {run.threshold:.17g}\n")
+        handle.write(" ".join(str(v) for v in run.checks) + "\n")
         for spec in channels:
             handle.write(" ".join(str(v) for v in (spec["ch"], spec["prn"])) + " " +
                          " ".join(f"{v:.17g}" for v in spec["signal"]) + " " +
@@ -418,6 +462,22 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
     return errors
 
 
+def closed_channel(run, ch, prn, doppler, cn0, carrier_error, code_error, bit_offset):
+    """A channel started like a handover: its init words carry a carrier error and its code phase an error."""
+    chip0 = float(run.rng.uniform(0, 1023))
+    carr = int(round((4.092e6 + doppler + carrier_error) / 16.368e6 * 2 ** 32))
+    code = int(round((1.023e6 + (doppler + carrier_error) / 1540.0) / 16.368e6 * 2 ** 32))
+    chip_start = chip0 + code_error
+    chip = int(np.floor(chip_start)) % 1023
+    frac = int((chip_start - np.floor(chip_start)) * 2 ** 32)
+    # whole code periods added to the signal's phase move its bit edges off the first dump
+    run.restart(ch, carr=carr, code=code)
+    return dict(ch=ch, prn=prn, carr=carr, code=code, chip=chip, frac=frac,
+                tx=int(run.rng.integers(0, 1 << 40)), data=int(run.rng.integers(1, 1 << 40)),
+                signal=(chip0 + 1023.0 * bit_offset, 1.023e6 + doppler / 1540.0, 0.0, float(run.rng.random()),
+                        4.092e6 + doppler, 0.0, cn0))
+
+
 def scenario_closed(run, directory=None, dumps=600):
     """The engine closed around the C channel model at low Doppler: lock, bit sync and C/N0."""
     run.set_config(cn0=(8 << 8) | 1, nav_raw=1 << 5)
@@ -425,25 +485,71 @@ def scenario_closed(run, directory=None, dumps=600):
     run.threshold = 1.0
     run.trace = []
     channels = []
-    for index, (ch, prn, doppler, cn0) in enumerate(((0, 4, 120.0, 45.0), (5, 21, -60.0, 42.0),
-                                                      (11, 30, 0.0, 48.0))):
-        code_doppler = doppler / 1540.0
-        chip0 = float(run.rng.uniform(0, 1023))
-        carr = int(round((4.092e6 + doppler + float(run.rng.uniform(-15, 15))) / 16.368e6 * 2 ** 32))
-        code = int(round((1.023e6 + code_doppler) / 16.368e6 * 2 ** 32))
-        chip_start = chip0 + float(run.rng.uniform(-0.1, 0.1))
-        chip = int(np.floor(chip_start)) % 1023
-        frac = int((chip_start - np.floor(chip_start)) * 2 ** 32)
-        channels.append(dict(ch=ch, prn=prn, carr=carr, code=code, chip=chip, frac=frac,
-                             tx=int(run.rng.integers(0, 1 << 40)), data=int(run.rng.integers(1, 1 << 40)),
-                             signal=(chip0, 1.023e6 + code_doppler, 0.0, float(run.rng.random()),
-                                     4.092e6 + doppler, 0.0, cn0)))
-        run.restart(ch, carr=carr, code=code)
+    for ch, prn, doppler, cn0 in ((0, 4, 120.0, 45.0), (5, 21, -60.0, 42.0), (11, 30, 0.0, 48.0)):
+        channels.append(closed_channel(run, ch, prn, doppler, cn0, float(run.rng.uniform(-15, 15)),
+                                       float(run.rng.uniform(-0.1, 0.1)), 0))
     run.closed = (channels, dumps)
+    run.checks = (0, 0.0, 0, 0.0, 0.0)
+
+
+# pull-in and C/N0 bounds of the loop engine chapter, recommended settings
+LOCK_BY = 700
+FREQUENCY_TOLERANCE_HZ = 2.0
+CN0_LOW_DB = -3.0
+CN0_HIGH_DB = 1.0
+
+
+def scenario_handover(run, dumps=1200):
+    """Handover starts within the guaranteed pull-in range at 38 and 50 dB-Hz: lock by 700 ms, held."""
+    run.set_config()
+    run.noise_seed = int(run.rng.integers(1, 1 << 31))
+    run.threshold = 1.0
+    run.trace = []
+    channels = []
+    starts = ((0, 4, 37.0, 50.0), (2, 9, -37.0, 38.0), (4, 13, 200.0, 38.0), (6, 17, -200.0, 38.0),
+              (8, 21, 200.0, 50.0), (10, 25, -100.0, 38.0))
+    for index, (ch, prn, error, cn0) in enumerate(starts):
+        doppler = float(run.rng.uniform(-3000, 3000))
+        channels.append(closed_channel(run, ch, prn, doppler, cn0, error, 0.126 if index % 2 == 0 else -0.126,
+                                       (3 + 5 * index) % 20))
+    run.closed = (channels, dumps)
+    run.checks = (LOCK_BY, FREQUENCY_TOLERANCE_HZ, 800, CN0_LOW_DB, CN0_HIGH_DB)
+
+
+def scenario_handover_edge(run, dumps=1200):
+    """Handover starts at the edge of a bin, 250 Hz off, where the FLL discriminator folds."""
+    run.set_config()
+    run.noise_seed = int(run.rng.integers(1, 1 << 31))
+    run.threshold = 1.0
+    run.trace = []
+    channels = []
+    for index, (ch, prn, error, cn0) in enumerate(((1, 5, 250.0, 50.0), (3, 11, -250.0, 50.0),
+                                                   (5, 15, 250.0, 38.0), (7, 19, -250.0, 38.0))):
+        doppler = float(run.rng.uniform(-3000, 3000))
+        channels.append(closed_channel(run, ch, prn, doppler, cn0, error, 0.126, (7 * index) % 20))
+    run.closed = (channels, dumps)
+    run.checks = (LOCK_BY, FREQUENCY_TOLERANCE_HZ, 800, CN0_LOW_DB, CN0_HIGH_DB)
+
+
+def scenario_cn0(run, dumps=2000):
+    """C/N0 from 35 to 50 dB-Hz with bit edges away from the first dump, before and after bit sync."""
+    run.set_config()
+    run.noise_seed = int(run.rng.integers(1, 1 << 31))
+    run.threshold = 1.0
+    run.trace = []
+    channels = []
+    for index, (ch, prn, cn0) in enumerate(((1, 7, 35.0), (3, 12, 40.0), (7, 18, 45.0), (9, 27, 50.0))):
+        doppler = float(run.rng.uniform(-3000, 3000))
+        channels.append(closed_channel(run, ch, prn, doppler, cn0, float(run.rng.uniform(-10, 10)),
+                                       float(run.rng.uniform(-0.1, 0.1)), 4 + 4 * index))
+    run.closed = (channels, dumps)
+    run.checks = (1000, FREQUENCY_TOLERANCE_HZ, 600, CN0_LOW_DB, CN0_HIGH_DB)
 
 
 SCENARIOS = dict(closed=scenario_closed, random=scenario_random, track=scenario_track, restart=scenario_restart,
-                 recommended=scenario_recommended)
+                 recommended=scenario_recommended, gap=scenario_gap, handover=scenario_handover, handover_edge=scenario_handover_edge,
+                 cn0=scenario_cn0)
+CLOSED = ("closed", "handover", "handover_edge", "cn0")
 
 
 def main():
@@ -460,7 +566,7 @@ def main():
         sys.exit(f"unknown scenario {name}")
     run = Run(np.random.default_rng(args.seed))
     SCENARIOS[name](run)
-    if name == "closed":
+    if name in CLOSED:
         os.makedirs(args.out, exist_ok=True)
         channels, dumps = run.closed
         closed_loop(run, args.out, channels, dumps, int(run.rng.integers(1 << 20, 1 << 40)))

@@ -3,6 +3,8 @@ import math
 
 NCH = 12
 M32 = (1 << 32) - 1
+# one code period of the transmit-epoch tick, 81,840, modulo 2^8
+EPOCH_TX_LOW = 81840 % 256
 
 ATAN = (131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
         652, 326, 163, 81, 41, 20, 10, 5)
@@ -89,6 +91,7 @@ class ChannelState:
         self.nb = 0
         self.wb = 0
         self.cn0 = 0
+        self.tx_low = 0
 
     def copy(self):
         other = ChannelState.__new__(ChannelState)
@@ -142,6 +145,21 @@ def step(state, dump, ch, cfg):
         state.init_code = dump["init_code"]
         state.blk_ok = 1
 
+    # a dump that does not follow the last one by one code period is a gap: it has no previous
+    # prompt, the bit synchronization starts again and the C/N0 block in progress is dropped
+    if state.prev_valid and ((dump["tx"] - state.tx_low) & 0xFF) != EPOCH_TX_LOW:
+        state.prev_valid = 0
+        state.ip_prev = 0
+        state.qp_prev = 0
+        state.hist = [0] * 20
+        state.hmax = 0
+        state.hbin = 0
+        state.bitsync = 0
+        state.nav_i = 0
+        state.nav_q = 0
+        state.nav_on = 0
+        state.blk_ok = 0
+
     ie, qe, ip, qp, il, ql = (dump[k] for k in ("ie", "qe", "ip", "qp", "il", "ql"))
     locked = state.locked
     bitsync = state.bitsync
@@ -167,10 +185,34 @@ def step(state, dump, ch, cfg):
         magnitude = (abs(difference) << 16) // (early + late)
         d = magnitude if difference >= 0 else -magnitude
 
+    # phase-lock detector
+    alpha = cfg.lock & 0xF
+    ratio = (cfg.lock >> 4) & 0xFF
+    n_lock = (cfg.lock >> 12) & 0xFF
+    n_loss = (cfg.lock >> 20) & 0xFF
+    state.li = state.li + ((abs(ip) * 256 - state.li) >> alpha)
+    state.lq = state.lq + ((abs(qp) * 256 - state.lq) >> alpha)
+    passing = (state.li >> 8) * 16 > ratio * (state.lq >> 8)
+    lock_lost = 0
+    declared_lock = 0
+    if not locked:
+        state.lcount = state.lcount + 1 if passing else 0
+        if state.lcount >= n_lock:
+            state.locked = 1
+            state.lcount = 0
+            declared_lock = 1
+    else:
+        state.lcount = 0 if passing else state.lcount + 1
+        if state.lcount >= n_loss:
+            state.locked = 0
+            state.lcount = 0
+            lock_lost = 1
+
     # carrier filter
     pf1 = gain(cfg.fll_k1, ef) if not locked else 0
     pf2 = gain(cfg.fll_k2, ef) if not locked else 0
-    state.a = sat(state.a + gain(cfg.pll_k3, ep) + pf2, 48)
+    # at the hand-off the rate integrator holds the FLL's pull-in transient, not a Doppler rate
+    state.a = 0 if declared_lock else sat(state.a + gain(cfg.pll_k3, ep) + pf2, 48)
     state.f = sat(state.f + gain(cfg.pll_k2, ep) + pf1 + state.a, 48)
     v = sat(state.f + gain(cfg.pll_k1, ep), 48)
     cw = v >> 24
@@ -187,27 +229,6 @@ def step(state, dump, ch, cfg):
 
     carr = (state.init_carr + cw) & M32
     code = (state.init_code + q + di) & M32
-
-    # phase-lock detector
-    alpha = cfg.lock & 0xF
-    ratio = (cfg.lock >> 4) & 0xFF
-    n_lock = (cfg.lock >> 12) & 0xFF
-    n_loss = (cfg.lock >> 20) & 0xFF
-    state.li = state.li + ((abs(ip) * 256 - state.li) >> alpha)
-    state.lq = state.lq + ((abs(qp) * 256 - state.lq) >> alpha)
-    passing = (state.li >> 8) * 16 > ratio * (state.lq >> 8)
-    lock_lost = 0
-    if not locked:
-        state.lcount = state.lcount + 1 if passing else 0
-        if state.lcount >= n_lock:
-            state.locked = 1
-            state.lcount = 0
-    else:
-        state.lcount = 0 if passing else state.lcount + 1
-        if state.lcount >= n_loss:
-            state.locked = 0
-            state.lcount = 0
-            lock_lost = 1
 
     # bit synchronization
     bs_n = (cfg.cn0 >> 8) & 0xFF
@@ -244,6 +265,8 @@ def step(state, dump, ch, cfg):
     win = cfg.cn0 & 0x7
     i = ip >> 7
     qv = qp >> 7
+    if ip < 0:
+        i, qv = -i - 1, -qv - 1
     state.si += i
     state.sq += qv
     state.w += i * i + qv * qv
@@ -273,6 +296,7 @@ def step(state, dump, ch, cfg):
     state.ip_prev = ip
     state.qp_prev = qp
     state.prev_valid = 1
+    state.tx_low = dump["tx"] & 0xFF
     state.ms = (state.ms + 1) % 20
     return carr, code, lock_lost, record
 

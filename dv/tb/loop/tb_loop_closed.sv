@@ -210,6 +210,20 @@ module tb_loop_closed;
   int record_words = 0;
   int record_ch = 0;
 
+  // pull-in and C/N0 bounds, and what each channel reached
+  int lock_by;
+  real frequency_tolerance;
+  int cn0_from;
+  real cn0_low;
+  real cn0_high;
+  real truth_carrier[NCH];
+  real truth_cn0[NCH];
+  int locked_from[NCH];
+  real frequency_sum[NCH];
+  int frequency_count[NCH];
+  real cn0_sum[NCH];
+  int cn0_count[NCH];
+
   task automatic load_expected(string out_dir);
     int fd;
     int code;
@@ -313,6 +327,9 @@ module tb_loop_closed;
     end
     code = $fscanf(fd, " %d %f %f", seed, sigma, threshold);
     if (code != 3) $fatal(1, "closed.txt: bad noise line");
+    code =
+        $fscanf(fd, " %d %f %d %f %f", lock_by, frequency_tolerance, cn0_from, cn0_low, cn0_high);
+    if (code != 5) $fatal(1, "closed.txt: bad bounds line");
 
     mw_bank_reset();
     mw_sig_clear();
@@ -321,7 +338,12 @@ module tb_loop_closed;
     mask = 0;
     for (int c = 0; c < NCH; c++) begin
       served[c] = 0;
-      used[c]   = 0;
+      used[c] = 0;
+      locked_from[c] = 0;
+      frequency_sum[c] = 0.0;
+      frequency_count[c] = 0;
+      cn0_sum[c] = 0.0;
+      cn0_count[c] = 0;
     end
     begin
       int ch[NCH];
@@ -358,6 +380,8 @@ module tb_loop_closed;
         end
         mask |= 1 << ch[k];
         used[ch[k]] = 1;
+        truth_carrier[ch[k]] = s[k][4];
+        truth_cn0[ch[k]] = s[k][6];
       end
       mw_bank_enable(mask);
       void'(mw_bank_clock(0, 0, tick, 0));
@@ -432,6 +456,15 @@ module tb_loop_closed;
           got[4] = ch_fll[m_upd_ch];
           got[5] = ch_bitsync[m_upd_ch];
           got[6] = ch_cn0[ch*`MW_CN0_W+:`MW_CN0_W];
+          if (!ch_lock[ch]) locked_from[ch] = served[ch] + 1;
+          if (served[ch] > dumps - 200) begin
+            frequency_sum[ch] += real'(m_upd_carr) * 16.368e6 / 4294967296.0 - truth_carrier[ch];
+            frequency_count[ch]++;
+          end
+          if (served[ch] > cn0_from && ch_cn0[ch*`MW_CN0_W+:`MW_CN0_W] != 0) begin
+            cn0_sum[ch] += real'(ch_cn0[ch*`MW_CN0_W+:`MW_CN0_W]) / 10.0;
+            cn0_count[ch]++;
+          end
           checks++;
           if (m_upd_ch != ch || !next_row(0, ch, want)) begin
             errors++;
@@ -451,6 +484,36 @@ module tb_loop_closed;
     end
     repeat (100) @(posedge clk);
     if (record_words > 0) check_record();
+
+    // pull-in and C/N0 against the signal's truth
+    for (int c = 0; c < NCH; c++) begin
+      real frequency_error;
+      real cn0_mean;
+      if (!used[c] || lock_by == 0) continue;
+      frequency_error = frequency_sum[c] / real'(frequency_count[c] > 0 ? frequency_count[c] : 1);
+      cn0_mean = cn0_sum[c] / real'(cn0_count[c] > 0 ? cn0_count[c] : 1);
+      $display(
+          "channel %0d: %.1f dB-Hz, locked from dump %0d, carrier %.2f Hz off, C/N0 %.1f dB-Hz", c,
+          truth_cn0[c], locked_from[c], frequency_error, cn0_mean);
+      checks += 3;
+      if (locked_from[c] > lock_by) begin
+        errors++;
+        $display("ERROR: channel %0d locked only from dump %0d, bound %0d", c, locked_from[c],
+                 lock_by);
+      end
+      if (frequency_count[c] == 0 || frequency_error > frequency_tolerance ||
+          frequency_error < -frequency_tolerance) begin
+        errors++;
+        $display("ERROR: channel %0d carrier %.2f Hz off, bound %.2f Hz", c, frequency_error,
+                 frequency_tolerance);
+      end
+      if (cn0_count[c] == 0 || cn0_mean - truth_cn0[c] < cn0_low ||
+          cn0_mean - truth_cn0[c] > cn0_high) begin
+        errors++;
+        $display("ERROR: channel %0d C/N0 %.1f dB-Hz for %.1f dB-Hz, bounds %.1f to %.1f dB", c,
+                 cn0_mean, truth_cn0[c], cn0_low, cn0_high);
+      end
+    end
 
     for (int c = 0; c < NCH; c++) begin
       if (rows_left(0, c) != 0 || rows_left(1, c) != 0) begin
