@@ -165,8 +165,8 @@ no fix yet unless stated, and each open one is in the known-issues list.
    * - V6
      - WIDTH 100 ms at P = 1 s, then PERIOD 10 ms copied at edge k: pulse k keeps its 100 ms width and pulse k+1, 10 ms later, merges into it.
      - medium
-     - none yet; limit the width by the period that follows the edge
-     - none
+     - The width before the copy is limited to half the period copied at the same edge, which sets the next boundary. Two pulses can still meet when the offsets at a long-to-short change are large and of opposite sign.
+     - ``timing_width_period``
    * - V7
      - The front end stops samples for 3 s: no epoch is strobed, so no pulse, no invalid epoch and no holdover.
      - medium

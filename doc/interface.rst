@@ -171,7 +171,8 @@ PPS
 
 ``pps`` is high in exactly the clocks whose tick count T is the edge tick up to
 the edge tick plus the active width minus one. The active width is
-``WIDTH`` ticks, limited to half the period. The edge tick and its correction
+``WIDTH`` ticks, limited to half the period that follows the edge (the one
+copied at it). The edge tick and its correction
 are posted to ``EDGE_LO``, ``EDGE_HI`` and ``CORR_PS`` with the ``PPS_POSTED``
 interrupt at least 1 ms (81,840 ticks) before the edge. The correction is
 the target time minus the edge tick, in picoseconds, rounded to the nearest

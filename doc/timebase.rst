@@ -197,11 +197,14 @@ each posting gives exactly one edge. ``pps_count`` counts edges since reset
 (32 bits, wrapping).
 
 ``pps`` stays high for W consecutive clocks starting with the edge clock,
-where W is ``act_width`` with 0 taken as 1, limited to half the active
-period (40,920 P_ms ticks), both as seen in the edge clock, that is before
-the copy at that edge. A time step at the edge changes T but not the number of
-clocks. If an edge falls while ``pps`` is still high, ``pps`` stays high and
-the count restarts at the new edge.
+where W is ``act_width`` with 0 taken as 1, as seen in the edge clock (before
+the copy at that edge), limited to half the period copied at that edge
+(40,920 P_ms ticks). That period sets the boundary of the next pulse, so a
+change from a long to a short period cuts the pulse at the edge where it is
+copied. A time step at the edge changes T but not the number of clocks. If an
+edge falls while ``pps`` is still high, ``pps`` stays high and the count
+restarts at the new edge. This can still happen at a change to a shorter
+period when the offsets of the two pulses are large and of opposite sign.
 
 Shadow registers at the edge
 ----------------------------

@@ -139,28 +139,37 @@ module mw_pps (
     end
   end
 
-  // width limit, settled long before any edge
+  reg pps_reg;
+  reg edge_stb_reg;
+  reg [`MW_WIDTH_W-1:0] width_count_reg;
+  reg [31:0] pps_count_reg;
+
+  // width and half period; the period copied at the edge reaches the
+  // limit three clocks after it, long before any width of 4 or more ends
   reg [HALF_W-1:0] half_period_reg;
-  reg [`MW_WIDTH_W-1:0] width_limit_reg;
+  reg [HALF_W-1:0] half_left_reg;
+  reg [`MW_WIDTH_W-1:0] width_min_reg;
+  reg [2:0] since_edge_reg;
   wire [`MW_WIDTH_W-1:0] width_min1 = (act_width == {`MW_WIDTH_W{1'b0}}) ? {{(`MW_WIDTH_W - 1) {1'b0}}, 1'b1} : act_width;
-  wire [HALF_W-1:0] width_ext = {{(HALF_W - `MW_WIDTH_W) {1'b0}}, width_min1};
+  wire                   width_cut = since_edge_reg[2] &&
+      ({{(HALF_W - `MW_WIDTH_W) {1'b0}}, width_count_reg} > half_left_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       half_period_reg <= 26'd40920000;
-      width_limit_reg <= `MW_RST_WIDTH;
+      half_left_reg   <= 26'd40919996;
+      width_min_reg   <= `MW_RST_WIDTH;
+      since_edge_reg  <= 3'd0;
     end else begin
       half_period_reg <= {{(HALF_W - `MW_PERIOD_MS_W) {1'b0}}, act_period_ms} * TICKS_PER_HALF_MS;
-      width_limit_reg <= (width_ext > half_period_reg) ? half_period_reg[`MW_WIDTH_W-1:0] : width_min1;
+      half_left_reg   <= half_period_reg - 26'd4;
+      width_min_reg   <= width_min1;
+      since_edge_reg  <= {since_edge_reg[1:0], edge_stb_reg};
     end
   end
 
   // edge and pin
-  reg                    pps_reg;
-  reg                    edge_stb_reg;
-  reg  [`MW_WIDTH_W-1:0] width_count_reg;
-  reg  [           31:0] pps_count_reg;
-  wire                   fire = armed_reg && (tick == fire_tick_reg);
+  wire fire = armed_reg && (tick == fire_tick_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -181,10 +190,12 @@ module mw_pps (
       end
       if (fire) begin
         pps_reg         <= 1'b1;
-        width_count_reg <= width_limit_reg - {{(`MW_WIDTH_W - 1) {1'b0}}, 1'b1};
+        width_count_reg <= width_min_reg - {{(`MW_WIDTH_W - 1) {1'b0}}, 1'b1};
       end else if (pps_reg) begin
         if (width_count_reg == {`MW_WIDTH_W{1'b0}}) begin
           pps_reg <= 1'b0;
+        end else if (width_cut) begin
+          width_count_reg <= half_left_reg[`MW_WIDTH_W-1:0] - {{(`MW_WIDTH_W - 1) {1'b0}}, 1'b1};
         end else begin
           width_count_reg <= width_count_reg - {{(`MW_WIDTH_W - 1) {1'b0}}, 1'b1};
         end

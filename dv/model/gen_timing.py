@@ -549,6 +549,24 @@ def half_ticks(rng):
     return sc.go(len(values) + 1).finish()
 
 
+def width_period(rng):
+    # a long width at a long period, then a short period copied at the same edge
+    sc = Scenario(rng, period_ms=40, width=15 * MS)
+    sc.disc_value = lambda epoch: (random_bias(rng, 2_000), 0, 0)
+    sc.disc_delay = lambda epoch: rng.randint(20, 3_000)
+    plan = [None, ("period", 10), ("period", 40), ("width", (1 << 24) - 1), ("period", 13),
+            ("period", 10), ("width", 409_201), ("period", 40), ("period", 10)]
+
+    def before_edge(sc, edge):
+        if plan:
+            item = plan.pop(0)
+            if item is not None:
+                sc.shadow(edge - rng.randint(1, MS), item[0], item[1])
+    sc.before_edge = before_edge
+    sc.start()
+    return sc.go(10).finish()
+
+
 SCENARIOS = {
     "offsets": offsets,
     "late_writes": late_writes,
@@ -565,6 +583,12 @@ SCENARIOS = {
     "dropped_targets": dropped_targets,
     "half_ticks": half_ticks,
 }
+
+SCENARIO_ORDER = sorted(SCENARIOS) + ["width_period"]
+
+SCENARIOS.update({
+    "width_period": width_period,
+})
 
 
 def listed_test(out):
@@ -597,9 +621,10 @@ def main():
         spi_trace(random.Random(args.seed), os.path.join(args.out, "spi.trace"), 200_000)
     if wanted("fifo"):
         fifo_trace(random.Random(args.seed + 1), os.path.join(args.out, "fifo.trace"), 100_000)
-    for number, (name, build) in enumerate(sorted(SCENARIOS.items())):
+    # seeds follow this order, so a scenario added at the end leaves the others unchanged
+    for number, name in enumerate(SCENARIO_ORDER):
         if wanted(name):
-            scenario = build(random.Random(args.seed * 100 + number))
+            scenario = SCENARIOS[name](random.Random(args.seed * 100 + number))
             write_scenario(scenario, args.out, name)
 
 

@@ -17,19 +17,25 @@ module mw_pps_chk (
     input logic [   `MW_TICK_W-1:0] edge_tick,
     input logic                     late_evt,
 
+    input logic [    `MW_WIDTH_W-1:0] act_width,
+    input logic [`MW_PERIOD_MS_W-1:0] act_period_ms,
+
     input logic                   busy_reg,
     input logic                   armed_reg,
     input logic [ `MW_TICK_W-1:0] target_tick_reg,
-    input logic [`MW_TFRAC_W-1:0] target_frac_reg,
-    input logic [`MW_WIDTH_W-1:0] width_limit_reg
+    input logic [`MW_TFRAC_W-1:0] target_frac_reg
 );
 
   localparam int TicksPerMs = 81840;
   localparam int CorrPsMax = 6110;
+  localparam int TicksPerHalfMs = 40920;
 
   logic                   open_reg;
   logic [`MW_WIDTH_W-1:0] high_count_reg;
-  logic [`MW_WIDTH_W-1:0] pulse_width_reg;
+  logic [`MW_WIDTH_W-1:0] width_edge_reg;
+  logic [           25:0] half_after_reg;
+  logic                   edge_d1_reg;
+  logic [`MW_WIDTH_W-1:0] pulse_width;
   logic [           95:0] target_full;
   logic [           95:0] edge_plus_corr;
   logic [           47:0] ahead;
@@ -38,21 +44,31 @@ module mw_pps_chk (
   assign edge_plus_corr = {edge_tick, 48'd0} + {{48{target_frac_reg[47]}}, target_frac_reg};
   assign ahead = edge_tick - tick;
 
+  // width before the copy at the edge, limited by half the period copied there
+  assign pulse_width = (edge_d1_reg || {2'b00, width_edge_reg} <= half_after_reg) ?
+      width_edge_reg : half_after_reg[`MW_WIDTH_W-1:0];
+
   // posted edge not yet fired, and pin high time since the edge
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_reg        <= 1'b0;
-      high_count_reg  <= '0;
-      pulse_width_reg <= '0;
+      open_reg       <= 1'b0;
+      high_count_reg <= '0;
+      width_edge_reg <= '0;
+      half_after_reg <= '0;
+      edge_d1_reg    <= 1'b0;
     end else begin
+      edge_d1_reg <= edge_stb;
+      if (edge_d1_reg) begin
+        half_after_reg <= 26'(act_period_ms) * 26'(TicksPerHalfMs);
+      end
       if (corr_evt) begin
         open_reg <= 1'b1;
       end else if (edge_stb) begin
         open_reg <= 1'b0;
       end
       if (edge_stb) begin
-        high_count_reg  <= 24'd1;
-        pulse_width_reg <= width_limit_reg;
+        high_count_reg <= 24'd1;
+        width_edge_reg <= (act_width == '0) ? 24'd1 : act_width;
       end else if (pps) begin
         high_count_reg <= high_count_reg + 24'd1;
       end
@@ -100,13 +116,13 @@ module mw_pps_chk (
   a_edge_pin_high :
   assert property (@(posedge clk) disable iff (!rst_n) edge_stb |-> pps);
   a_pps_width_max :
-  assert property (@(posedge clk) disable iff (!rst_n) pps && !edge_stb |-> high_count_reg < pulse_width_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) pps && !edge_stb |-> high_count_reg < pulse_width);
   a_pps_width_full :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       pps
   ) && !pps && $past(
       rst_n
-  ) |-> high_count_reg == pulse_width_reg);
+  ) |-> high_count_reg == pulse_width);
 
 endmodule
 
@@ -123,9 +139,10 @@ bind mw_pps mw_pps_chk u_mw_pps_chk (
     .corr_ps        (corr_ps),
     .edge_tick      (edge_tick),
     .late_evt       (late_evt),
+    .act_width      (act_width),
+    .act_period_ms  (act_period_ms),
     .busy_reg       (busy_reg),
     .armed_reg      (armed_reg),
     .target_tick_reg(target_tick_reg),
-    .target_frac_reg(target_frac_reg),
-    .width_limit_reg(width_limit_reg)
+    .target_frac_reg(target_frac_reg)
 );

@@ -75,14 +75,17 @@ module pps_one_pulse (
   logic                   open_reg;
   logic                   pps_prev_reg;
   logic [`MW_WIDTH_W-1:0] high_count_reg;
+  logic [            2:0] edge_late_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_reg       <= 1'b0;
       pps_prev_reg   <= 1'b0;
       high_count_reg <= '0;
+      edge_late_reg  <= 3'd0;
     end else begin
-      pps_prev_reg <= pps;
+      pps_prev_reg  <= pps;
+      edge_late_reg <= {edge_late_reg[1:0], edge_stb};
       if (corr_evt) begin
         open_reg <= 1'b1;
       end else if (edge_stb) begin
@@ -127,8 +130,22 @@ module pps_one_pulse (
       if (u_pps.busy_reg && u_pps.count_reg < 7'd3)
         assert ({5'd0, since_reset_reg} >= u_pps.count_reg);
       if (u_pps.armed_reg || pps || edge_stb || corr_evt) assert (since_reset_reg == 2'd3);
-      if (since_reset_reg == 2'd3) assert (u_pps.width_limit_reg == width_expected);
+      if (since_reset_reg == 2'd3) assert (u_pps.width_min_reg == width_min1);
       if (since_reset_reg != 2'd0) assert (u_pps.half_period_reg == HalfPeriod);
+      if (since_reset_reg == 2'd3) assert (u_pps.half_left_reg == HalfPeriod - 26'd4);
+      assert (u_pps.since_edge_reg == edge_late_reg);
+      if (pps && edge_late_reg[0]) assert (high_count_reg == 24'd1);
+      if (pps && edge_late_reg[1]) assert (high_count_reg == 24'd2);
+      if (pps && edge_late_reg[2]) assert (high_count_reg == 24'd3);
+      if (pps && !edge_stb && high_count_reg == 24'd1) assert (edge_late_reg[0]);
+      if (pps && !edge_stb && high_count_reg == 24'd2) assert (edge_late_reg[1]);
+      if (pps && !edge_stb && high_count_reg == 24'd3) assert (edge_late_reg[2]);
+      if (pps && !edge_stb) assert (high_count_reg != 24'd0);
+      if (edge_late_reg != 3'd0) assert (!u_pps.armed_reg && !edge_stb);
+      if (edge_late_reg[0] && u_pps.busy_reg) assert (u_pps.count_reg <= 7'd1);
+      if (edge_late_reg[1] && u_pps.busy_reg) assert (u_pps.count_reg <= 7'd2);
+      if (edge_late_reg[2] && u_pps.busy_reg) assert (u_pps.count_reg <= 7'd3);
+      if (edge_late_reg != 3'd0) assert (since_reset_reg == 2'd3);
       if (corr_evt) assert (u_pps.armed_reg && !u_pps.busy_reg);
       if (edge_stb) assert (!u_pps.armed_reg && !u_pps.busy_reg);
       assert (open_reg == ((u_pps.armed_reg && !corr_evt) || edge_stb));
@@ -137,9 +154,12 @@ module pps_one_pulse (
         assert (u_pps.edge_reg == target_tick + {47'd0, round_up});
         assert (u_pps.before_reg + 48'd1 == u_pps.edge_reg);
       end
-      if (pps && !edge_stb)
+      // the period limit takes hold three clocks after the edge
+      if (pps && !edge_stb && high_count_reg <= 24'd3)
+        assert (high_count_reg + u_pps.width_count_reg + 24'd1 == width_min1);
+      if (pps && !edge_stb && high_count_reg > 24'd3)
         assert (high_count_reg + u_pps.width_count_reg + 24'd1 == width_expected);
-      if (edge_stb) assert (u_pps.width_count_reg + 24'd1 == width_expected);
+      if (edge_stb) assert (u_pps.width_count_reg + 24'd1 == width_min1);
       if (!pps) assert (!edge_stb);
     end
   end

@@ -513,14 +513,15 @@ class TimingModel:
         if self.edge_due == n:
             self.pps_count += 1
             self.emit(n, EV_EDGE, t_now, self.pps_count)
+            # the width before the copy, limited by the period copied at this edge
             width = max(self.act_width, 1)
+            self._copy_shadow(n)
             width = min(width, HALF_PER_MS * self.act_period)
             if not self.pps_high:
                 self.emit(n, EV_PPS, 1)
             self.pps_high = True
             self.pps_fall = n + width
             self.edge_due = None
-            self._copy_shadow(n)
             if self.shadow_at("step_arm", n):
                 step = signed(self.shadow_at("step", n), 32)
                 self.emit(n, EV_STEP, step & 0xFFFF_FFFF)
