@@ -320,16 +320,26 @@ channel enters the waiting mode with:
 
 The channel then runs from the first used sample whose clock s satisfies
 
-    (tick of clock s - 3 + 3 - start tick) mod 2^48 < 2^47
+    (T_c + (s - c) - start tick) mod 2^48 < 2^47
 
 and that sample is processed as described above with the record's state.
-While the tick counts one per clock this is the first sample whose tick is at
-or after the start tick. Across a time step the tick of three clocks earlier
-decides. ``ch_running`` rises in the clock after the start sample, and an
-accepted record on a running channel lowers it from clock c + 3. The
-channel's first three code words are fetched within 48 clocks of the record,
-so the start sample always finds them, unless a time step moves the tick past
-the start tick before then, in which case the start waits for the words.
+T_c + (s - c) is the tick of clock s on the time scale of clock c, so while
+the tick counts one per clock this is the first sample whose tick is at or
+after the start tick. ``ch_running`` rises in the clock after the start
+sample, and an accepted record on a running channel lowers it from clock
+c + 3. The channel's first three code words are fetched within 48 clocks of
+the record, so the start sample always finds them.
+
+A time step (``tstep_stb`` in clock e, D = ``tstep_ticks``) in clock c or
+later adds D to the record's start tick, as it does to the tick, both while
+the record is checked and while the channel waits, for host and handover
+records alike. The record therefore starts at the sample it was made for,
+whatever steps fall between clock c and the start. The check in clock c + 2
+compares values of one time scale and is not affected. X is not moved, so
+the pseudorange of a channel that starts after a step jumps by D, as those of running channels do. The channel compares the start tick with the
+tick of clock s - 3 plus 3, so the bank delays the step by two clocks: the
+record registered in clock c + 1 takes D of a step in clock c, and a waiting
+channel takes D of a step in clock e at the end of clock e + 2.
 
 A start record for a channel whose ``ch_enable`` bit is low in clock c + 2, or
 for a channel number above 11, is ignored without an event. A host record
@@ -512,6 +522,8 @@ Port timing
      - pending in clock c + 1, used at the first code epoch in clock c + 3 or later
    * - ``aid_valid``
      - aids used by samples after clock c
+   * - ``tstep_stb``
+     - start tick moved by ``tstep_ticks`` for a record received in clock c or earlier, in a waiting channel from clock c + 3
    * - ``ch_enable`` bit low
      - no sample processed in clock c; generation advanced in clock c + 1 after an enable clear
    * - ``s_code_rd``, ``s_acq_rd``

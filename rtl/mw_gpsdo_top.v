@@ -347,6 +347,8 @@ module mw_gpsdo_top (
       .smp_data         (smp_data),
       .tick             (tick),
       .epoch_stb        (epoch_stb),
+      .tstep_stb        (tstep_stb),
+      .tstep_ticks      (tstep_ticks),
       .ch_enable        (ch_enable),
       .s_start_valid    (start_valid),
       .s_start_ch       (start_ch),

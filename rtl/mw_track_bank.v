@@ -8,6 +8,8 @@ module mw_track_bank (
     input wire [           1:0] smp_data,
     input wire [`MW_TICK_W-1:0] tick,
     input wire                  epoch_stb,
+    input wire                  tstep_stb,
+    input wire [`MW_STEP_W-1:0] tstep_ticks,
 
     input wire [`MW_NCH-1:0] ch_enable,
 
@@ -103,6 +105,7 @@ module mw_track_bank (
   localparam CHIP_W = `MW_CHIP_W;
   localparam WORD_AW = CHIP_W - 5;
   localparam CMP_W = 16;
+  localparam STEP_W = `MW_STEP_W;
   localparam START_W = 3 * NCO_W + CHIP_W + 2 * TICK_W;
   localparam [`MW_AID_REM_W:0] AID_DIV = `MW_AID_DIV;
   localparam integer SEED_BASE = 32'h4d57_0000;
@@ -156,6 +159,32 @@ module mw_track_bank (
     tick_hi_d2_reg <= tick_d1_reg[TICK_W-1:CMP_W];
   end
 
+  // time step, delayed to meet the tick history of the start comparison
+  reg step_d1_reg;
+  reg step_d2_reg;
+  reg [STEP_W-1:0] step_ticks_d1_reg;
+  reg [STEP_W-1:0] step_ticks_d2_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_d1_reg <= 1'b0;
+      step_d2_reg <= 1'b0;
+    end else begin
+      step_d1_reg <= tstep_stb;
+      step_d2_reg <= step_d1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    step_ticks_d1_reg <= tstep_ticks;
+    step_ticks_d2_reg <= step_ticks_d1_reg;
+  end
+
+  wire [TICK_W-1:0] step_shift_d1 = step_d1_reg ?
+      {{(TICK_W - STEP_W) {step_ticks_d1_reg[STEP_W-1]}}, step_ticks_d1_reg} : {TICK_W{1'b0}};
+  wire [TICK_W-1:0] step_shift_d2 = {
+    {(TICK_W - STEP_W) {step_ticks_d2_reg[STEP_W-1]}}, step_ticks_d2_reg
+  };
+
   // start records: registered, then the parts of the lead, then the decision
   reg host_v1_reg;
   reg [`MW_CH_W-1:0] host_ch1_reg;
@@ -194,11 +223,11 @@ module mw_track_bank (
     host_ch1_reg <= s_start_ch;
     host_rec1_reg <= host_rec;
     host_ch2_reg <= host_ch1_reg;
-    host_rec2_reg <= host_rec1_reg;
+    host_rec2_reg <= {host_rec1_reg[START_W-1:TICK_W], host_rec1_reg[TICK_W-1:0] + step_shift_d1};
     ho_ch1_reg <= s_ho_ch;
     ho_rec1_reg <= ho_rec;
     ho_ch2_reg <= ho_ch1_reg;
-    ho_rec2_reg <= ho_rec1_reg;
+    ho_rec2_reg <= {ho_rec1_reg[START_W-1:TICK_W], ho_rec1_reg[TICK_W-1:0] + step_shift_d1};
     host_collide1_reg <= s_start_valid && s_ho_valid && (s_start_ch == s_ho_ch);
     host_collide2_reg <= host_collide1_reg;
   end
@@ -446,6 +475,8 @@ module mw_track_bank (
           .start_frac     (start_rec[2*TICK_W+NCO_W-1-:NCO_W]),
           .start_tx_tick  (start_rec[2*TICK_W-1-:TICK_W]),
           .start_tick     (start_rec[TICK_W-1:0]),
+          .shift_valid    (step_d2_reg),
+          .shift_ticks    (step_shift_d2),
           .upd_we         (upd_we),
           .upd_carr       (s_upd_carr),
           .upd_code       (s_upd_code),

@@ -35,6 +35,8 @@ module mw_track_channel #(
     input wire [ NCO_W-1:0] start_frac,
     input wire [TICK_W-1:0] start_tx_tick,
     input wire [TICK_W-1:0] start_tick,
+    input wire              shift_valid,
+    input wire [TICK_W-1:0] shift_ticks,
 
     input wire             upd_we,
     input wire [NCO_W-1:0] upd_carr,
@@ -427,6 +429,9 @@ module mw_track_channel #(
       if (chip_move) begin
         chip_reg <= chip_inc_reg;
         chip_inc_reg <= (chip_inc_reg == LAST_CHIP) ? {CHIP_W{1'b0}} : chip_inc_reg + CHIP_ONE;
+      end
+      if (shift_valid) begin
+        start_tick_reg <= start_tick_reg + shift_ticks;
       end
       if (code_epoch) begin
         tx_tick_reg <= tx_next_reg;

@@ -37,6 +37,7 @@ typedef struct {
   int epochs;
   int first;
   uint64_t start_tick;
+  int64_t start_clock;
   uint32_t init_carr, init_code;
   int waiting_host;
   int word_current;
@@ -68,6 +69,7 @@ static uint32_t code_ram[512];
 static uint8_t code_written[512];
 static int64_t clock_count;
 static uint64_t tick_history[4];
+static uint64_t step_history[8];
 static int64_t last_used;
 static record_t deferred[4][2];
 static uint32_t accumulator, carr_aid, code_aid, aid_rem;
@@ -79,6 +81,7 @@ static int shown_gen[NCH], shown_running[NCH];
 
 /* staged inputs of the clock */
 static int staged_enable = -1;
+static uint64_t staged_step;
 static int staged_start_valid, staged_start_ch;
 static uint32_t staged_start[4];
 static uint64_t staged_start_tx, staged_start_tick;
@@ -154,6 +157,8 @@ void mw_bank_reset(void) {
   enable_mask = prev_enable = 0;
   meas_tick = 0;
   event_count = 0;
+  memset(step_history, 0, sizeof(step_history));
+  staged_step = 0;
   for (int ch = 0; ch < NCH; ch++) shown_gen[ch] = shown_running[ch] = 0;
   staged_enable = -1;
   staged_start_valid = staged_ho_valid = staged_upd_valid = staged_txc_valid = 0;
@@ -172,6 +177,8 @@ int mw_bank_code_word(int address) {
 }
 
 void mw_bank_enable(int mask) { staged_enable = mask & 0xfff; }
+
+void mw_bank_step(int ticks) { staged_step = (uint64_t)(int64_t)ticks & M48; }
 
 void mw_bank_update(int ch, int gen, int carr, int code) {
   staged_upd_valid = 1;
@@ -381,6 +388,7 @@ static int start_channel(int ch, const uint32_t *words, uint64_t tx, uint64_t st
   c->epochs = 0;
   c->first = 1;
   c->start_tick = start_tick;
+  c->start_clock = clock_count - 2;
   c->waiting_host = host;
   fetch_window(ch);
   return 1;
@@ -477,6 +485,19 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
       c->corr_count = 0;
       c->txc_taken = 0;
       c->waiting_host = 0;
+    }
+  }
+
+  /* a step reaches the tick of three clocks before in the fourth clock after
+     its strobe; the start tick of a record of its clock or earlier moves with it */
+  step_history[clock_count & 7] = staged_step;
+  staged_step = 0;
+  if (clock_count >= 4) {
+    uint64_t step = step_history[(clock_count - 4) & 7];
+    for (int ch = 0; ch < NCH; ch++) {
+      channel_t *c = &channels[ch];
+      if (c->mode == WAITING && c->start_clock <= clock_count - 4)
+        c->start_tick = (c->start_tick + step) & M48;
     }
   }
 

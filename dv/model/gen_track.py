@@ -185,7 +185,6 @@ class Run:
                 if offset == 0 or extra:
                     data = int(self.samples[n]) if offset == 0 else extra[0]
                     produced = []
-                    lead = (self.tick_at(clock - 3) + 3) & M48
                     if clock == last_used + 1:
                         # a sample right after a used sample is not used at all
                         if epoch:
@@ -194,7 +193,7 @@ class Run:
                         # an acknowledge in the next clock meets a new dump of its channel
                         following_events = self.events.get(following, [])
                         acked = {args[0] for kind, args in following_events if kind == EV_FORCE_ACK}
-                        bank.sample(data, tick, epoch, produced, second, lead, acked)
+                        bank.sample(data, tick, epoch, produced, second, acked)
                         last_used = clock
                     for item in produced:
                         if item[0] != "dump":
@@ -826,32 +825,55 @@ def scenario_hostmeet(run):
 
 
 def scenario_step(run):
-    """Time steps of the tick while channels wait: the tick of three clocks before decides."""
-    run.add(0, 1, EV_ENABLE, 0xF)
+    """Time steps of the tick while records wait: a record keeps the start sample it was made for."""
+    run.add(0, 1, EV_ENABLE, 0xFFF)
     specs = []
-    for ch in range(4):
-        spec = truth_start(run, ch, 2 + 9 * ch, 2000, float(run.rng.uniform(0, 1023)),
-                           float(run.rng.uniform(-1500, 1500)))
+    for ch in range(6):
+        spec = truth_start(run, ch, 2 + 5 * ch, 2000, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-1500, 1500)), cn0=55.0 if ch >= 4 else 45.0)
         run.code_write(3 + 7 * ch, 0, ch, spec["code_bits"])
         specs.append(spec)
-    # channel 0: a forward step lands past its start tick between samples
-    run.start(300, 0, 0, specs[0]["carr"], specs[0]["code"], specs[0]["chip"], specs[0]["frac"], specs[0]["tx"],
-              run.tick_of(500, 0) + 7000)
+
+    def record(n, offset, ch, start_tick, handover=False, spec=None):
+        spec = spec or dict(carr=0x40000000 + 0x100 * ch, code=0x10000000 + 0x10 * ch, chip=37 * ch,
+                            frac=0x1000 * ch, tx=1000 * ch)
+        run.start(n, offset, ch, spec["carr"], spec["code"], spec["chip"], spec["frac"], spec["tx"],
+                  start_tick, handover)
+
+    # channels 0 to 3: records made before steps of either sign, with start ticks read
+    # before or after them, and steps of one and two ticks while they wait
+    record(300, 0, 0, run.tick_of(500, 0) + 7000, spec=specs[0])
     run.tick_step(400, 2, 6000)
-    # channel 1: a backward step after the start tick was reached delays nothing already running;
-    # channel 2 waits through a backward step
-    run.start(301, 0, 1, specs[1]["carr"], specs[1]["code"], specs[1]["chip"], specs[1]["frac"], specs[1]["tx"],
-              run.tick_of(420, 0))
-    run.start(302, 0, 2, specs[2]["carr"], specs[2]["code"], specs[2]["chip"], specs[2]["frac"], specs[2]["tx"],
-              run.tick_of(470, 0))
+    record(301, 0, 1, run.tick_of(420, 0), spec=specs[1])
+    record(302, 0, 2, run.tick_of(470, 0), spec=specs[2])
     run.tick_step(450, 1, -2000)
-    # channel 3: steps of one and two clocks around the sample clock that meets the start tick
-    run.start(303, 0, 3, specs[3]["carr"], specs[3]["code"], specs[3]["chip"], specs[3]["frac"], specs[3]["tx"],
-              run.tick_of(700, 0) + 2)
+    record(303, 0, 3, run.tick_of(700, 0) + 2, spec=specs[3])
     run.tick_step(700, 3, 1)
     run.tick_step(701, 1, 2)
+
+    # a host record (channel 4) and a handover (channel 5) wait through a forward and a
+    # backward step and start at sample 2000, where their signals are
+    record(310, 0, 4, specs[4]["start_tick"], spec=specs[4])
+    record(312, 0, 5, specs[5]["start_tick"], handover=True, spec=specs[5])
+    run.tick_step(1000, 2, 4000)
+    run.tick_step(1500, 4, -3000)
+
+    # steps while a record is checked: strobe in the record's clock, one and two clocks
+    # later, and one clock before (the record is then on the new scale)
+    for ch, strobe, ticks in ((6, 0, 2500), (7, 1, -1500), (8, 2, 700), (9, -1, 900)):
+        n = 600 + 20 * (ch - 6)
+        event = run.after(n, 0, strobe + 1)
+        run.tick_step(event[0], event[1], ticks)
+        record(n, 0, ch, run.tick_of(n, 0) + 5 * 200 + 2, handover=ch % 2 == 1)
+
+    # steps in the clocks just before the start sample
+    record(700, 0, 10, run.tick_of(700, 0) + 5 * 150)
+    run.tick_step(849, 3, 50)
+    record(702, 0, 11, run.tick_of(702, 0) + 5 * 170, handover=True)
+    run.tick_step(872, 0, -60)
     run.synthesize(list(run.trajectories.values()))
     epochs(run, 402, 2001)
+    run.step_starts = {4: 2000, 5: 2000, 6: 801, 7: 821, 8: 841, 9: 861, 10: 850, 11: 872}
     return run
 
 
@@ -979,6 +1001,20 @@ def main():
         run.add(first, 0, EV_AID, 0x00000800, 0x00000001, 1000)
         run.add(second, 3, EV_AID, 0xFFFFFE00, 0x0, 3)
         out = run.execute()
+    if name == "step":
+        # every record starts at the sample it was made for, and the two on real signals lock
+        for ch, n_start in run.step_starts.items():
+            rises = [item[2] for item in out if item[0] == "running" and item[1] == ch and item[3][0]]
+            if not rises or rises[0] != (n_start, 1):
+                sys.exit(f"step: channel {ch} starts at {rises[:1]}, not at sample {n_start}")
+        for ch in (4, 5):
+            power = [0, 0, 0]
+            for item in [item for item in out if item[0] == "dump" and item[1] == ch][:10]:
+                sums = [v - (1 << 18) if v >= 1 << 17 else v for v in item[3]["sums"]]
+                for k in range(3):
+                    power[k] += sums[2 * k] ** 2 + sums[2 * k + 1] ** 2
+            if not power[1] > 2 * max(power[0], power[2]):
+                sys.exit(f"step: channel {ch} early, prompt, late power {power}")
     if name == "txc_latch":
         # the flag must be seen both set and clear on every channel
         for ch in range(4):

@@ -24,7 +24,16 @@ module mw_track_bank_chk #(
     input logic [`MW_CH_W-1:0] ho_ch2_reg,
 
     input logic [`MW_AID_REM_W-1:0] aid_rem_reg,
-    input logic [`MW_AID_REM_W-1:0] rem_acc_reg
+    input logic [`MW_AID_REM_W-1:0] rem_acc_reg,
+
+    input logic [`MW_TICK_W-1:0] tick,
+    input logic                  sample_used,
+    input logic [   `MW_NCH-1:0] ch_enable,
+    input logic [   `MW_NCH-1:0] ch_running,
+    input logic [   `MW_NCH-1:0] load_host,
+    input logic [   `MW_NCH-1:0] load_ho,
+    input logic [`MW_TICK_W-1:0] s_start_tick,
+    input logic [`MW_TICK_W-1:0] s_ho_tick
 );
 
   // longest wait of a requester, in clocks without a grant
@@ -107,6 +116,62 @@ module mw_track_bank_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       aid_rem_reg < `MW_AID_DIV && rem_acc_reg < `MW_AID_DIV |=> rem_acc_reg < `MW_AID_DIV);
 
+
+  // start sample: the first used sample at or after the start tick on the
+  // time scale of the record's clock, whatever time steps come between
+  localparam TICK_W = `MW_TICK_W;
+  logic [TICK_W-1:0] tick_p1;
+  logic [TICK_W-1:0] tick_p2;
+  logic [TICK_W-1:0] host_tick_p1;
+  logic [TICK_W-1:0] host_tick_p2;
+  logic [TICK_W-1:0] ho_tick_p1;
+  logic [TICK_W-1:0] ho_tick_p2;
+
+  always_ff @(posedge clk) begin
+    tick_p1 <= tick;
+    tick_p2 <= tick_p1;
+    host_tick_p1 <= s_start_tick;
+    host_tick_p2 <= host_tick_p1;
+    ho_tick_p1 <= s_ho_tick;
+    ho_tick_p2 <= ho_tick_p1;
+  end
+
+  generate
+    for (genvar c = 0; c < `MW_NCH; c++) begin : g_start
+      logic waiting;
+      logic [TICK_W-1:0] scale_now;
+      logic [TICK_W-1:0] start_at;
+      logic [TICK_W-1:0] since;
+      logic due;
+
+      assign since = scale_now - start_at;
+      assign due   = !since[TICK_W-1];
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          waiting <= 1'b0;
+        end else if (load_host[c] || load_ho[c]) begin
+          waiting <= 1'b1;
+        end else if (!ch_enable[c] || ch_running[c]) begin
+          waiting <= 1'b0;
+        end
+        if (load_host[c] || load_ho[c]) begin
+          scale_now <= tick_p2 + TICK_W'(3);
+          start_at  <= load_host[c] ? host_tick_p2 : ho_tick_p2;
+        end else begin
+          scale_now <= scale_now + TICK_W'(1);
+        end
+      end
+
+      a_start_sample :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          waiting && sample_used && ch_enable[c] && !load_host[c] && !load_ho[c] |=>
+          ch_running[c] == $past(
+          due
+      ));
+    end
+  endgenerate
+
 endmodule
 
 bind mw_track_bank mw_track_bank_chk u_mw_track_bank_chk (
@@ -127,5 +192,13 @@ bind mw_track_bank mw_track_bank_chk u_mw_track_bank_chk (
     .ho_v2_reg    (ho_v2_reg),
     .ho_ch2_reg   (ho_ch2_reg),
     .aid_rem_reg  (aid_rem_reg),
-    .rem_acc_reg  (rem_acc_reg)
+    .rem_acc_reg  (rem_acc_reg),
+    .tick         (tick),
+    .sample_used  (sample_used),
+    .ch_enable    (ch_enable),
+    .ch_running   (ch_running),
+    .load_host    (load_host),
+    .load_ho      (load_ho),
+    .s_start_tick (s_start_tick),
+    .s_ho_tick    (s_ho_tick)
 );

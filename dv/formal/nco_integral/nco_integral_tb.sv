@@ -21,6 +21,8 @@ module nco_integral_tb (
     input wire [13:0] start_frac,
     input wire [15:0] start_tx_tick,
     input wire [15:0] start_tick,
+    input wire        shift_valid,
+    input wire [15:0] shift_ticks,
 
     input wire        upd_we,
     input wire [13:0] upd_carr,
@@ -84,6 +86,8 @@ module nco_integral_tb (
       .start_frac     (start_frac),
       .start_tx_tick  (start_tx_tick),
       .start_tick     (start_tick),
+      .shift_valid    (shift_valid),
+      .shift_ticks    (shift_ticks),
       .upd_we         (upd_we),
       .upd_carr       (upd_carr),
       .upd_code       (upd_code),

@@ -57,6 +57,8 @@ class Channel:
         self.epochs = 0
         self.first = False
         self.start_tick = 0
+        self.start_base = 0
+        self.start_clock = 0
         self.init_carr = 0
         self.init_code = 0
         self.waiting_source = None
@@ -142,8 +144,7 @@ class TrackBank:
         self.written.add(address)
 
     # one sample in its clock; events of the clock are applied by the caller afterwards
-    def sample(self, data, tick, epoch, out, position, lead=None, acked=()):
-        lead = tick if lead is None else lead
+    def sample(self, data, tick, epoch, out, position, acked=()):
         self.acked_next = acked
         magnitude = 3 if data & 1 else 1
         x = -magnitude if data & 2 else magnitude
@@ -155,8 +156,10 @@ class TrackBank:
         for channel in self.channels:
             c = channel.index
             enabled = (self.enable >> c) & 1
+            # the tick of this clock on the time scale of the record's clock
+            scale_now = (channel.start_base + self.clock - channel.start_clock) & M48
             process = enabled and (channel.mode == RUNNING or
-                                   (channel.mode == WAITING and after_or_at(lead, channel.start_tick)))
+                                   (channel.mode == WAITING and after_or_at(scale_now, channel.start_tick)))
             if epoch:
                 if process:
                     channel.latch = (1, channel.G, channel.K, channel.F, channel.X, channel.C, channel.P,
@@ -275,6 +278,8 @@ class TrackBank:
         channel.epochs = 0
         channel.first = True
         channel.start_tick = record["start_tick"] & M48
+        channel.start_base = tick & M48
+        channel.start_clock = self.clock - 2
         channel.waiting_source = source
         channel.fetch_window(self.read, self.clock)
         return True

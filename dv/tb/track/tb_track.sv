@@ -42,6 +42,7 @@ module tb_track;
   );
   import "DPI-C" function int mw_bank_code_word(input int address);
   import "DPI-C" function void mw_bank_enable(input int mask);
+  import "DPI-C" function void mw_bank_step(input int ticks);
   import "DPI-C" function void mw_bank_update(
     input int ch,
     input int gen,
@@ -164,6 +165,8 @@ module tb_track;
   logic [1:0] smp_data = 0;
   logic [`MW_TICK_W-1:0] tick = 0;
   logic epoch_stb = 0;
+  logic tstep_stb = 0;
+  logic [`MW_STEP_W-1:0] tstep_ticks = 0;
   logic [NCH-1:0] ch_enable = 0;
   logic s_start_valid = 0;
   logic [`MW_CH_W-1:0] s_start_ch = 0;
@@ -243,6 +246,8 @@ module tb_track;
       .smp_data         (smp_data),
       .tick             (tick),
       .epoch_stb        (epoch_stb),
+      .tstep_stb        (tstep_stb),
+      .tstep_ticks      (tstep_ticks),
       .ch_enable        (ch_enable),
       .s_start_valid    (s_start_valid),
       .s_start_ch       (s_start_ch),
@@ -450,6 +455,7 @@ module tb_track;
     s_acq_rd <= 0;
     s_upd_valid <= 0;
     epoch_stb <= 0;
+    tstep_stb <= 0;
   endfunction
 
   // code read checks
@@ -616,6 +622,19 @@ module tb_track;
       if (next_event < event_count && (ev_sample[next_event] < sample_index ||
           (ev_sample[next_event] == sample_index && ev_offset[next_event] < frame_phase)))
         $fatal(1, "events.txt out of order at event %0d", next_event);
+
+      // the step strobe comes in the clock before the tick moves
+      for (
+          int i = next_event;
+          i < event_count && ev_sample[i] * 5 + ev_offset[i] == sample_index * 5 + frame_phase + 1;
+          i++
+      ) begin
+        if (ev_kind[i] == EV_TICK_STEP) begin
+          tstep_stb   <= 1;
+          tstep_ticks <= ev_arg[i][0][`MW_STEP_W-1:0];
+          if (use_c) mw_bank_step(ev_arg[i][0][`MW_STEP_W-1:0]);
+        end
+      end
       tick <= tick0 + cycle + 1 + tick_offset;
       in_reset = reset_left > 0;
       if (in_reset) begin
