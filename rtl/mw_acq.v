@@ -11,6 +11,8 @@ module mw_acq #(
     input wire                  smp_valid,
     input wire [           1:0] smp_data,
     input wire [`MW_TICK_W-1:0] tick,
+    input wire                  tstep_stb,
+    input wire [`MW_STEP_W-1:0] tstep_ticks,
 
     input wire                 aid_valid,
     input wire [`MW_NCO_W-1:0] carr_aid,
@@ -170,6 +172,8 @@ module mw_acq #(
       .rst_n           (rst_n),
       .smp_valid       (smp_valid),
       .tick            (tick),
+      .tstep_stb       (tstep_stb),
+      .tstep_ticks     (tstep_ticks),
       .acq_start       (acq_start),
       .acq_abort       (acq_abort),
       .cfg_ch          (cfg_ch),

@@ -9,6 +9,8 @@ module mw_acq_ctrl #(
 
     input wire                  smp_valid,
     input wire [`MW_TICK_W-1:0] tick,
+    input wire                  tstep_stb,
+    input wire [`MW_STEP_W-1:0] tstep_ticks,
 
     input wire                         acq_start,
     input wire                         acq_abort,
@@ -122,6 +124,7 @@ module mw_acq_ctrl #(
   localparam ATT_W = `MW_ACQ_ATTEMPT_W;
   localparam THR_W = `MW_ACQ_THRESH_W;
   localparam TICK_W = `MW_TICK_W;
+  localparam TSTEP_W = `MW_STEP_W;
   localparam GROUP_W = 4;
   localparam STEP_W = 3;
   localparam CMP_W = 64;
@@ -272,6 +275,7 @@ module mw_acq_ctrl #(
   reg noise_clear_reg;
   reg peak_clear_reg;
   reg [TICK_W-1:0] ho_tick_reg;
+  reg [TICK_W-1:0] ho_shift_reg;
   reg [31:0] ho_count_reg;
   reg ho_carry_reg;
   reg prop_start_reg;
@@ -664,6 +668,12 @@ module mw_acq_ctrl #(
                          (dwell_tag_reg == {{(BIN_W - 1) {1'b0}}, 1'b1}) ? BIN_STEP : TWO_STEPS;
   wire ho_record = end_handover && !abort_go;
 
+  // time steps from the handover sample up to the record move the start tick
+  // but not the transmit-epoch tick
+  wire [TICK_W-1:0] step_now = tstep_stb ?
+      {{(TICK_W - TSTEP_W) {tstep_ticks[TSTEP_W-1]}}, tstep_ticks} : {TICK_W{1'b0}};
+  wire [TICK_W-1:0] ho_shift_next = ho_shift_reg + step_now;
+
   // target touched by the host since the start
   wire [NCH-1:0] target;
   genvar c;
@@ -693,6 +703,7 @@ module mw_acq_ctrl #(
   always @(posedge clk) begin
     if (!rst_n) begin
       ho_tick_reg    <= {TICK_W{1'b0}};
+      ho_shift_reg   <= {TICK_W{1'b0}};
       ho_count_reg   <= 32'd0;
       ho_carry_reg   <= 1'b0;
       dwell_dopp_reg <= 32'd0;
@@ -711,7 +722,10 @@ module mw_acq_ctrl #(
       end
       if (state_reg == ST_HO_SAMPLE && smp_valid) begin
         ho_tick_reg  <= tick;
+        ho_shift_reg <= step_now;
         ho_count_reg <= smp_count;
+      end else if (state_reg == ST_HO_PROP) begin
+        ho_shift_reg <= ho_shift_next;
       end
       if (state_reg == ST_HO_PROP) begin
         case (step_reg)
@@ -768,7 +782,7 @@ module mw_acq_ctrl #(
         ho_chip_reg  <= prop_chip;
         ho_frac_reg  <= prop_frac;
         ho_tx_reg    <= prop_tx_tick;
-        ho_start_reg <= prop_tick_reg;
+        ho_start_reg <= prop_tick_reg + ho_shift_next;
       end
     end
   end

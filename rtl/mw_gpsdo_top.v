@@ -428,6 +428,8 @@ module mw_gpsdo_top (
       .smp_valid       (smp_valid),
       .smp_data        (smp_data),
       .tick            (tick),
+      .tstep_stb       (tstep_stb),
+      .tstep_ticks     (tstep_ticks),
       .aid_valid       (aid_valid),
       .carr_aid        (carr_aid),
       .code_aid        (code_aid),

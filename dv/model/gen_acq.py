@@ -24,6 +24,13 @@ OP_ABORT, OP_WAIT, OP_WAIT_DUMPS, OP_RESET, OP_IDLE_CHECK, OP_START_ABORT, OP_AT
     8, 9, 10, 11, 12, 13, 14)
 
 OP_TOUCH = 15
+OP_STEP = 16
+
+# time steps: in the clock of the plan step, with the handover sample, or clocks after it
+STEP_NOW, STEP_WITH_SAMPLE, STEP_AFTER_SAMPLE = 0, 1, 2
+
+# the handover record comes this many clocks after the handover sample
+HO_CLOCKS = 29
 
 # commands in or before the clock of done_evt, and touches of the target channel
 AT_START, AT_ABORT, TOUCH_START, TOUCH_ENABLE, TOUCH_CODE = 1, 2, 4, 8, 16
@@ -60,6 +67,7 @@ class Bench:
         self.cadence = 5
         self.aid_words = (0, 0)
         self.outcomes = []
+        self.shift = 0
 
     def nonzero(self):
         return int(self.rng.integers(1, 1 << 32, dtype=np.uint64))
@@ -78,7 +86,7 @@ class Bench:
         return self.code_ram[32 * ch: 32 * ch + 32]
 
     def tick_of(self, n):
-        return (self.tick0 + acq.TICKS_PER_SAMPLE * n) & M48
+        return (self.tick0 + acq.TICKS_PER_SAMPLE * n + self.shift) & M48
 
     def op(self, code, *args):
         args = list(args) + [0] * (8 - len(args))
@@ -176,8 +184,10 @@ class Bench:
         self.captures += 1
         return outcome
 
-    def run(self, search, signals, gap=600, dwell_gap=300, after=400, aid_plan=None, at_done=None):
-        """Plan a search to its end. signals(kind, attempt) gives the trajectories of a capture."""
+    def run(self, search, signals, gap=600, dwell_gap=300, after=400, aid_plan=None, at_done=None,
+            steps=()):
+        """Plan a search to its end. signals(kind, attempt) gives the trajectories of a capture.
+        steps: time steps (k, ticks) k clocks after the handover sample, before it for k < 0."""
         outcomes = []
         while not search.done:
             attempt = search.attempts
@@ -192,9 +202,24 @@ class Bench:
                 self.take(dwell_gap, signals("gap", attempt - 1))
             else:
                 self.op(OP_DWELL_END)
+                for k, ticks in steps:
+                    if k < 0:
+                        self.op(OP_STEP, STEP_NOW, ticks & M32)
+                        self.shift += ticks
+                    elif k == 0:
+                        self.op(OP_STEP, STEP_WITH_SAMPLE, ticks & M32)
                 index = self.n
-                search.handover(index, self.tick_of(index))
-                if at_done is None:
+                window = sum(ticks for k, ticks in steps if 0 <= k < HO_CLOCKS)
+                search.handover(index, self.tick_of(index), window)
+                later = sorted((k, ticks) for k, ticks in steps if k > 0)
+                self.shift += sum(ticks for k, ticks in steps if k >= 0)
+                if later:
+                    # no sample between the handover sample and the last step
+                    self.take(1, signals("gap", attempt - 1))
+                    for k, ticks in later:
+                        self.op(OP_STEP, STEP_AFTER_SAMPLE, ticks & M32, k)
+                    self.take(after, signals("gap", attempt - 1))
+                elif at_done is None:
                     self.take(after, signals("gap", attempt - 1))
                 else:
                     # a command in the clock of done_evt; after a start no sample may follow
@@ -900,6 +925,23 @@ def scenario_touch(bench):
     search_with(at_done=(TOUCH_START | TOUCH_ENABLE | TOUCH_CODE, 0))
 
 
+def scenario_step(bench):
+    """Time steps from the handover sample to the clock before the record move its start tick and
+    not its transmit-epoch tick; a step before the sample or in the record's clock moves neither."""
+    prologue(bench)
+    bench.set_cadence(1)
+    sizes = bench.sizes
+    for steps in ([(0, 4000)], [(1, -2500), (28, 1234)], [(HO_CLOCKS, 777)], [(-1, 5000)],
+                  [(14, -(1 << 31)), (HO_CLOCKS + 1, 99)]):
+        cfg = default_cfg(bench)
+        signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)),
+                          int(bench.rng.integers(0, sizes.bins)), cn0=50.0)
+        search = bench.start(cfg)
+        bench.aid()
+        expect(bench.run(search, signals, steps=steps), [("peak", True), ("dwell", True)], "step")
+        bench.take(20)
+
+
 def scenario_random_init(bench):
     scenario_basic(bench)
 
@@ -926,6 +968,7 @@ SCENARIOS = dict(basic=(scenario_basic, "small"), cells_signal=(scenario_cells_s
                  refused_busy=(scenario_refused_busy, "small"), refused_ch=(scenario_refused_ch, "small"),
                  random_init=(scenario_random_init, "small"),
                  random_handover=(scenario_handover, "medium"), touch=(scenario_touch, "small"),
+                 step=(scenario_step, "small"),
                  front_scales=(scenario_front_scales, "small"),
                  done_meet=(scenario_done_meet, "small"), abort_load=(scenario_abort_load, "small"), full=(scenario_full, "full"))
 

@@ -9,6 +9,8 @@ module mw_acq_ctrl_chk #(
 
     input logic                  smp_valid,
     input logic [`MW_TICK_W-1:0] tick,
+    input logic                  tstep_stb,
+    input logic [`MW_STEP_W-1:0] tstep_ticks,
     input logic                  acq_start,
     input logic                  acq_abort,
     input logic [           3:0] cfg_ch,
@@ -47,6 +49,9 @@ module mw_acq_ctrl_chk #(
 
     input logic                         m_ho_valid,
     input logic [                  3:0] m_ho_ch,
+    input logic [                  9:0] m_ho_chip,
+    input logic [       `MW_TICK_W-1:0] m_ho_tx_tick,
+    input logic [       `MW_TICK_W-1:0] m_ho_tick,
     input logic [          `MW_NCH-1:0] ho_drop_evt,
     input logic                         done_evt,
     input logic                         stat_busy,
@@ -249,6 +254,33 @@ module mw_acq_ctrl_chk #(
   a_prop_one :
   assert property (@(posedge clk) disable iff (!rst_n) prop_start |-> stat_state == `MW_ACQ_DWELL && !prop_done);
 
+
+  // handover start tick: t_h + 5 L and every step from the handover sample to
+  // the clock before the record; the transmit-epoch tick without the steps
+  localparam logic [3:0] HandoverSample = 4'd10;
+  localparam int TickW = `MW_TICK_W;
+  logic [TickW-1:0] ho_base;
+  logic [TickW-1:0] ho_steps;
+  logic [TickW-1:0] step_ext;
+
+  assign step_ext = tstep_stb ? TickW'(signed'(tstep_ticks)) : '0;
+
+  always_ff @(posedge clk) begin
+    if (state_reg == HandoverSample && smp_valid) begin
+      ho_base  <= tick + TickW'(5 * `MW_ACQ_HO_LEAD);
+      ho_steps <= step_ext;
+    end else begin
+      ho_steps <= ho_steps + step_ext;
+    end
+  end
+
+  a_handover_start_tick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ho_valid || ho_drop_evt != '0 |-> m_ho_tick == ho_base + ho_steps);
+  a_handover_tx_tick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ho_valid || ho_drop_evt != '0 |-> m_ho_tx_tick == ho_base - TickW'(80) * TickW'(m_ho_chip));
+
 endmodule
 
 bind mw_acq_ctrl mw_acq_ctrl_chk #(
@@ -259,6 +291,8 @@ bind mw_acq_ctrl mw_acq_ctrl_chk #(
     .rst_n           (rst_n),
     .smp_valid       (smp_valid),
     .tick            (tick),
+    .tstep_stb       (tstep_stb),
+    .tstep_ticks     (tstep_ticks),
     .acq_start       (acq_start),
     .acq_abort       (acq_abort),
     .cfg_ch          (cfg_ch),
@@ -293,6 +327,9 @@ bind mw_acq_ctrl mw_acq_ctrl_chk #(
     .prop_done       (prop_done),
     .m_ho_valid      (m_ho_valid),
     .m_ho_ch         (m_ho_ch),
+    .m_ho_chip       (m_ho_chip),
+    .m_ho_tx_tick    (m_ho_tx_tick),
+    .m_ho_tick       (m_ho_tick),
     .ho_drop_evt     (ho_drop_evt),
     .done_evt        (done_evt),
     .stat_busy       (stat_busy),

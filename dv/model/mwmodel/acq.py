@@ -351,7 +351,9 @@ class Search:
             self._fail()
         return passed
 
-    def handover(self, index, tick):
+    def handover(self, index, tick, steps=0):
+        """steps: the sum of the time steps from the handover sample to the clock before the
+        record, which move the start tick but not the transmit-epoch tick."""
         assert self.next == "handover"
         capture = self.dwell_capture
         count_h = (index - capture["start"]) & M32
@@ -363,7 +365,7 @@ class Search:
         record = dict(ch=self.cfg.ch,
                       carr=(self.cfg.if_word + doppler - capture["carr_aid"]) & M32,
                       code=(CODE_NOMINAL + code_doppler(doppler) - capture["code_aid"]) & M32,
-                      chip=chip, frac=frac, tick=start_tick,
+                      chip=chip, frac=frac, tick=(start_tick + steps) & M48,
                       tx_tick=(start_tick - TICKS_PER_CHIP * chip) & M48,
                       ph=ph, count=count, dropped=int(self.touched))
         self.handovers.append(record)

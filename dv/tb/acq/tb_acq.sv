@@ -40,6 +40,11 @@ module tb_acq;
   localparam OP_START_ABORT = 13;
   localparam OP_AT_DONE = 14;
   localparam OP_TOUCH = 15;
+  localparam OP_STEP = 16;
+
+  localparam STEP_NOW = 0;
+  localparam STEP_WITH_SAMPLE = 1;
+  localparam STEP_AFTER_SAMPLE = 2;
 
   localparam AT_START = 1;
   localparam AT_ABORT = 2;
@@ -67,6 +72,11 @@ module tb_acq;
   logic smp_valid = 0;
   logic [1:0] smp_data = 0;
   logic [TICK_W-1:0] tick = 0;
+  logic tstep_stb = 0;
+  logic [`MW_STEP_W-1:0] tstep_ticks = 0;
+  // the tick moves by a step from the clock after its strobe
+  logic [TICK_W-1:0] tick_shift = 0;
+  logic [TICK_W-1:0] shift_pending = 0;
   logic aid_valid = 0;
   logic [`MW_NCO_W-1:0] carr_aid = 0;
   logic [`MW_NCO_W-1:0] code_aid = 0;
@@ -129,6 +139,8 @@ module tb_acq;
       .smp_valid      (smp_valid),
       .smp_data       (smp_data),
       .tick           (tick),
+      .tstep_stb      (tstep_stb),
+      .tstep_ticks    (tstep_ticks),
       .aid_valid      (aid_valid),
       .carr_aid       (carr_aid),
       .code_aid       (code_aid),
@@ -323,7 +335,7 @@ module tb_acq;
   endtask
 
   function automatic logic [TICK_W-1:0] tick_of(input int n);
-    return tick0 + TICK_W'(5) * TICK_W'(n);
+    return tick0 + TICK_W'(5) * TICK_W'(n) + tick_shift;
   endfunction
 
   task automatic load_files();
@@ -539,6 +551,8 @@ module tb_acq;
   longint deferred_cycle = 0;
   longint ho_sample_clock = 0;
   int ho_armed = 0;
+  int step_armed = 0;
+  logic [`MW_STEP_W-1:0] step_armed_ticks = 0;
   longint pass_taken[$];
   longint main_first_pass = 0;
   int dump_ms = 0;
@@ -956,11 +970,15 @@ module tb_acq;
     end
     smp_valid <= 1;
     smp_data <= samples[next_n];
+    tick <= tick_of(next_n);
     if (ho_armed) begin
       ho_sample_clock = cycle;
       ho_armed = 0;
+      if (step_armed) begin
+        time_step(step_armed_ticks);
+        step_armed = 0;
+      end
     end
-    tick <= tick_of(next_n);
     sampled_now = 1;
     if (aid_ptr < aid_count && aid_index[aid_ptr] == next_n) begin
       aid_valid <= 1;
@@ -985,6 +1003,12 @@ module tb_acq;
       host_code_wr <= 1;
       host_code_addr <= where[8:0];
     end
+  endtask
+
+  task automatic time_step(input logic [`MW_STEP_W-1:0] ticks);
+    tstep_stb <= 1;
+    tstep_ticks <= ticks;
+    shift_pending = shift_pending + TICK_W'(signed'(ticks));
   endtask
 
   task automatic next_step();
@@ -1095,6 +1119,20 @@ module tb_acq;
         end
       end
       OP_DONE: if (a[0] < MAX_SEARCHES && checked[a[0]]) next_step();
+      OP_STEP: begin
+        // a time step now, with the handover sample, or a[2] clocks after it
+        if (a[0] == STEP_NOW) begin
+          time_step(a[1][`MW_STEP_W-1:0]);
+          next_step();
+        end else if (a[0] == STEP_WITH_SAMPLE) begin
+          step_armed = 1;
+          step_armed_ticks = a[1][`MW_STEP_W-1:0];
+          next_step();
+        end else if (cycle == ho_sample_clock + longint'(a[2])) begin
+          time_step(a[1][`MW_STEP_W-1:0]);
+          next_step();
+        end else if (cycle > ho_sample_clock + longint'(a[2])) $fatal(1, "plan misses the step clock");
+      end
       OP_TOUCH: begin
         touch(int'(a[0]), a[1]);
         next_step();
@@ -1194,7 +1232,10 @@ module tb_acq;
       @(posedge clk);
       cycle++;
       sampled_now = 0;
+      tick_shift = tick_shift + shift_pending;
+      shift_pending = 0;
       smp_valid <= 0;
+      tstep_stb <= 0;
       aid_valid <= 0;
       acq_start <= 0;
       acq_abort <= 0;
