@@ -160,8 +160,8 @@ no fix yet unless stated, and each open one is in the known-issues list.
    * - V5
      - P = 10 ms, a clamped offset of +Q and a step of -572,880 ticks at the edge: the next boundary is 368,278 ticks ahead and the schedule never moves back, so the train pauses for about the size of the step.
      - medium
-     - none yet; move the pending boundary back by whole periods after a negative step
-     - none
+     - The schedule settles the first boundary at least THR ahead: a pending boundary at least THR + P ahead is moved back by P, one per clock, also for an epoch still pending after a step. In the failing case T(k) itself is that boundary, and steps of -1.5P to -7P, at edges late and early on their boundary, no longer pause the train.
+     - ``timing_negative_steps``
    * - V6
      - WIDTH 100 ms at P = 1 s, then PERIOD 10 ms copied at edge k: pulse k keeps its 100 ms width and pulse k+1, 10 ms later, merges into it.
      - medium
@@ -170,8 +170,8 @@ no fix yet unless stated, and each open one is in the known-issues list.
    * - V7
      - The front end stops samples for 3 s: no epoch is strobed, so no pulse, no invalid epoch and no holdover.
      - medium
-     - none yet; strobe epochs from T when samples stop
-     - none
+     - A boundary without a sample by T(k) + 8,184 is strobed in that clock as a no-sample epoch (``epoch_empty``), which the tracking bank must not latch and the time solution finds without a usable measurement. The bank and the top-level connection do not take ``epoch_empty`` yet.
+     - ``timing_no_samples`` (time base and PPS only)
    * - V8
      - Weights 1, 1, 1 on +12, 0, -3 ns, then A's weight to 4: the set is unchanged, so the bias steps by 4.5 ns.
      - medium

@@ -323,7 +323,7 @@ Interrupt status bits:
      - a PPS offset was clamped to a quarter period
    * - 3
      - ``PPS_LATE``
-     - a target could not be posted 1 ms before its edge tick
+     - a target could not be posted 1 ms before its edge tick, or was dropped because the disciplining result came too late (no pulse for that boundary)
    * - 4
      - ``EPOCH``
      - an epoch was solved and its results are readable
@@ -439,7 +439,7 @@ Time base and PPS
      - ``EPOCH_COUNT``
      - RO
      - 0
-     - epoch strobes since reset
+     - epoch strobes since reset, no-sample epochs included
    * - 0x0134
      - ``TB_STATUS``
      - RO
@@ -983,7 +983,10 @@ holds until the next strobe of the same kind unless stated otherwise.
      - T in the current clock; the tick of a sample is ``tick`` in its ``smp_valid`` clock
    * - ``epoch_stb``
      - time base, tracking bank
-     - with ``smp_valid`` of the first sample whose tick is at or after the boundary T(k)
+     - with ``smp_valid`` of the first sample whose tick is at or after the boundary T(k), or, when no sample has come by then, in the clock whose tick is T(k) + 8,184 (a no-sample epoch)
+   * - ``epoch_empty``
+     - time base, tracking bank
+     - high with ``epoch_stb`` of a no-sample epoch; the bank latches no channel at it, gives ``latch_done`` and ``meas_tick`` as usual and shows every channel's ``s_meas_valid`` low, so the time solution finds no usable measurement in that epoch
    * - ``latch_done``, ``meas_tick``
      - tracking bank, time solution
      - at most four clocks after ``epoch_stb``; every channel's latch and the epoch sample's tick are then readable
@@ -1154,6 +1157,10 @@ Errors
      - anti-windup, ``DAC_SAT`` and status
    * - PPS offset outside a quarter period
      - clamped, ``PPS_CLAMP``
+   * - Samples stop
+     - epochs go on from T as no-sample epochs without usable measurements, so pulses continue and holdover follows after ``HOLD_N`` of them
+   * - Disciplining result too late for its edge
+     - target dropped, no pulse for that boundary, ``PPS_LATE``; the next pulse follows at the next boundary
    * - Target closer than 1 ms to its edge when formed
      - posted anyway if the edge is still ahead, ``PPS_LATE``
    * - Acquisition search whose last attempt fails the peak test or the dwell

@@ -22,8 +22,6 @@ Open review findings
 
 These come from the third review in the design review and have no fix yet.
 
-- V5: after a negative time step the schedule does not move back, so the pulse train pauses for about the size of the step.
-- V7: when the sample stream stops, no epoch is strobed, so the pulse train stops and holdover is never entered.
 - V10: ``CH_CMD.TXCORR`` is stamped with the generation current at the write, so its generation check cannot refuse a correction meant for the satellite tracked before a restart.
 - V11: the 4-bit generation wraps after 16 starts and enable clears, so an old prediction can match again.
 - V12: ``START`` and ``COMMIT`` in one write with an epoch strobe in the next clock tag the prediction with the old generation.
@@ -35,7 +33,8 @@ Other weaknesses
 - The acquisition target at 38 dB-Hz is met with little margin. On the model's derivation streams one attempt finds the signal 46% of the time, so four attempts find it with a chance of about 0.91, and ten seeded signals give 9 or more with a chance of about 0.77 (``make acq-thresholds``). ``make acq-figure`` found 9 of 10 on its own seeds.
 - A set change whose step is within ``SLEW_LIMIT`` leaves the transition offset at zero, so the output bias jumps, the loop pulls the jump in and the drift rest is not set for it.
 - A holdover entered during a pull-in that follows no loop event (for example a phase hit on the oscillator) still carries that pull-in into holdover, because the drift rest is not triggered.
-- A target is dropped, with no pulse and no interrupt, when the disciplining result arrives more than about three quarters of a period after its epoch.
+- The time base's ``epoch_empty`` and ``drop_evt`` are not yet taken at the top level: the tracking bank latches a no-sample epoch as an ordinary one, and a dropped target does not set ``PPS_LATE``.
+- After a negative time step at an edge that fired before its boundary, that epoch stays pending and the next pulse follows one period after it, so the gap can be up to one period longer than after a step at an edge that fired after its boundary (at most about two and a half periods).
 - At a change from a long to a short period with large offsets of opposite sign, the next edge can still fall while the pin is high, so the two pulses meet.
 - ``disc_bias`` and ``stat_bavg`` show a time step up to three clocks after ``tstep_stb``, except at ``disc_done``.
 - The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and ``loop_cn0`` checks it from 35 to 50 dB-Hz, but no test checks the C/N0 at the top level and the chain runs have not been repeated.

@@ -75,8 +75,14 @@ edge at which it is copied, and the same P_ms is used for the offset and clamp
 of pulse k+1.
 
 ``epoch_stb`` is high with ``smp_valid`` of the first sample whose tick is
-at or after the pending boundary. ``epoch_count`` counts the strobes since
-reset (32 bits, wrapping).
+at or after the pending boundary T(k). When no sample has come by the clock
+whose tick is T(k) + 8,184 (0.1 ms), ``epoch_stb`` is high in that clock
+together with ``epoch_empty``, and the epoch is a no-sample epoch. A sample in
+that clock itself gives an ordinary epoch. Epochs, and with them pulses, go on
+from T while the samples stop. The tracking bank latches no channel at a
+no-sample epoch and marks every channel invalid, so the time solution finds
+no usable measurement in it. ``epoch_count`` counts every strobe since reset,
+no-sample epochs included (32 bits, wrapping).
 
 The next boundary is computed once both epoch k has been strobed (or skipped,
 see Time step) and edge k has fired. The time base checks the pending boundary
@@ -89,8 +95,12 @@ Time step. The check passes when the pending boundary minus T(c) is at least
 
 that is a quarter period, 1 ms and 256 ticks of margin for the computation and
 posting latency. On the first check the pending boundary is T(k) itself, which
-has passed, so it is always advanced. While the check fails the boundary is
-advanced by P, one boundary per clock. A boundary that is advanced over
+has passed unless a negative time step moved it ahead of T, so it is normally
+advanced. While the check fails the boundary is advanced by P, one boundary
+per clock. While the pending boundary is at least THR + P ahead, it is moved
+back by P instead, one boundary per clock. The boundary that is settled is
+therefore the first one at least THR ahead. Only a negative time step can put
+a boundary that far ahead. A boundary that is advanced over
 without an epoch strobe is skipped: it gives no epoch and no pulse. In
 normal operation the only advance is the one from T(k) to T(k+1). Skips
 follow a time step, a period change from a long to a short period, and a
@@ -157,10 +167,12 @@ and user offset, and the settled boundary) are taken in clock S.
 
 A target is dropped when its edge tick (defined under Edge placement) minus
 T(S + 128) is less than 128. A dropped target gives no ``m_target_valid``,
-no pulse and no event. The time base then acts as if the edge had fired in
+no pulse, and instead ``drop_evt`` is high in clock S + 128. It sets the
+``PPS_LATE`` interrupt. The time base then acts as if the edge had fired in
 clock S + 128, without a shadow copy or a time step, so the schedule goes on
-with the next boundary. This happens only when ``disc_done`` comes later than
-about three quarters of a period after its epoch.
+with the next boundary and the pin stays low for the dropped pulse. This
+happens only when ``disc_done`` comes later than about three quarters of a
+period after its epoch.
 
 Edge placement and correction
 -----------------------------
@@ -229,9 +241,11 @@ corrected by D as described under Offset and target.
 
 The step is followed by the settling check of the schedule:
 
-* When epoch k was strobed before edge k, the advance from T(k) runs as
-  usual from the next clock, now against the stepped T, and skips every
-  boundary less than THR ahead.
+* When epoch k was strobed before edge k, the check from T(k) runs as
+  usual from the next clock, now against the stepped T. After a forward step
+  it skips every boundary less than THR ahead. After a negative step that
+  leaves T(k) at least THR + P ahead, it moves the boundary back from T(k)
+  until it is less than THR + P ahead.
 * When edge k fired before T(k) (a negative offset), the pending boundary
   T(k) is checked in the clock after the edge (clock e + 1) against the
   stepped T. No epoch strobe is given in that clock. If T(k) is less than THR
@@ -242,11 +256,13 @@ The step is followed by the settling check of the schedule:
   e + 2 from T(k), so its first check advances to T(k+1) as after any epoch.
   Boundary k+1 is therefore settled in clock e + 4 at the earliest. If T(k)
   is at least THR ahead, epoch k stays pending and is strobed in the new time
-  scale.
+  scale. From clock e + 2 its boundary is moved back by P, one boundary per
+  clock, while it is at least THR + P ahead.
 
-A step larger than the period skips as many boundaries as needed, one per
-clock, so the next target is never in the past and the pulse train never
-stops. The disciplining loop and the time solution correct their own stored
+A step larger than the period skips or moves back as many boundaries as
+needed, one per clock, so the next target is never in the past, the pulse
+train never stops, and after a negative step it does not pause for the size
+of the step. The disciplining loop and the time solution correct their own stored
 biases at ``tstep_stb``.
 
 Latencies
@@ -265,8 +281,11 @@ Latencies
      - ``run_err_evt``, or ``running`` high
      - R + 2, or from R + 3
    * - formation start S
-     - ``m_target_valid`` and ``clamp_evt``
+     - ``m_target_valid`` and ``clamp_evt``, or ``drop_evt``
      - S + 128
+   * - boundary T(k) without a sample
+     - ``epoch_stb`` and ``epoch_empty``
+     - the clock whose tick is T(k) + 8,184
    * - ``s_target_valid`` in clock V
      - ``corr_evt``, ``late_evt``, new ``corr_ps`` and ``edge_tick``
      - V + 64

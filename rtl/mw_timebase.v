@@ -29,6 +29,7 @@ module mw_timebase (
     output wire [   `MW_WIDTH_W-1:0] act_width,
 
     output wire        epoch_stb,
+    output wire        epoch_empty,
     output wire [31:0] epoch_count,
 
     input wire                  disc_done,
@@ -41,6 +42,7 @@ module mw_timebase (
     output wire [ `MW_TICK_W-1:0] m_target_tick,
     output wire [`MW_TFRAC_W-1:0] m_target_frac,
     output wire                   clamp_evt,
+    output wire                   drop_evt,
 
     output wire                  tstep_stb,
     output wire [`MW_STEP_W-1:0] tstep_ticks
@@ -63,6 +65,7 @@ module mw_timebase (
   assign tstep_stb   = step_now;
   assign step_evt    = step_now;
   assign tstep_ticks = shd_step;
+  assign drop_evt    = drop_done;
 
   mw_timebase_count u_count (
       .clk           (clk),
@@ -105,6 +108,7 @@ module mw_timebase (
       .quarter      (quarter),
       .quarter_neg  (quarter_neg),
       .epoch_stb    (epoch_stb),
+      .epoch_empty  (epoch_empty),
       .epoch_count  (epoch_count),
       .disc_done    (disc_done),
       .forming      (forming),

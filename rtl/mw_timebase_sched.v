@@ -32,6 +32,7 @@ module mw_timebase_sched #(
     output wire [               31:0] quarter_neg,
 
     output wire        epoch_stb,
+    output wire        epoch_empty,
     output wire [31:0] epoch_count,
 
     input  wire                  disc_done,
@@ -48,6 +49,7 @@ module mw_timebase_sched #(
   localparam [PTICK_W-1:0] TICKS_PER_MS = 27'd81840;
   localparam [QUARTER_W-1:0] TICKS_PER_QUARTER_MS = 25'd20460;
   localparam [QUARTER_W-1:0] SETTLE_MARGIN = 25'd82096;
+  localparam [DIST_W-1:0] EMPTY_WAIT = 33'd8184;
 
   reg running_reg;
   reg due_reg;
@@ -70,6 +72,7 @@ module mw_timebase_sched #(
   reg  [        PTICK_W-1:0] period_ticks_m1_reg;
   reg  [      QUARTER_W-1:0] quarter_reg;
   reg  [      QUARTER_W-1:0] settle_thr_reg;
+  reg  [          PTICK_W:0] retreat_thr_reg;
   reg  [               31:0] quarter_neg_reg;
 
   reg                        chk1_reg;
@@ -91,6 +94,7 @@ module mw_timebase_sched #(
       period_ticks_m1_reg <= 27'd81839999;
       quarter_reg         <= 25'd20460000;
       settle_thr_reg      <= 25'd20542096;
+      retreat_thr_reg     <= 28'd102382096;
       quarter_neg_reg     <= 32'hfec7_cf20;
     end else begin
       if (copy_now) begin
@@ -103,6 +107,7 @@ module mw_timebase_sched #(
       period_ticks_m1_reg <= period_ticks_next - 27'd1;
       quarter_reg         <= quarter_next;
       settle_thr_reg      <= quarter_next + SETTLE_MARGIN;
+      retreat_thr_reg     <= {1'b0, period_ticks_reg} + {3'd0, settle_thr_reg};
       quarter_neg_reg     <= 32'd0 - {{(32 - QUARTER_W) {1'b0}}, quarter_next};
     end
   end
@@ -140,14 +145,22 @@ module mw_timebase_sched #(
   end
 
   // boundary and distance to it
+  wire [DIST_W-1:0] dist_empty = dist_reg + EMPTY_WAIT;
   wire dist_short = dist_reg[DIST_W-1] ||
       (dist_reg[DIST_W-2:0] < {{(DIST_W - 1 - QUARTER_W) {1'b0}}, settle_thr_reg});
+  wire dist_long = !dist_reg[DIST_W-1] &&
+      (dist_reg[DIST_W-2:0] >= {{(DIST_W - 2 - PTICK_W) {1'b0}}, retreat_thr_reg});
   wire bnd_reached = init_wait_reg ? (tick == bnd_reg) :
       (dist_reg[DIST_W-1] || (dist_reg == {DIST_W{1'b0}}));
-  wire epoch_fire = running_reg && due_reg && smp_valid && bnd_reached && !recheck_reg;
+  wire wait_over = !init_wait_reg && (dist_empty[DIST_W-1] || (dist_empty == {DIST_W{1'b0}}));
+  wire epoch_due = running_reg && due_reg && !recheck_reg;
+  wire epoch_fire = epoch_due && smp_valid && bnd_reached;
+  wire empty_fire = epoch_due && !smp_valid && wait_over;
   wire adv_active = running_reg && !due_reg && edge_seen_reg && !settled_reg && !recheck_reg;
+  wire retreat_do = running_reg && !init_wait_reg && !recheck_reg && (due_reg || adv_active) &&
+      dist_long;
   wire advance_do = adv_active && dist_short;
-  wire settle_do = adv_active && !dist_short;
+  wire settle_do = adv_active && !dist_short && !dist_long;
   wire recheck_skip = recheck_reg && due_reg && dist_short;
 
   assign form_start = running_reg && edge_seen_reg && settled_reg && solved_reg && !forming;
@@ -157,6 +170,7 @@ module mw_timebase_sched #(
       {DIST_W{1'b0}};
   wire [DIST_W-1:0] dist_count = dist_reg + ~step_ext;
   wire [DIST_W-1:0] dist_advance = dist_reg + {{(DIST_W - PTICK_W) {1'b0}}, period_ticks_m1_reg};
+  wire [DIST_W-1:0] dist_retreat = dist_reg + ~{{(DIST_W - PTICK_W) {1'b0}}, period_ticks_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -168,6 +182,8 @@ module mw_timebase_sched #(
     end else begin
       if (advance_do) begin
         bnd_reg <= bnd_reg + {{(`MW_TICK_W - PTICK_W) {1'b0}}, period_ticks_reg};
+      end else if (retreat_do) begin
+        bnd_reg <= bnd_reg - {{(`MW_TICK_W - PTICK_W) {1'b0}}, period_ticks_reg};
       end
       if (run_start) begin
         init_wait_reg <= 1'b1;
@@ -176,8 +192,12 @@ module mw_timebase_sched #(
           init_wait_reg <= 1'b0;
           dist_reg      <= {DIST_W{1'b1}};
         end
+      end else if (advance_do) begin
+        dist_reg <= dist_advance;
+      end else if (retreat_do) begin
+        dist_reg <= dist_retreat;
       end else begin
-        dist_reg <= advance_do ? dist_advance : dist_count;
+        dist_reg <= dist_count;
       end
     end
   end
@@ -199,7 +219,7 @@ module mw_timebase_sched #(
       epoch_count_reg <= 32'd0;
     end else begin
       recheck_reg <= step_now;
-      if (epoch_fire) begin
+      if (epoch_fire || empty_fire) begin
         epoch_count_reg <= epoch_count_reg + 32'd1;
       end
 
@@ -209,7 +229,7 @@ module mw_timebase_sched #(
 
       if (run_start || settle_do) begin
         due_reg <= 1'b1;
-      end else if (epoch_fire || recheck_skip) begin
+      end else if (epoch_fire || empty_fire || recheck_skip) begin
         due_reg <= 1'b0;
       end
 
@@ -234,7 +254,8 @@ module mw_timebase_sched #(
   end
 
   assign running = running_reg;
-  assign epoch_stb = epoch_fire;
+  assign epoch_stb = epoch_fire || empty_fire;
+  assign epoch_empty = empty_fire;
   assign epoch_count = epoch_count_reg;
 
 endmodule

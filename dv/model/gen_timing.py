@@ -549,6 +549,48 @@ def half_ticks(rng):
     return sc.go(len(values) + 1).finish()
 
 
+def no_samples(rng):
+    # samples stop before the start, for several periods, and around a boundary
+    sc = Scenario(rng)
+    period = 10 * MS
+    wait = timing.EMPTY_WAIT
+    sc.disc_value = lambda epoch: (random_bias(rng, 3_000), random_rate(rng, 2), epoch % 3 == 0)
+    sc.disc_delay = lambda epoch: rng.randint(20, 3_000)
+    sc.end_samples(10)
+    sc.start()
+    sc.samples(sc.model.clock + 20 + int(1.6 * period))
+    # gaps that end this far after the next boundary, in ticks of the first sample
+    plan = [None, 3 * period + 77, None, wait - 1, wait, wait + 1, None, 4, None, 2 * wait]
+
+    def before_edge(sc, edge):
+        # the next gap waits until the samples of the last one have resumed
+        if not plan or sc.model.segments[-1][0] > sc.model.clock:
+            return
+        item = plan.pop(0)
+        boundary = sc.model.clock + timing.diff48(sc.model.boundary, sc.model.tick(sc.model.clock))
+        if item is None or boundary - 300 < sc.model.clock:
+            return
+        sc.end_samples(boundary - 300)
+        sc.samples(boundary + item - 1)
+    sc.before_edge = before_edge
+    return sc.go(14).finish()
+
+
+def negative_steps(rng):
+    # steps back by more than a period, after edges late (+Q) and early (-Q) on their boundary
+    sc = Scenario(rng)
+    period = 10 * MS
+    big = ticks_to_bias(400_000)
+    sc.disc_value = lambda epoch: (big if epoch < 12 else (-big) & ((1 << 64) - 1),
+                                   random_rate(rng, 2), 0)
+    sc.disc_delay = lambda epoch: rng.randint(20, 3_000)
+    step_plan(sc, rng, [None, -572_880, None, -int(1.5 * period), None, -int(3.3 * period),
+                        None, -(7 * period + 3), None, None, None, None, -int(2.2 * period),
+                        None, -int(0.8 * period), None, -int(5.6 * period), None])
+    sc.start()
+    return sc.go(18).finish()
+
+
 def width_period(rng):
     # a long width at a long period, then a short period copied at the same edge
     sc = Scenario(rng, period_ms=40, width=15 * MS)
@@ -584,9 +626,11 @@ SCENARIOS = {
     "half_ticks": half_ticks,
 }
 
-SCENARIO_ORDER = sorted(SCENARIOS) + ["width_period"]
+SCENARIO_ORDER = sorted(SCENARIOS) + ["width_period", "no_samples", "negative_steps"]
 
 SCENARIOS.update({
+    "no_samples": no_samples,
+    "negative_steps": negative_steps,
     "width_period": width_period,
 })
 

@@ -17,20 +17,25 @@ module mw_timebase_chk #(
     input logic [`MW_PERIOD_MS_W-1:0] act_period_ms,
 
     input logic                  epoch_stb,
+    input logic                  epoch_empty,
     input logic                  edge_stb,
     input logic                  m_target_valid,
     input logic [`MW_TICK_W-1:0] m_target_tick,
     input logic                  clamp_evt,
+    input logic                  drop_evt,
     input logic                  tstep_stb,
     input logic [`MW_STEP_W-1:0] tstep_ticks,
 
     input logic                 init_wait_reg,
     input logic                 due_reg,
+    input logic                 recheck_reg,
     input logic [         47:0] bnd_reg,
     input logic [   DIST_W-1:0] dist_reg,
     input logic [QUARTER_W-1:0] settle_thr_reg,
+    input logic [         26:0] period_ticks_reg,
     input logic                 settle_do,
     input logic                 advance_do,
+    input logic                 retreat_do,
     input logic [QUARTER_W-1:0] op_quarter_reg,
     input logic [         95:0] offset_reg
 );
@@ -77,7 +82,18 @@ module mw_timebase_chk #(
   a_cadence_with_sample :
   assert property (@(posedge clk) disable iff (!rst_n) cadence_evt |-> smp_valid);
   a_epoch_with_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) epoch_stb |-> smp_valid && running && due_reg);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      epoch_stb && !epoch_empty |-> smp_valid && running && due_reg);
+  a_empty_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      epoch_empty |-> epoch_stb && !smp_valid && running && due_reg && $signed(
+      tick - bnd_reg
+  ) >= 8184);
+  a_empty_after_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && due_reg && !init_wait_reg && !recheck_reg && $signed(
+      tick - bnd_reg
+  ) >= 8184 |-> epoch_stb);
   a_epoch_at_or_after :
   assert property (@(posedge clk) disable iff (!rst_n) epoch_stb |-> $signed(bnd_reg - tick) <= 0);
   a_dist_tracks_boundary :
@@ -89,6 +105,16 @@ module mw_timebase_chk #(
   ) >= $signed(
       {{(DIST_W - QUARTER_W) {1'b0}}, settle_thr_reg}
   ));
+  a_settled_first :
+  assert property (@(posedge clk) disable iff (!rst_n) settle_do |-> $signed(
+      dist_reg
+  ) < $signed(
+      {{(DIST_W - QUARTER_W) {1'b0}}, settle_thr_reg}
+  ) + $signed(
+      {{(DIST_W - 27) {1'b0}}, period_ticks_reg}
+  ));
+  a_retreat_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) retreat_do |-> !settle_do && !advance_do && !epoch_stb);
   a_skip_no_epoch :
   assert property (@(posedge clk) disable iff (!rst_n) advance_do |-> !epoch_stb && !due_reg);
   a_period_copy :
@@ -120,33 +146,40 @@ module mw_timebase_chk #(
   ));
   a_clamp_with_target :
   assert property (@(posedge clk) disable iff (!rst_n) clamp_evt |-> m_target_valid);
+  a_drop_no_target :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_evt |-> !m_target_valid && !target_open_reg);
 
 endmodule
 
 bind mw_timebase mw_timebase_chk u_mw_timebase_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .smp_valid     (smp_valid),
-    .tick          (tick),
-    .cadence_evt   (cadence_evt),
-    .running       (running),
-    .run_err_evt   (run_err_evt),
-    .shd_period_ms (shd_period_ms),
-    .act_period_ms (act_period_ms),
-    .epoch_stb     (epoch_stb),
-    .edge_stb      (edge_stb),
-    .m_target_valid(m_target_valid),
-    .m_target_tick (m_target_tick),
-    .clamp_evt     (clamp_evt),
-    .tstep_stb     (tstep_stb),
-    .tstep_ticks   (tstep_ticks),
-    .init_wait_reg (u_sched.init_wait_reg),
-    .due_reg       (u_sched.due_reg),
-    .bnd_reg       (u_sched.bnd_reg),
-    .dist_reg      (u_sched.dist_reg),
-    .settle_thr_reg(u_sched.settle_thr_reg),
-    .settle_do     (u_sched.settle_do),
-    .advance_do    (u_sched.advance_do),
-    .op_quarter_reg(u_target.op_quarter_reg),
-    .offset_reg    (u_target.offset_reg)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .smp_valid       (smp_valid),
+    .tick            (tick),
+    .cadence_evt     (cadence_evt),
+    .running         (running),
+    .run_err_evt     (run_err_evt),
+    .shd_period_ms   (shd_period_ms),
+    .act_period_ms   (act_period_ms),
+    .epoch_stb       (epoch_stb),
+    .epoch_empty     (epoch_empty),
+    .edge_stb        (edge_stb),
+    .m_target_valid  (m_target_valid),
+    .m_target_tick   (m_target_tick),
+    .clamp_evt       (clamp_evt),
+    .drop_evt        (drop_evt),
+    .tstep_stb       (tstep_stb),
+    .tstep_ticks     (tstep_ticks),
+    .init_wait_reg   (u_sched.init_wait_reg),
+    .due_reg         (u_sched.due_reg),
+    .recheck_reg     (u_sched.recheck_reg),
+    .bnd_reg         (u_sched.bnd_reg),
+    .dist_reg        (u_sched.dist_reg),
+    .settle_thr_reg  (u_sched.settle_thr_reg),
+    .period_ticks_reg(u_sched.period_ticks_reg),
+    .settle_do       (u_sched.settle_do),
+    .advance_do      (u_sched.advance_do),
+    .retreat_do      (u_sched.retreat_do),
+    .op_quarter_reg  (u_target.op_quarter_reg),
+    .offset_reg      (u_target.offset_reg)
 );

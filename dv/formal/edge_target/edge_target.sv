@@ -35,12 +35,14 @@ module edge_target (
   logic [`MW_PERIOD_MS_W-1:0] act_period_ms;
   logic [    `MW_WIDTH_W-1:0] act_width;
   logic                       epoch_stb;
+  logic                       epoch_empty;
   logic [               31:0] epoch_count;
   logic                       edge_stb;
   logic                       target_valid;
   logic [     `MW_TICK_W-1:0] target_tick;
   logic [    `MW_TFRAC_W-1:0] target_frac;
   logic                       clamp_evt;
+  logic                       drop_evt;
   logic                       tstep_stb;
   logic [     `MW_STEP_W-1:0] tstep_ticks;
 
@@ -74,6 +76,7 @@ module edge_target (
       .act_period_ms (act_period_ms),
       .act_width     (act_width),
       .epoch_stb     (epoch_stb),
+      .epoch_empty   (epoch_empty),
       .epoch_count   (epoch_count),
       .disc_done     (disc_done),
       .disc_bias     (disc_bias),
@@ -84,6 +87,7 @@ module edge_target (
       .m_target_tick (target_tick),
       .m_target_frac (target_frac),
       .clamp_evt     (clamp_evt),
+      .drop_evt      (drop_evt),
       .tstep_stb     (tstep_stb),
       .tstep_ticks   (tstep_ticks)
   );

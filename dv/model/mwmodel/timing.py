@@ -24,6 +24,7 @@ POST_LATENCY = 64
 RUN_ERR_LATENCY = 2
 RUN_LATENCY = 3
 SAMPLE_SPACING = 5
+EMPTY_WAIT = 8_184
 
 
 def signed(value, width):
@@ -239,6 +240,7 @@ EV_EDGE = 7
 EV_STEP = 8
 EV_PPS = 9
 EV_ACTIVE = 10
+EV_DROP = 11
 
 
 @dataclass
@@ -321,6 +323,7 @@ class TimingModel:
         self.bias, self.rate, self.holdover = 0, 0, 0
         self.phase = None
         self.boundary = None
+        self.init_until = None
         self.armed_from = None
         self.epoch_clock = None
         self.edge_clock = None
@@ -401,6 +404,9 @@ class TimingModel:
     def thr(self):
         return THR_PER_MS * self.act_period + THR_MARGIN
 
+    def period_ticks(self):
+        return TICKS_PER_MS * self.act_period
+
     # next clock where anything can happen
 
     def _candidates(self, clock):
@@ -429,6 +435,8 @@ class TimingModel:
                 found.append(self._epoch_clock(max(clock, self.armed_from)))
             if self.phase == "sched" and self._checking(clock):
                 found.append(clock)
+            if self._retreating(clock):
+                found.append(clock)
             if self.phase == "sched" and self.step_clock is not None and \
                     self.step_clock + 1 >= clock:
                 found.append(self.step_clock + 1)
@@ -440,7 +448,21 @@ class TimingModel:
     def _epoch_clock(self, clock):
         ahead = diff48(self.boundary, self.tick(clock))
         first = clock + max(0, ahead)
-        return self.next_sample(first) if ahead < (1 << 40) else None
+        empty = clock + max(0, ahead + EMPTY_WAIT)
+        sample = self.next_sample(first)
+        return empty if sample is None else min(sample, empty)
+
+    def _retreating(self, clock):
+        """The pending boundary would still be settled one period earlier."""
+        if not self.running or self.init_until is None or clock <= self.init_until:
+            return False
+        if self.step_clock is not None and clock == self.step_clock + 1:
+            return False
+        pending = self.armed_from is not None and self.armed_from <= clock and \
+            self.epoch_clock is None
+        if not pending and not (self.phase == "sched" and self._checking(clock)):
+            return False
+        return diff48(self.boundary, self.tick(clock)) >= self.thr() + self.period_ticks()
 
     def _checking(self, clock):
         if self.settled or self.epoch_clock is None or self.edge_clock is None:
@@ -482,6 +504,7 @@ class TimingModel:
                 self.running = True
                 self.run_pending = ("done", None)
                 self.boundary = start
+                self.init_until = n + diff48(start, t_now)
                 self.armed_from = n
                 self.epoch_clock = None
                 self.edge_clock = request
@@ -498,12 +521,13 @@ class TimingModel:
         # epoch strobe
         step_check = self.phase == "sched" and self.step_clock is not None and \
             n == self.step_clock + 1 and self.case_two
-        if self.running and sample and not step_check and self.armed_from is not None and \
-                n >= self.armed_from and self.epoch_clock is None and \
-                diff48(t_now, self.boundary) >= 0:
-            self.epoch_count += 1
-            self.epoch_clock = n
-            self.emit(n, EV_EPOCH, t_now, self.epoch_count)
+        if self.running and not step_check and self.armed_from is not None and \
+                n >= self.armed_from and self.epoch_clock is None:
+            late = diff48(t_now, self.boundary)
+            if (sample and late >= 0) or late >= EMPTY_WAIT:
+                self.epoch_count += 1
+                self.epoch_clock = n
+                self.emit(n, EV_EPOCH, t_now, self.epoch_count, int(not sample))
 
         # disciplining result
         disc = self.discs.get(n)
@@ -543,6 +567,8 @@ class TimingModel:
                     self.epoch_clock = n
                     self.armed_from = None
                     self.solved_since = n
+        elif self._retreating(n):
+            self.boundary = wrap48(self.boundary - self.period_ticks())
         elif self.phase == "sched" and self._checking(n):
             if diff48(self.boundary, t_now) >= self.thr():
                 self.settled = True
@@ -583,6 +609,7 @@ class TimingModel:
                 self.case_two = False
                 self.phase = "sched"
                 self.emit(n, EV_TARGET, -1, 0, 0, dropped=True)
+                self.emit(n, EV_DROP)
             else:
                 info = self.target_info
                 self.emit(n, EV_TARGET, self.target >> FRAC_W, self.target & ((1 << FRAC_W) - 1),

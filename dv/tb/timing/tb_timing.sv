@@ -23,7 +23,8 @@ module tb_timing;
   localparam int EV_STEP = 8;
   localparam int EV_PPS = 9;
   localparam int EV_ACTIVE = 10;
-  localparam int KINDS = 11;
+  localparam int EV_DROP = 11;
+  localparam int KINDS = 12;
 
   localparam int SAMPLE_SPACING = 5;
   localparam longint TICKS_PER_MS = 81840;
@@ -62,11 +63,13 @@ module tb_timing;
   wire  [ `MW_PERIOD_MS_W-1:0] act_period_ms;
   wire  [     `MW_WIDTH_W-1:0] act_width;
   wire                         epoch_stb;
+  wire                         epoch_empty;
   wire  [                31:0] epoch_count;
   wire                         target_valid;
   wire  [      `MW_TICK_W-1:0] target_tick;
   wire  [     `MW_TFRAC_W-1:0] target_frac;
   wire                         clamp_evt;
+  wire                         drop_evt;
   wire                         tstep_stb;
   wire  [      `MW_STEP_W-1:0] tstep_ticks;
 
@@ -115,6 +118,7 @@ module tb_timing;
       .act_period_ms (act_period_ms),
       .act_width     (act_width),
       .epoch_stb     (epoch_stb),
+      .epoch_empty   (epoch_empty),
       .epoch_count   (epoch_count),
       .disc_done     (disc_done),
       .disc_bias     (disc_bias),
@@ -125,6 +129,7 @@ module tb_timing;
       .m_target_tick (target_tick),
       .m_target_frac (target_frac),
       .clamp_evt     (clamp_evt),
+      .drop_evt      (drop_evt),
       .tstep_stb     (tstep_stb),
       .tstep_ticks   (tstep_ticks)
   );
@@ -275,7 +280,7 @@ module tb_timing;
 
   string kind_names[KINDS] = '{
       "", "epoch", "cadence", "run_err", "running", "target", "posting", "edge", "step", "pps",
-      "active"
+      "active", "drop"
   };
 
   function automatic longint head(input int kind);
@@ -356,12 +361,19 @@ module tb_timing;
   task automatic check_strobes();
     logic [63:0] value[6];
     if (epoch_stb === 1'b1) begin
-      if (expected[EV_EPOCH].size() != 0) count_check_epoch = expected[EV_EPOCH][0].value[1];
+      if (expected[EV_EPOCH].size() != 0) begin
+        count_check_epoch = expected[EV_EPOCH][0].value[1];
+        `CHECK(epoch_empty === expected[EV_EPOCH][0].value[2][0], $sformatf(
+              "epoch_empty %b, expected %0d", epoch_empty, expected[EV_EPOCH][0].value[2]));
+      end
       value[0] = tick;
       observe(EV_EPOCH, value, 1);
+    end else begin
+      `CHECK(epoch_empty !== 1'b1, "epoch_empty without epoch_stb");
     end
     if (cadence_evt === 1'b1) observe(EV_CADENCE, value, 0);
     if (run_err_evt === 1'b1) observe(EV_RUN_ERR, value, 0);
+    if (drop_evt === 1'b1) observe(EV_DROP, value, 0);
     if (target_valid === 1'b1) begin
       value[0] = target_tick;
       value[1] = target_frac;
@@ -471,7 +483,8 @@ module tb_timing;
         count_check_pps = -1;
       end
 
-      any_strobe = epoch_stb !== 1'b0 || cadence_evt !== 1'b0 || run_err_evt !== 1'b0 ||
+      any_strobe = epoch_stb !== 1'b0 || epoch_empty !== 1'b0 || drop_evt !== 1'b0 ||
+          cadence_evt !== 1'b0 || run_err_evt !== 1'b0 ||
           target_valid !== 1'b0 || clamp_evt !== 1'b0 || corr_evt !== 1'b0 ||
           late_evt !== 1'b0 || edge_stb !== 1'b0 || tstep_stb !== 1'b0 || step_evt !== 1'b0;
       if (any_strobe && clock > reset_until) check_strobes();
