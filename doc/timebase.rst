@@ -98,14 +98,15 @@ posting latency. On the first check the pending boundary is T(k) itself, which
 has passed unless a negative time step moved it ahead of T, so it is normally
 advanced. While the check fails the boundary is advanced by P, one boundary
 per clock. While the pending boundary is at least THR + P ahead, it is moved
-back by P instead, one boundary per clock. The boundary that is settled is
+back by P instead, one boundary per clock, and this also applies to an armed
+epoch that has not been strobed yet. The boundary that is settled is
 therefore the first one at least THR ahead. Only a negative time step can put
-a boundary that far ahead. A boundary that is advanced over
-without an epoch strobe is skipped: it gives no epoch and no pulse. In
-normal operation the only advance is the one from T(k) to T(k+1). Skips
-follow a time step, a period change from a long to a short period, and a
-target dropped for lateness. When the check passes, the boundary is settled
-and its epoch strobe is armed.
+a boundary that far ahead. A boundary that is advanced over without an epoch
+strobe is skipped: it gives no epoch and no pulse. In normal operation the
+only advance is the one from T(k) to T(k+1). Skips follow a time step, a
+period change from a long to a short period, and a target dropped for
+lateness. When the check passes and no move back is due, the boundary is
+settled and its epoch strobe is armed.
 
 Picosecond conversion
 ---------------------
