@@ -336,10 +336,11 @@ the record is checked and while the channel waits, for host and handover
 records alike. The record therefore starts at the sample it was made for,
 whatever steps fall between clock c and the start. The check in clock c + 2
 compares values of one time scale and is not affected. X is not moved, so
-the pseudorange of a channel that starts after a step jumps by D, as those of running channels do. The channel compares the start tick with the
-tick of clock s - 3 plus 3, so the bank delays the step by two clocks: the
-record registered in clock c + 1 takes D of a step in clock c, and a waiting
-channel takes D of a step in clock e at the end of clock e + 2.
+the pseudorange of a channel that starts after a step jumps by D, as those of
+running channels do. The channel compares the start tick with the tick of
+clock s - 3 plus 3, so the bank delays the step by two clocks: the record
+registered in clock c + 1 takes D of a step in clock c, and a waiting channel
+takes D of a step in clock e at the end of clock e + 2.
 
 A start record for a channel whose ``ch_enable`` bit is low in clock c + 2, or
 for a channel number above 11, is ignored without an event. A host record
