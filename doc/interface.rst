@@ -444,7 +444,7 @@ Time base and PPS
      - ``TB_STATUS``
      - RO
      - 0
-     - bits 9:0 active period in ms, bit 16 offset clamped at the last target (set with ``PPS_CLAMP``, cleared when a later target is formed without a clamp)
+     - bits 9:0 active period in ms, bit 16 offset clamped at the last target (set with ``PPS_CLAMP``, cleared when a later target is formed without a clamp), bit 17 the last epoch strobe was a no-sample epoch
 
 Disciplining loop
 ~~~~~~~~~~~~~~~~~

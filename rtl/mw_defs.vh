@@ -278,6 +278,7 @@
 `define MW_STS_PERIOD_LSB 8
 `define MW_TBS_PERIOD_LSB 0
 `define MW_TBS_CLAMP 16
+`define MW_TBS_EMPTY 17
 `define MW_ARM 0
 `define MW_START_HI_W 16
 `define MW_MODE_STEER_LSB 0

@@ -31,6 +31,8 @@ module mw_gpsdo_top (
   wire [          `MW_TICK_W-1:0] tick;
   wire                            cadence_evt;
   wire                            epoch_stb;
+  wire                            epoch_empty;
+  wire                            target_drop_evt;
   wire [                    31:0] epoch_count;
 
   // run control and shadow registers
@@ -292,6 +294,7 @@ module mw_gpsdo_top (
       .act_period_ms (act_period_ms),
       .act_width     (act_width),
       .epoch_stb     (epoch_stb),
+      .epoch_empty   (epoch_empty),
       .epoch_count   (epoch_count),
       .disc_done     (disc_done),
       .disc_bias     (disc_bias),
@@ -302,6 +305,7 @@ module mw_gpsdo_top (
       .m_target_tick (target_tick),
       .m_target_frac (target_frac),
       .clamp_evt     (clamp_evt),
+      .drop_evt      (target_drop_evt),
       .tstep_stb     (tstep_stb),
       .tstep_ticks   (tstep_ticks)
   );
@@ -668,6 +672,9 @@ module mw_gpsdo_top (
       .tstep_stb          (tstep_stb),
       .act_period_ms      (act_period_ms),
       .epoch_count        (epoch_count),
+      .epoch_stb          (epoch_stb),
+      .epoch_empty        (epoch_empty),
+      .target_drop_evt    (target_drop_evt),
       .target_valid       (target_valid),
       .clamp_evt          (clamp_evt),
       .edge_stb           (edge_stb),

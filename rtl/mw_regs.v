@@ -32,8 +32,11 @@ module mw_regs (
     input  wire                       tstep_stb,
     input  wire [`MW_PERIOD_MS_W-1:0] act_period_ms,
     input  wire [               31:0] epoch_count,
+    input  wire                       epoch_stb,
+    input  wire                       epoch_empty,
     input  wire                       target_valid,
     input  wire                       clamp_evt,
+    input  wire                       target_drop_evt,
 
     input wire                     edge_stb,
     input wire                     corr_evt,
@@ -329,7 +332,7 @@ module mw_regs (
   assign irq_events[`MW_IRQ_CADENCE]       = cadence_evt;
   assign irq_events[`MW_IRQ_PPS_POSTED]    = corr_evt;
   assign irq_events[`MW_IRQ_PPS_CLAMP]     = clamp_evt;
-  assign irq_events[`MW_IRQ_PPS_LATE]      = late_evt;
+  assign irq_events[`MW_IRQ_PPS_LATE]      = late_evt | target_drop_evt;
   assign irq_events[`MW_IRQ_EPOCH]         = sol_done;
   assign irq_events[`MW_IRQ_HOLDOVER]      = holdover_evt;
   assign irq_events[`MW_IRQ_DAC_SAT]       = sat_evt;
@@ -380,6 +383,8 @@ module mw_regs (
       .running        (running),
       .target_valid   (target_valid),
       .clamp_evt      (clamp_evt),
+      .epoch_stb      (epoch_stb),
+      .epoch_empty    (epoch_empty),
       .act_period_ms  (act_period_ms),
       .epoch_count    (epoch_count),
       .corr_ps        (corr_ps),

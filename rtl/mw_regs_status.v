@@ -14,6 +14,8 @@ module mw_regs_status (
 
     input wire                       target_valid,
     input wire                       clamp_evt,
+    input wire                       epoch_stb,
+    input wire                       epoch_empty,
     input wire [`MW_PERIOD_MS_W-1:0] act_period_ms,
     input wire [               31:0] epoch_count,
     input wire [  `MW_CORR_PS_W-1:0] corr_ps,
@@ -50,14 +52,19 @@ module mw_regs_status (
 
   // hardware-kept status
   reg clamp_reg;
+  reg empty_reg;
   reg [31:0] sol_epochs_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       clamp_reg      <= 1'b0;
+      empty_reg      <= 1'b0;
       sol_epochs_reg <= 32'd0;
     end else begin
       clamp_reg <= clamp_evt | (clamp_reg & ~target_valid);
+      if (epoch_stb) begin
+        empty_reg <= epoch_empty;
+      end
       if (sol_done) begin
         sol_epochs_reg <= sol_epochs_reg + 32'd1;
       end
@@ -130,6 +137,7 @@ module mw_regs_status (
     tb_status_word = 32'd0;
     tb_status_word[`MW_TBS_PERIOD_LSB+:`MW_PERIOD_MS_W] = act_period_ms;
     tb_status_word[`MW_TBS_CLAMP] = clamp_reg;
+    tb_status_word[`MW_TBS_EMPTY] = empty_reg;
 
     disc_status_word = 32'd0;
     disc_status_word[`MW_DS_HOLDOVER] = holdover;

@@ -227,6 +227,8 @@
 #define MW_STS_SPI_BUSY (1u << 5u)
 #define MW_TBS_CLAMP_BIT 16u
 #define MW_TBS_CLAMP (1u << 16u)
+#define MW_TBS_EMPTY_BIT 17u
+#define MW_TBS_EMPTY (1u << 17u)
 #define MW_ARM_BIT 0u
 #define MW_ARM (1u << 0u)
 #define MW_MODE_SINGLE_BIT 4u

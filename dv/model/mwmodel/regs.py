@@ -66,7 +66,7 @@ def _global_registers():
         ("EDGE_HI", 0x0128, RO, 0, 0xFFFF),
         ("PPS_COUNT", 0x012C, RO, 0, 0xFFFF_FFFF),
         ("EPOCH_COUNT", 0x0130, RO, 0, 0xFFFF_FFFF),
-        ("TB_STATUS", 0x0134, RO, 0, 0x1_03FF),
+        ("TB_STATUS", 0x0134, RO, 0, 0x3_03FF),
         ("MODE", 0x0200, SH, 0, 0xF13),
         ("KP", 0x0204, SH, 0, 0xFFFF_FFFF),
         ("KI", 0x0208, SH, 0, 0xFFFF_FFFF),
