@@ -287,7 +287,7 @@ adds a step to a service, so the service length and the budgets above stand.
    * - L2
      - Before bit sync a C/N0 block ends at ``ms`` = 19 whatever the bit edges, so a block with a data transition loses narrowband power: a 50 dB-Hz signal read 29.5 to 35.5 dB-Hz.
      - high
-     - The prompt's sign wipes the data from the estimator's inputs. The chapter states a bound of -3 to +1 dB from 35 to 50 dB-Hz.
+     - The prompt's sign wipes the data from the estimator's inputs, and the window restarts at the hand-off, because a window that held the pull-in read 14 to 18 dB low. The chapter states a bound of -3 to +1 dB from 35 to 50 dB-Hz.
      - ``loop_cn0``, ``loop_handover``
    * - L3
      - A dump lost to an overrun shifts ``ms`` against the code epochs, so every later navigation bit and C/N0 block straddles a bit edge until the channel restarts.

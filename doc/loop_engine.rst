@@ -514,7 +514,13 @@ realignment is dropped.
 
 When ``nblk`` is at least 2^``WIN`` after a block end, the estimate is formed
 and ``nb``, ``wb`` and ``nblk`` are cleared (a smaller ``WIN`` written during a
-window therefore ends it at the next block)::
+window therefore ends it at the next block). Last, if the dump declared phase
+lock, ``si``, ``sq``, ``w``, ``nb``, ``wb`` and ``nblk`` are cleared and
+``blk_ok`` is cleared, so the window restarts at the hand-off. (A window that
+held the pull-in read 14 to 18 dB low at 50 dB-Hz in ``loop_handover``.)
+``cn0`` keeps its last estimate until the first window after the hand-off
+completes, 160 to 180 ms later with ``WIN`` = 3. The estimate is formed
+from::
 
     num = nb - wb
     den = 20 wb - nb

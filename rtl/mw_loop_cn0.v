@@ -20,6 +20,7 @@ module mw_loop_cn0 #(
     input wire        [ 4:0] ms,
     input wire        [ 4:0] block_last,
     input wire               declared,
+    input wire               lock_declared,
     input wire        [31:0] product,
     input wire        [47:0] quot,
 
@@ -145,12 +146,12 @@ module mw_loop_cn0 #(
         square_shift_reg <= square_shifted[NB_W-1:0];
         w_shift_reg <= w_reg[WB_W-1:0] >> cn0_win;
         estimate_reg <= block_end_reg && blk_ok_reg && ((nblk_reg + 1'b1) >= (8'd1 << cn0_win));
-        if (block_end_reg || declared) begin
+        if (block_end_reg || declared || lock_declared) begin
           si_reg <= {BLK_W{1'b0}};
           sq_reg <= {BLK_W{1'b0}};
           w_reg  <= {WIDE_W{1'b0}};
         end
-        if (declared) blk_ok_reg <= 1'b0;
+        if (declared || lock_declared) blk_ok_reg <= 1'b0;
         else if (block_end_reg) blk_ok_reg <= 1'b1;
       end
       `MW_LSTEP_EST_NUM: begin
@@ -169,7 +170,8 @@ module mw_loop_cn0 #(
       // C/N0 division takes it
       `MW_LSTEP_WAIT_AID: est_den_reg <= $signed({2'b00, wb20_reg}) - $signed({3'd0, nb_reg});
       `MW_LSTEP_WORD_SUM: begin
-        if (estimate_reg) begin
+        // the window restarts at the hand-off, so no estimate after it holds the pull-in
+        if (estimate_reg || lock_declared) begin
           nb_reg   <= {NB_W{1'b0}};
           wb_reg   <= {WB_W{1'b0}};
           nblk_reg <= {COUNT_W{1'b0}};

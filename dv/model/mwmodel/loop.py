@@ -286,11 +286,15 @@ def step(state, dump, ch, cfg):
             state.nb = 0
             state.wb = 0
             state.nblk = 0
-    if declared:
+    if declared or declared_lock:
         state.si = 0
         state.sq = 0
         state.w = 0
         state.blk_ok = 0
+    if declared_lock:
+        state.nb = 0
+        state.wb = 0
+        state.nblk = 0
 
     # end of the dump
     state.ip_prev = ip
