@@ -802,7 +802,8 @@ the 400-clock bound, together with the same properties, unbounded by
 k-induction at depth 4. Because the sequence is a fixed schedule, its
 harness adds the clock count since the capture clock in every step as
 invariants (the commit clock is the 215th), and these invariants are proved
-with the rest. Both pass when sby runs them from the repository root.
+with the rest. Both pass when sby runs them from their own folder, as
+``make formal`` does.
 
 The bound checker ``mw_loop_filter_chk`` asserts that the rate and frequency
 integrators take the saturated exact sum of their addends, clamped to
@@ -811,7 +812,9 @@ proof ``loop_windup`` shows the same of ``mw_loop_filter`` alone, with every
 gain product, shift, channel state and lock flag free: each two-clock
 addition of the accumulator is exact, ``a`` and ``f`` equal the saturated
 accumulator after their steps, and the DLL step and fraction are the exact
-split of their sum (for a DLL product within the discriminator's range). It
-is a bounded model check of depth 32, which covers a whole service of the
-filter's 28 steps, and because a service loads every register it uses before
+split of their sum (for a DLL product within the discriminator's range). The
+harness steps the filter through only its own 28 steps of a service, in the
+engine's order, because the other steps leave it unchanged. The proof is a
+bounded model check of depth 32, which covers a whole service from any
+register contents, and because a service loads every register it uses before
 using it, that service stands for every service.
