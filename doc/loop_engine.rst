@@ -723,9 +723,11 @@ absorbs.
 The guaranteed range is narrower than the acquisition's half bin of 250 Hz.
 The FLL discriminator measures at most 0.25 cycle per 1 ms dump, so its range
 is +-250 Hz, and at its edge noise decides the sign. A start 250 Hz off can
-therefore be pulled to the alias 500 Hz from the signal
-(``loop_handover_edge``, a listed known issue). Such a false lock reads a
-C/N0 near 0, which the host can take as a cue to restart the channel. A
+therefore be pulled to the alias 500 Hz from the signal, or fail to lock
+(``loop_handover_edge``, a listed known issue). A false lock 500 Hz off
+declares phase lock and reads a C/N0 about 6 dB low (3.9 dB of it the 1 ms correlation
+loss at half a cycle per dump). Its carrier aiding is then 0.32 chip/s off,
+which the recommended DLL holds at a code error of about 0.08 chip. A
 handover from a neighbouring dwell bin (up to 750 Hz off) is outside the
 range.
 
