@@ -9,14 +9,16 @@ disciplining loop that steers a 20-bit DAC over SPI, and a PPS output placed
 on the nearest tick with a posted picosecond correction.
 
 ```
- s_sample_*  -> timebase --samples, tick, epoch--> track bank (12 ch, code RAM)
-                  |   ^                               |  dumps      ^ words
-               target | bias, rate                    v             |
-                  v   |                            loop engine ------+--> dump FIFO
- pps <-------- pps    |                               | lock
-                      |                               v
+                        +--> acquisition (capture RAM) --handover, code reads--+
+                        |                                                      v
+ s_sample_*  -> timebase --samples, tick, epoch-------------> track bank (12 ch, code RAM)
+                  |   ^                                       |  dumps      ^ words
+               target | bias, rate                            v             |
+                  v   |                                    loop engine -----+--> dump FIFO
+ pps <-------- pps    |                                       | lock
+                      |                                       v
           SPI <- discipline <--- bias --- time solution <--- latched measurements
-                      | aid words to every NCO
+                      | aid words to every NCO and to acquisition
  APB3, irq <-> regs (all units' registers, channel windows, code RAM window)
 ```
 
@@ -86,6 +88,15 @@ around a signal and oscillator model at 50 dB-Hz, with 10 ms periods and one
 200 ms run. The bias is within 4.1 ns of the true clock bias against a stated
 tolerance of 14.1 ns, the pulses at 10 ms periods are within 3.4 ns of the true
 boundaries, and every posted correction is within 0.45 ps of the exact value.
+
+The cold-start test `cold_basic` loads a code, starts a search while the
+steering aid is in force, and follows the handover through lock, the host's
+transmit-epoch correction, the solution and the pulses. The multi-satellite
+tests (`multi_*`) track up to twelve satellites with one range outlier,
+single-satellite takeover on another or the same channel, measure-only mode and
+shadow writes in the last millisecond before an edge, and compare every dump
+with the C channel model. `cold_wrap` and `multi_twelve` fail and are listed in
+`doc/known_issues.rst`.
 
 Not measured yet: the PLL jitter and pseudorange noise against the thermal-noise
 formulas, and place and route (`make pnr` has not been run). The open items
