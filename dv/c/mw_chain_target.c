@@ -134,6 +134,25 @@ int chain_disc_step(long long bias, int kp, int ki, int center, int low, int hig
   return (int)word;
 }
 
+/* holdover entered before the reference integrator was first set: the drift is 0, so the
+   integrator holds and every holdover epoch sends the same word */
+int chain_disc_hold(int center, int low, int high) {
+  wide_t word = center + round_shift(saturate64(integrator), 32);
+  if (word > high) return high;
+  if (word < low) return low;
+  return (int)word;
+}
+
+/* bumpless return to steering: the proportional gain goes from 0 back to kp on the last bias */
+void chain_disc_resume(long long last_bias, int kp, int center, int low, int high) {
+  wide_t upper = (wide_t)(high - center) << 32;
+  wide_t lower = (wide_t)(low - center) << 32;
+  wide_t next = integrator - gain_product(kp, last_bias);
+  if (next > upper) next = upper;
+  if (next < lower) next = lower;
+  integrator = next;
+}
+
 #ifdef __cplusplus
 }
 #endif

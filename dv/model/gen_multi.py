@@ -13,7 +13,7 @@ from mwmodel.signal import CARRIER_FREQ
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 TICK_NS = 1e9 / TICK_RATE
-KINDS = dict(plain=0, late_write=1, single_move=2, single_reuse=3)
+KINDS = dict(plain=0, late_write=1, single_move=2, single_reuse=3, outage=4)
 WEIGHT_MAX = 1000
 
 

@@ -25,6 +25,9 @@ module tb_multi;
   import "DPI-C" function longint chain_disc_integrator();
   import "DPI-C" function int chain_disc_step(
     input longint bias, input int kp, input int ki, input int center, input int low, input int high);
+  import "DPI-C" function int chain_disc_hold(input int center, input int low, input int high);
+  import "DPI-C" function void chain_disc_resume(
+    input longint last_bias, input int kp, input int center, input int low, input int high);
   import "DPI-C" function int mw_ca_word(input int prn, input int word);
   import "DPI-C" function void mw_bank_reset();
   import "DPI-C" function void mw_bank_dump(
@@ -56,6 +59,9 @@ module tb_multi;
   localparam int KIND_LATE_WRITE = 1;
   localparam int KIND_SINGLE_MOVE = 2;
   localparam int KIND_SINGLE_REUSE = 3;
+  localparam int KIND_OUTAGE = 4;
+  localparam int EMPTY_WAIT = 8184;
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
 
   // register map
   localparam logic [15:0] A_ID = 16'h0000;
@@ -75,6 +81,8 @@ module tb_multi;
   localparam logic [15:0] A_EDGE_LO = 16'h0124;
   localparam logic [15:0] A_EDGE_HI = 16'h0128;
   localparam logic [15:0] A_PPS_COUNT = 16'h012C;
+  localparam logic [15:0] A_EPOCH_COUNT = 16'h0130;
+  localparam logic [15:0] A_TB_STATUS = 16'h0134;
   localparam logic [15:0] A_MODE = 16'h0200;
   localparam logic [15:0] A_KP = 16'h0204;
   localparam logic [15:0] A_KI = 16'h0208;
@@ -299,6 +307,31 @@ module tb_multi;
   real toffs_drift = 0.0;
   int rejected_seen[NCH];
 
+  // sample outage, automatic holdover and restart
+  longint outage_from = NEVER;
+  longint outage_to = NEVER;
+  longint restart_tick = -1;
+  int outage_first = -1;
+  int epoch_seen = -1;
+  int hold_n;
+  int drift_rest;
+  int miss_count = 0;
+  bit auto_hold = 0;
+  bit holdover_mark = 0;
+  int hold_entries = 0;
+  int hold_entry_epoch = -1;
+  bit hold_state[int];
+  longint last_valid_bias = 0;
+  int steer_valid_epochs = 0;
+  int empty_epochs = 0;
+  int holdover_irqs = 0;
+  int holdover_irq_epoch = -1;
+  int cadence_irqs = 0;
+  int pulses_outage = 0;
+  int hold_words = 0;
+  real outage_err_max = 0.0;
+  real relock_ms = 0.0;
+
   function automatic longint tick_now();
     return cycle + tick_offset;
   endfunction
@@ -366,9 +399,11 @@ module tb_multi;
   // samples on ticks that are multiples of five, from the signal and oscillator model
   always @(negedge clk) begin
     longint next_tick;
+    bit silent;
     if (ticking) begin
       next_tick = cycle + 1 + tick_offset;
-      if (next_tick % CLOCKS_PER_SAMPLE == 0) begin
+      silent = next_tick >= outage_from && next_tick < outage_to;
+      if (next_tick % CLOCKS_PER_SAMPLE == 0 && !silent) begin
         sample_valid = 1;
         sample_data  = multi_sample(next_tick)[1:0];
       end else begin
@@ -549,21 +584,32 @@ module tb_multi;
     real error_ns;
     real tolerance;
     real expected_ns;
-    if (!epoch_valid.exists(k - 1) || !epoch_valid[k-1]) begin
+    int last;
+    last = k - 1;
+    while (last >= 0 && !(epoch_valid.exists(last) && epoch_valid[last])) last--;
+    if (last != k - 1 && (kind != KIND_OUTAGE || last < 0)) begin
       pulses_skipped++;
       return;
     end
 
     // the epoch's bias tolerance, plus the bias rate over a period taken as wrong by up to twice
     // the largest true rate, plus 1 ns for the noise of the filtered rate
-    tolerance = epoch_tol[k-1] + 1.0 +
+    tolerance = epoch_tol[last] + 1.0 +
         2.0 * multi_freq_max() * real'(act_period[k-1]) * TICKS_PER_MS * TICK_NS;
+
+    // after epochs without a measurement the pulse keeps the bias of the last valid epoch, while
+    // the clock drifts at most at the largest true rate from that epoch to this boundary
+    if (last != k - 1) begin
+      tolerance += multi_freq_max() * real'(bound[k] - bound[last]) * TICK_NS;
+      pulses_outage++;
+    end
     true_time = real'(posted_edge[k]) + real'(posted_corr_ps[k]) / TICK_PS -
         multi_bias(posted_edge[k]);
     expected_ns = (real'(act_user[k-1]) + cable_phys_ps - real'(act_cable[k-1])) / 1000.0;
     error_ns = (true_time - real'(bound[k])) * TICK_NS - expected_ns;
     pulses_truth++;
     if (abs_real(error_ns) > pulse_err_max) pulse_err_max = abs_real(error_ns);
+    if (last != k - 1 && abs_real(error_ns) > outage_err_max) outage_err_max = abs_real(error_ns);
     if (pulse_err_seen && abs_real(error_ns - pulse_err_last) > pulse_step_max)
       pulse_step_max = abs_real(error_ns - pulse_err_last);
     pulse_err_last = error_ns;
@@ -601,6 +647,8 @@ module tb_multi;
     if ($value$plusargs("valid_epochs=%d", valid_epochs))
       watchdog += longint'(valid_epochs) * period_ms * TICKS_PER_MS;
     width_expected = width == 0 ? 1 : width;
+    hold_n = int'(multi_param("hold_n"));
+    drift_rest = 1 << ((int'(multi_param("filter")) >> 16) & 31);
     for (int c = 0; c < NCH; c++) begin
       channel_sat[c] = -1;
       channel_live[c] = 0;
@@ -667,7 +715,10 @@ module tb_multi;
 
   // warm start of a satellite's channel from the truth at a sample tick a little ahead
   task automatic warm_start(input int sat);
-    longint at;
+    warm_start_at(sat, ((tick_now() + 2000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE);
+  endtask
+
+  task automatic warm_start_at(input int sat, input longint at);
     int chip;
     int fraction;
     longint transmit_epoch;
@@ -676,7 +727,6 @@ module tb_multi;
     int ch = sat_channel[sat];
     logic [31:0] carr_aid;
     logic [31:0] code_aid;
-    at = ((tick_now() + 2000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
     multi_init(sat, at, chip, fraction, transmit_epoch, carrier_word, code_word);
 
     // the init words exclude the aid in force
@@ -699,7 +749,8 @@ module tb_multi;
   endtask
 
   // every listed channel in phase lock, then the settling time of the code loop
-  task automatic wait_lock(input bit [NCH-1:0] channels, input longint started);
+  task automatic wait_lock(input bit [NCH-1:0] channels, input longint started,
+                           input longint settle_ms);
     logic [31:0] status;
     bit [NCH-1:0] locked = 0;
     longint limit = multi_param("lock_timeout_ms") * TICKS_PER_MS;
@@ -724,7 +775,7 @@ module tb_multi;
       end
     end
     lock_ms = real'(cycle - started) / TICKS_PER_MS;
-    while (cycle - started < multi_param("settle_ms") * TICKS_PER_MS) wait_clocks(1000);
+    while (cycle - started < settle_ms * TICKS_PER_MS) wait_clocks(1000);
   endtask
 
   task automatic start_schedule();
@@ -792,6 +843,63 @@ module tb_multi;
     return sum > 0 ? sum2 / (sum * sum) : 0.0;
   endfunction
 
+  // first sample at or after a tick, skipping the outage
+  function automatic longint first_sample(input longint from);
+    longint at = ((from + CLOCKS_PER_SAMPLE - 1) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+    if (at >= outage_from && at < outage_to) at = outage_to;
+    return at;
+  endfunction
+
+  // tick of the epoch strobe: the first sample at or after the boundary, or the no-sample clock
+  function automatic longint epoch_tick(input int k);
+    longint at = first_sample(bound[k]);
+    return at > bound[k] + EMPTY_WAIT ? bound[k] + EMPTY_WAIT : at;
+  endfunction
+
+  // one strobe per boundary, counted, and the no-sample flag of the last strobe
+  task automatic outage_epoch_checks(input int k);
+    logic [31:0] epoch_count;
+    logic [31:0] tb_status;
+    bit empty;
+    reg_read(A_EPOCH_COUNT, epoch_count);
+    reg_read(A_TB_STATUS, tb_status);
+    empty = first_sample(bound[k]) > bound[k] + EMPTY_WAIT;
+    if (empty) empty_epochs++;
+    expect_that(k == epoch_seen + 1, $sformatf("epoch %0d solved after epoch %0d", k, epoch_seen));
+    epoch_seen = k;
+    expect_that(epoch_count == 32'(k + 1),
+                $sformatf("epoch %0d: EPOCH_COUNT %0d, expected %0d", k, epoch_count, k + 1));
+    expect_that(tb_status[17] == empty,
+                $sformatf("epoch %0d: TB_STATUS 0x%08h, no-sample epoch %0d", k, tb_status, empty));
+  endtask
+
+  // miss count and automatic holdover of the disciplining loop in steering
+  task automatic track_holdover(input int k, input bit valid, output bit resumed);
+    resumed = 0;
+    if (mode != 0) begin
+      miss_count = 0;
+      auto_hold = 0;
+    end else if (valid) begin
+      resumed = auto_hold;
+      miss_count = 0;
+      auto_hold = 0;
+    end else begin
+      miss_count++;
+      if (hold_n != 0 && miss_count >= hold_n && !auto_hold) begin
+        auto_hold = 1;
+        holdover_mark = 1;
+        hold_entries++;
+        hold_entry_epoch = k;
+
+        // the steering model has no drift, which is learned only after the first rest
+        if (steer_valid_epochs > drift_rest)
+          $fatal(1, "holdover after %0d valid epochs, past the drift rest of %0d", steer_valid_epochs,
+                 drift_rest);
+      end
+    end
+    hold_state[k] = auto_hold;
+  endtask
+
   // one solved epoch: residuals, median test, used set, bias and transition offset by the rules of
   // the time solution, and the bias against the truth of the scenario
   task automatic handle_epoch();
@@ -832,9 +940,11 @@ module tb_multi;
     real error_ns;
     real tolerance;
     real variance;
+    bit resumed;
 
     reg_read(A_SOL_COUNT, count);
     k = int'(count) - 1;
+    if (kind == KIND_OUTAGE) outage_epoch_checks(k);
     last_epoch_k = k;
     reg_read(A_SOL_STATUS, status);
     reg_read64(A_SOL_TICK_LO, sol_tick);
@@ -850,9 +960,9 @@ module tb_multi;
       measured[c] = resid_status[c][1];
       weights[c] = channel_sat[c] >= 0 ? sat_weight[channel_sat[c]] : 1;
       measured_expected[c] = channel_live[c] && commit_tick[c] >= 0 && commit_tick[c] < sol_tick &&
-          locked_now[c];
+          locked_now[c] && first_sample(bound[k]) <= bound[k] + EMPTY_WAIT;
     end
-    expected_tick = ((bound[k] + CLOCKS_PER_SAMPLE - 1) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+    expected_tick = epoch_tick(k);
     expect_that(sol_tick == expected_tick,
                 $sformatf("epoch %0d tick %0d, expected %0d", k, sol_tick, expected_tick));
     expect_that(measured == measured_expected,
@@ -905,9 +1015,17 @@ module tb_multi;
     expect_that(used == used_truth, $sformatf("epoch %0d used set 0x%03h, truth 0x%03h", k, used,
                                               used_truth));
     epoch_valid[k] = used != 0;
+    track_holdover(k, used != 0, resumed);
     if (used == 0) begin
-      $display("epoch %0d: tick %0d not valid, measured 0x%03h eligible 0x%03h", k, sol_tick,
-               measured, eligible);
+      $display("epoch %0d: tick %0d not valid, measured 0x%03h eligible 0x%03h%s", k, sol_tick,
+               measured, eligible, hold_state[k] ? ", holdover" : "");
+
+      // holdover before the first drift rest has ended holds the integrator and sends its word
+      if (hold_state[k]) begin
+        expected_word.push_back(chain_disc_hold('h80000, 0, 'hFFFFF));
+        hold_words++;
+        compare_frames();
+      end
       return;
     end
 
@@ -920,6 +1038,12 @@ module tb_multi;
       common[c] = used[c] && kept_used[c] && kept_gen[c] == gen[c];
     end
     variance = mean_var(used, weights);
+
+    // the first valid epoch after holdover entry is a set change with no common channel
+    if (holdover_mark) begin
+      common = 0;
+      holdover_mark = 0;
+    end
     if (common == used && common == old_set) step = 0;
     else if (common != 0) begin
       step = (raw - mean_of(common, weights, resid)) + (mean_of(common, weights, kept_resid) -
@@ -981,6 +1105,10 @@ module tb_multi;
 
     // DAC word of this epoch from the read-back bias and the reference integrator
     if (mode == 0) begin
+      if (resumed)
+        chain_disc_resume(last_valid_bias, int'(multi_param("kp")), 'h80000, 0, 'hFFFFF);
+      last_valid_bias = bias;
+      steer_valid_epochs++;
       expected_word.push_back(chain_disc_step(bias, int'(multi_param("kp")),
                                               int'(multi_param("ki")), 'h80000, 0, 'hFFFFF));
       compare_frames();
@@ -1031,6 +1159,11 @@ module tb_multi;
     expect_that(int'(status[17:8]) == act_period[k-1],
                 $sformatf("posting %0d: active period %0d ms, expected %0d", k, status[17:8],
                           act_period[k-1]));
+    if (kind == KIND_OUTAGE && hold_state.exists(k - 1))
+      expect_that(disc_status[0] == hold_state[k-1] && disc_status[3] == hold_state[k-1] &&
+                  disc_status[4] == 0 && status[1] == hold_state[k-1],
+                  $sformatf("posting %0d: DISC_STATUS 0x%02h STATUS 0x%08h, holdover %0d expected",
+                            k, disc_status, status, hold_state[k-1]));
     edge_read = {16'd0, edge_high[15:0], edge_low};
     chain_target(bound[k], bias, rate, int'(disc_status[0]), act_period[k-1], act_cable[k-1],
                  act_user[k-1], edge_expected, correction, corr_expected, exact_ps, clamped);
@@ -1086,9 +1219,69 @@ module tb_multi;
   endtask
 
   task automatic check_faults(input logic [31:0] irq_status);
+    logic [31:0] faults = IRQ_FAULTS;
+
+    // the outage expects one holdover entry and one cadence error where the samples return
+    if (kind == KIND_OUTAGE) begin
+      faults &= ~((32'd1 << IRQ_HOLDOVER) | (32'd1 << IRQ_CADENCE));
+      if (irq_status[IRQ_HOLDOVER]) begin
+        holdover_irqs++;
+        holdover_irq_epoch = last_epoch_k;
+      end
+      if (irq_status[IRQ_CADENCE]) begin
+        cadence_irqs++;
+        expect_that(outage_to != NEVER && tick_now() > outage_to,
+                    $sformatf("CADENCE at tick %0d, samples return at %0d", tick_now(), outage_to));
+      end
+    end
     checks++;
-    if ((irq_status & IRQ_FAULTS) != 0)
-      fail($sformatf("fault interrupt status 0x%08h", irq_status & IRQ_FAULTS));
+    if ((irq_status & faults) != 0)
+      fail($sformatf("fault interrupt status 0x%08h", irq_status & faults));
+  endtask
+
+  // the sample stream stops after a valid epoch, for more than HOLD_N boundaries
+  task automatic outage_step();
+    bit [NCH-1:0] channels = 0;
+    if (outage_first < 0 && epochs_checked >= int'(multi_param("outage_after"))) begin
+      outage_from = first_sample(tick_now() + 10);
+      outage_first = last_epoch_k + 1;
+      switch_done = 1;
+      $display("samples stop at tick %0d, before epoch %0d", outage_from, outage_first);
+    end else if (outage_first >= 0 && restart_tick < 0 &&
+                 last_epoch_k >= outage_first + int'(multi_param("outage_epochs")) - 1) begin
+
+      // every channel is warm-started from the truth at the first sample after the outage
+      restart_tick = ((tick_now() + 3000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+      outage_to = restart_tick;
+      for (int s = 0; s < sat_count; s++) begin
+        if (multi_sat_param(s, "start") != 0) begin
+          channel_live[sat_channel[s]] = 0;
+          channels[sat_channel[s]] = 1;
+          warm_start_at(s, restart_tick);
+        end
+      end
+      expect_that(restart_tick - write_done_tick >= 64,
+                  $sformatf("last start written at tick %0d, start tick %0d", write_done_tick,
+                            restart_tick));
+      $display("samples return at tick %0d, after epoch %0d", restart_tick, last_epoch_k);
+      fork
+        restart_lock(channels);
+      join_none
+    end
+  endtask
+
+  // lock again, then commit the predictions for the new generations
+  task automatic restart_lock(input bit [NCH-1:0] channels);
+    longint started;
+    real kept_lock_ms = lock_ms;
+    while (tick_now() < restart_tick + TICKS_PER_MS) wait_clocks(100);
+    started = cycle - (tick_now() - restart_tick);
+    wait_lock(channels, started, multi_param("relock_settle_ms"));
+    relock_ms = lock_ms;
+    lock_ms = kept_lock_ms;
+    for (int c = 0; c < NCH; c++)
+      if (channels[c])
+        commit_prediction(c, (bound[last_epoch_k] + 2 * longint'(period_ms) * TICKS_PER_MS) & MASK48);
   endtask
 
   // a write timed to complete in a given clock, checked by the bus monitor
@@ -1150,7 +1343,7 @@ module tb_multi;
     reg_write(window(ch) + W_CTRL, 32'd1);
     warm_start(sat);
     started = cycle;
-    wait_lock(12'(1) << ch, started);
+    wait_lock(12'(1) << ch, started, multi_param("settle_ms"));
     commit_prediction(ch, (bound[last_epoch_k] + 2 * longint'(period_ms) * TICKS_PER_MS) & MASK48);
   endtask
 
@@ -1189,7 +1382,7 @@ module tb_multi;
         started_channels[sat_channel[s]] = 1;
       end
     end
-    wait_lock(started_channels, started);
+    wait_lock(started_channels, started, multi_param("settle_ms"));
     start_schedule();
     late_k = kind == KIND_LATE_WRITE ? int'(multi_param("late_k")) : -1;
 
@@ -1200,9 +1393,9 @@ module tb_multi;
       end
       reg_read(A_IRQ_STATUS, irq_status);
       reg_write(A_IRQ_STATUS, irq_status);
-      check_faults(irq_status);
       if (irq_status[IRQ_EPOCH]) begin
         handle_epoch();
+        if (kind == KIND_OUTAGE) outage_step();
         if (last_epoch_k == 0)
           for (int c = 0; c < NCH; c++)
             if (channel_sat[c] >= 0) commit_prediction(c, bound[1]);
@@ -1210,6 +1403,7 @@ module tb_multi;
             epochs_checked >= int'(multi_param("switch_epoch")))
           single_switch();
       end
+      check_faults(irq_status);
       if (irq_status[IRQ_PPS_POSTED]) begin
         handle_posting();
         if (postings == late_k) late_writes(late_k);
@@ -1261,6 +1455,25 @@ module tb_multi;
                     $sformatf("PRN %0d with a range error rejected at %0d of %0d epochs",
                               sat_prn[s], rejected_seen[sat_channel[s]], epochs_checked));
 
+    if (kind == KIND_OUTAGE) begin
+      expect_that(empty_epochs == int'(multi_param("outage_epochs")),
+                  $sformatf("%0d no-sample epochs, %0d boundaries in the outage", empty_epochs,
+                            multi_param("outage_epochs")));
+      expect_that(hold_entries == 1 && hold_entry_epoch == outage_first + hold_n - 1,
+                  $sformatf("holdover entry at epoch %0d (%0d entries), outage from epoch %0d",
+                            hold_entry_epoch, hold_entries, outage_first));
+      expect_that(holdover_irqs == 1 && holdover_irq_epoch == hold_entry_epoch,
+                  $sformatf("%0d HOLDOVER interrupts, seen after epoch %0d, entry at epoch %0d",
+                            holdover_irqs, holdover_irq_epoch, hold_entry_epoch));
+      expect_that(cadence_irqs == 1, $sformatf("%0d CADENCE interrupts", cadence_irqs));
+      expect_that(pulses_outage >= int'(multi_param("outage_epochs")),
+                  $sformatf("%0d pulses checked after epochs without a measurement", pulses_outage));
+      expect_that(hold_words > 0 && !auto_hold, $sformatf("%0d holdover words, holdover at the end %0d",
+                                                            hold_words, auto_hold));
+      $display("scenario %s: samples stopped at tick %0d and returned at %0d, %0d no-sample epochs, holdover from epoch %0d with %0d words, lock again after %.1f ms, pulses after epochs without a measurement within %.3f ns of truth",
+               scenario_name, outage_from, outage_to, empty_epochs, hold_entry_epoch, hold_words,
+               relock_ms, outage_err_max);
+    end
     $display("scenario %s: lock %.1f ms, %0d valid epochs, bias error max %.3f ns rms %.3f ns (largest tolerance %.3f ns)",
              scenario_name, lock_ms, epochs_checked, bias_err_max,
              $sqrt(bias_err_sum2 / (epochs_checked > 0 ? epochs_checked : 1)), tol_max);
