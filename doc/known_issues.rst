@@ -6,9 +6,8 @@ Tests that fail, targets not met and open findings are listed here, one line eac
 Failing tests
 -------------
 
-- ``cold_wrap``: the probe search drops its handover to the disabled channel as the Handover section of the Acquisition chapter requires, and the timed search hands over at chip 1,022 (carrier 37 Hz off the signal). The channel then declares phase lock 99 ms after its start and loses it at 131 ms, so no epoch becomes valid (1,569 of 4,351 checks fail, and every failure printed is the lost lock). The same start at chip 500 loses lock the same way, so the code wrap is not the cause. The loop engine now clears its rate integrator at the hand-off and recommends a first-order FLL (``FLL_K2`` = 0), which holds lock from the same kind of start in ``loop_handover``. The cold tests still program ``FLL_K2`` = 0x000D_BAD4, with which the test still fails. Run on a copy of the tree with ``FLL_K2`` = 0 in their settings, ``cold_wrap`` passes (phase lock at 192 ms, held) and ``cold_basic`` locks at 225 ms instead of 297 ms.
 - ``loop_handover_edge``: of four starts 250 Hz off, one at 50 dB-Hz locks to the alias 500 Hz from the signal (phase lock declared, C/N0 about 6 dB low) and one at 38 dB-Hz never locks, because the 1 ms FLL discriminator's range ends at 250 Hz and noise decides the sign there. The loop engine guarantees a pull-in range of 200 Hz, short of the acquisition's half bin, and a false lock is not flagged.
-- ``multi_twelve``: with twelve warm-started channels the 35 dB-Hz channel (PRN 3 at 150 Hz Doppler) declares no phase lock within 250 ms, and the 36 dB-Hz channel (PRN 17) loses lock about 250 ms after its start (``LOCK_LOST``), so both leave the solution. Every other check of the run passes: the range error is rejected at every epoch, the bias is within 0.9 ns of truth and every dump of every channel equals the C bank model. The cause has not been found.
+- ``multi_twelve``: with twelve warm-started channels and the recommended first-order FLL every channel reaches phase lock, but one weak channel loses lock once in the run (``LOCK_LOST``) and regains it, and the test counts every fault interrupt as a failure. Every other check passes: the range error is rejected at every epoch, the bias is within 0.5 ns of truth and every dump of every channel equals the C bank model. A lock declared early in a pull-in at 35 to 38 dB-Hz can still be lost (see the loop engine's pull-in weakness below).
 
 Targets not measured
 --------------------
