@@ -170,7 +170,7 @@ no fix yet unless stated, and each open one is in the known-issues list.
    * - V7
      - The front end stops samples for 3 s: no epoch is strobed, so no pulse, no invalid epoch and no holdover.
      - medium
-     - A boundary without a sample by T(k) + 8,184 is strobed in that clock as a no-sample epoch (``epoch_empty``), which the tracking bank must not latch and the time solution finds without a usable measurement. The bank and the top-level connection do not take ``epoch_empty`` yet.
+     - A boundary without a sample by T(k) + 8,184 is strobed in that clock as a no-sample epoch (``epoch_empty``), which the tracking bank must not latch and the time solution finds without a usable measurement. The bank sees no sample in that clock, so every latch is invalid, and ``TB_STATUS`` bit 17 shows the no-sample epoch.
      - ``timing_no_samples`` (time base and PPS only), ``multi_outage`` (whole block: no-sample epochs, automatic holdover, restart)
    * - V8
      - Weights 1, 1, 1 on +12, 0, -3 ns, then A's weight to 4: the set is unchanged, so the bias steps by 4.5 ns.

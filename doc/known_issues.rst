@@ -7,7 +7,7 @@ Failing tests
 -------------
 
 - ``loop_handover_edge``: of four starts 250 Hz off, one at 50 dB-Hz locks to the alias 500 Hz from the signal (phase lock declared, C/N0 about 6 dB low) and one at 38 dB-Hz never locks, because the 1 ms FLL discriminator's range ends at 250 Hz and noise decides the sign there. The loop engine guarantees a pull-in range of 200 Hz, short of the acquisition's half bin, and a false lock is not flagged.
-- ``multi_twelve``: with twelve warm-started channels and the recommended first-order FLL every channel reaches phase lock, but one weak channel loses lock once in the run (``LOCK_LOST``) and regains it, and the test counts every fault interrupt as a failure. Every other check passes: the range error is rejected at every epoch, the bias is within 0.5 ns of truth and every dump of every channel equals the C bank model. A lock declared early in a pull-in at 35 to 38 dB-Hz can still be lost (see the loop engine's pull-in weakness below).
+- ``multi_twelve``: with twelve warm-started channels and the recommended first-order FLL every channel reaches phase lock, but a weak channel raises ``LOCK_LOST`` once early in the run, and the test counts every fault interrupt as a failure. Every other check passes: the range error is rejected at every epoch, the bias is within 0.5 ns of truth and every dump of every channel equals the C bank model. A lock declared early in a pull-in at 35 to 38 dB-Hz can still be lost (see the loop engine's pull-in weakness below).
 
 Targets not measured
 --------------------
@@ -32,7 +32,6 @@ Other weaknesses
 - The acquisition target at 38 dB-Hz is met with little margin. On the model's derivation streams one attempt finds the signal 46% of the time, so four attempts find it with a chance of about 0.91, and ten seeded signals give 9 or more with a chance of about 0.77 (``make acq-thresholds``). ``make acq-figure`` found 9 of 10 on its own seeds.
 - A set change whose step is within ``SLEW_LIMIT`` leaves the transition offset at zero, so the output bias jumps, the loop pulls the jump in and the drift rest is not set for it.
 - A holdover entered during a pull-in that follows no loop event (for example a phase hit on the oscillator) still carries that pull-in into holdover, because the drift rest is not triggered.
-- The time base's ``epoch_empty`` and ``drop_evt`` are not yet taken at the top level: the tracking bank latches a no-sample epoch as an ordinary one, and a dropped target does not set ``PPS_LATE``.
 - After a negative time step at an edge that fired before its boundary, that epoch stays pending and the next pulse follows one period after it, so the gap can be up to one period longer than after a step at an edge that fired after its boundary (at most about two and a half periods).
 - At a change from a long to a short period with large offsets of opposite sign, the next edge can still fall while the pin is high, so the two pulses meet.
 - ``disc_bias`` and ``stat_bavg`` show a time step up to three clocks after ``tstep_stb``, except at ``disc_done``.

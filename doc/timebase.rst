@@ -79,9 +79,10 @@ at or after the pending boundary T(k). When no sample has come by the clock
 whose tick is T(k) + 8,184 (0.1 ms), ``epoch_stb`` is high in that clock
 together with ``epoch_empty``, and the epoch is a no-sample epoch. A sample in
 that clock itself gives an ordinary epoch. Epochs, and with them pulses, go on
-from T while the samples stop. The tracking bank latches no channel at a
-no-sample epoch and marks every channel invalid, so the time solution finds
-no usable measurement in it. ``epoch_count`` counts every strobe since reset,
+from T while the samples stop. The tracking bank sees no sample in the clock
+of a no-sample epoch, so every channel's latch is invalid, as at a strobe on
+an unused sample, and the time solution finds no usable measurement in it.
+The registers show a no-sample epoch in ``TB_STATUS`` bit 17. ``epoch_count`` counts every strobe since reset,
 no-sample epochs included (32 bits, wrapping).
 
 The next boundary is computed once both epoch k has been strobed (or skipped,
