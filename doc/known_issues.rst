@@ -50,7 +50,7 @@ Other weaknesses
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
 - The recommended 10 Hz FLL does not hold lock below about 33 dB-Hz with 1 ms dumps, and the C/N0 estimate reads low for weak signals.
 - The bit-sync counter counts served dumps, so a dump lost to an overrun shifts bit sync until the channel restarts.
-- ``mw_time_solution.v`` and ``mw_discipline.v`` are about 640 lines, a little over the house guide of 600.
+- ``mw_time_solution.v`` and ``mw_discipline.v`` are about 650 lines, a little over the house guide of 600.
 - The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample, and an epoch strobe on such a sample marks every channel's latch invalid. The interface specification says such a sample is still used.
 - A forward time step within 48 clocks of a start record can delay the start until the channel's code words arrive. A transmit-epoch correction applies at a code epoch only if it was pending two clocks before that sample.
 - ``ho_drop_evt`` is one bit for all channels, so the per-channel handover-dropped status bit cannot be set from it. It matters only once acquisition is built.
