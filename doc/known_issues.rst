@@ -47,4 +47,4 @@ Other weaknesses
 - Not exercised in simulation: saturation of ``FIFO_DROPS`` at 2^32 - 1, the 2^48 wrap of T, a W1C write in the clock of its own event at the top level, a host code write and a channel fetch of the same word in one clock, and the worst-case solve of about 1,940 clocks.
 - Under Verilator ``chain_long`` takes about 34 minutes, and ``timing_steps_1s`` and the other chain tests run close to the runner's 600 s limit on a loaded machine.
 - The ``pps_one_pulse`` proof holds the pulse width constant.
-- The mutant table carries two waivers, the limit. m003 flips the reset value of the time base's ``due_reg`` and is proved equivalent by eqy. m027 flips the reset value of the registered code aid carry, which is recomputed in every clock and taken by no channel in the first clock after reset, and no equivalence proof has been made for it.
+- The mutant table has three survivors. m003 flips the reset value of the time base's ``due_reg`` and is proved equivalent by eqy. m027 (the registered code aid carry of the tracking bank, recomputed in every clock and taken by no channel in the first clock after reset) and m038 (the reset value of the acquisition front end's carrier phase, which every capture's first sample forces to zero) are waived without a proof, two, the limit.
