@@ -46,86 +46,24 @@ module mw_acq_front (
   wire       [     31:0] phase = fe_first ? 32'd0 : phase_reg;
   wire       [      2:0] slot = fe_first ? 3'd0 : slot_reg;
 
-  // rotation table, sine held negated for exp(-j phi)
-  reg signed [      3:0] tab_cos;
-  reg signed [      3:0] tab_sin_neg;
+  // rotation table
+  wire       [      3:0] tab_cos;
+  wire       [      3:0] tab_sin;
 
-  always @(*) begin
-    case (phase[31:28])
-      4'd0: begin
-        tab_cos     = 4'sd6;
-        tab_sin_neg = -4'sd1;
-      end
-      4'd1: begin
-        tab_cos     = 4'sd5;
-        tab_sin_neg = -4'sd3;
-      end
-      4'd2: begin
-        tab_cos     = 4'sd3;
-        tab_sin_neg = -4'sd5;
-      end
-      4'd3: begin
-        tab_cos     = 4'sd1;
-        tab_sin_neg = -4'sd6;
-      end
-      4'd4: begin
-        tab_cos     = -4'sd1;
-        tab_sin_neg = -4'sd6;
-      end
-      4'd5: begin
-        tab_cos     = -4'sd3;
-        tab_sin_neg = -4'sd5;
-      end
-      4'd6: begin
-        tab_cos     = -4'sd5;
-        tab_sin_neg = -4'sd3;
-      end
-      4'd7: begin
-        tab_cos     = -4'sd6;
-        tab_sin_neg = -4'sd1;
-      end
-      4'd8: begin
-        tab_cos     = -4'sd6;
-        tab_sin_neg = 4'sd1;
-      end
-      4'd9: begin
-        tab_cos     = -4'sd5;
-        tab_sin_neg = 4'sd3;
-      end
-      4'd10: begin
-        tab_cos     = -4'sd3;
-        tab_sin_neg = 4'sd5;
-      end
-      4'd11: begin
-        tab_cos     = -4'sd1;
-        tab_sin_neg = 4'sd6;
-      end
-      4'd12: begin
-        tab_cos     = 4'sd1;
-        tab_sin_neg = 4'sd6;
-      end
-      4'd13: begin
-        tab_cos     = 4'sd3;
-        tab_sin_neg = 4'sd5;
-      end
-      4'd14: begin
-        tab_cos     = 4'sd5;
-        tab_sin_neg = 4'sd3;
-      end
-      default: begin
-        tab_cos     = 4'sd6;
-        tab_sin_neg = 4'sd1;
-      end
-    endcase
-  end
+  mw_acq_rotation u_rotation (
+      .index    (phase[31:28]),
+      .cos_value(tab_cos),
+      .sin_value(tab_sin)
+  );
 
   // sample value +1, +3, -1, -3 and rotation
   wire        [ROT_W-1:0] smp_mag = fe_data[0] ? 6'd3 : 6'd1;
   wire signed [ROT_W-1:0] smp = fe_data[1] ? -$signed(smp_mag) : $signed(smp_mag);
   wire signed [ROT_W-1:0] cos_ext = {{(ROT_W - 4) {tab_cos[3]}}, tab_cos};
-  wire signed [ROT_W-1:0] sin_ext = {{(ROT_W - 4) {tab_sin_neg[3]}}, tab_sin_neg};
+  wire signed [ROT_W-1:0] sin_ext = {{(ROT_W - 4) {tab_sin[3]}}, tab_sin};
   wire signed [ROT_W-1:0] rot_i = smp * cos_ext;
-  wire signed [ROT_W-1:0] rot_q = smp * sin_ext;
+  // exp(-j phi) takes the sine negated
+  wire signed [ROT_W-1:0] rot_q = -(smp * sin_ext);
 
   // integrate and dump over eight samples
   wire signed [SUM_W-1:0] rot_i_ext = {{(SUM_W - ROT_W) {rot_i_reg[ROT_W-1]}}, rot_i_reg};

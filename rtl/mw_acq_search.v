@@ -157,80 +157,17 @@ module mw_acq_search #(
   reg  [SMP_W-1:0] a_q_reg;
   reg  [SMP_W-1:0] a_cos_reg;
   reg  [SMP_W-1:0] a_sin_reg;
-  reg  [SMP_W-1:0] table_cos;
-  reg  [SMP_W-1:0] table_sin;
+  wire [SMP_W-1:0] table_cos;
+  wire [SMP_W-1:0] table_sin;
 
   wire             feed = active_reg && (t_reg >= T_FEED_FIRST) && (t_reg <= T_FEED_LAST);
   wire [      7:0] feed_byte = word_reg[8*byte_reg+:8];
 
-  always @(*) begin
-    case (psi_reg[31:28])
-      4'd0: begin
-        table_cos = 4'sd6;
-        table_sin = 4'sd1;
-      end
-      4'd1: begin
-        table_cos = 4'sd5;
-        table_sin = 4'sd3;
-      end
-      4'd2: begin
-        table_cos = 4'sd3;
-        table_sin = 4'sd5;
-      end
-      4'd3: begin
-        table_cos = 4'sd1;
-        table_sin = 4'sd6;
-      end
-      4'd4: begin
-        table_cos = -4'sd1;
-        table_sin = 4'sd6;
-      end
-      4'd5: begin
-        table_cos = -4'sd3;
-        table_sin = 4'sd5;
-      end
-      4'd6: begin
-        table_cos = -4'sd5;
-        table_sin = 4'sd3;
-      end
-      4'd7: begin
-        table_cos = -4'sd6;
-        table_sin = 4'sd1;
-      end
-      4'd8: begin
-        table_cos = -4'sd6;
-        table_sin = -4'sd1;
-      end
-      4'd9: begin
-        table_cos = -4'sd5;
-        table_sin = -4'sd3;
-      end
-      4'd10: begin
-        table_cos = -4'sd3;
-        table_sin = -4'sd5;
-      end
-      4'd11: begin
-        table_cos = -4'sd1;
-        table_sin = -4'sd6;
-      end
-      4'd12: begin
-        table_cos = 4'sd1;
-        table_sin = -4'sd6;
-      end
-      4'd13: begin
-        table_cos = 4'sd3;
-        table_sin = -4'sd5;
-      end
-      4'd14: begin
-        table_cos = 4'sd5;
-        table_sin = -4'sd3;
-      end
-      default: begin
-        table_cos = 4'sd6;
-        table_sin = -4'sd1;
-      end
-    endcase
-  end
+  mw_acq_rotation u_rotation (
+      .index    (psi_reg[31:28]),
+      .cos_value(table_cos),
+      .sin_value(table_sin)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin

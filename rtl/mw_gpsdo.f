@@ -11,6 +11,7 @@ rtl/mw_acq_front.v
 rtl/mw_acq_noncoh.v
 rtl/mw_acq_peak.v
 rtl/mw_acq_prop.v
+rtl/mw_acq_rotation.v
 rtl/mw_acq_search.v
 rtl/mw_dac_spi.v
 rtl/mw_disc_aid.v

@@ -12,6 +12,7 @@ rtl/mw_acq_search.v
 rtl/mw_acq_noncoh.v
 rtl/mw_acq_peak.v
 rtl/mw_acq_prop.v
+rtl/mw_acq_rotation.v
 rtl/mw_acq_ctrl.v
 rtl/mw_acq.v
 rtl/chk/mw_acq_front_chk.sv

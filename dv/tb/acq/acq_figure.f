@@ -8,6 +8,7 @@ rtl/mw_acq_front.v
 rtl/mw_acq_noncoh.v
 rtl/mw_acq_peak.v
 rtl/mw_acq_prop.v
+rtl/mw_acq_rotation.v
 rtl/mw_acq_search.v
 dv/macros/RM_IHPSG13_1P_1024x64_c2_bm_bist.v
 dv/tb/acq/tb_acq_figure.sv
