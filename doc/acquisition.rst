@@ -545,6 +545,8 @@ Modules
      - peak tracker
    * - ``mw_acq_prop``
      - phase propagation, modulo-1,023 fold, handover words
+   * - ``mw_acq_rotation``
+     - the 16-entry rotation table, shared by the front end and the wipe
 
 Timing
 ------
