@@ -59,5 +59,5 @@ Other weaknesses
 - Not exercised in simulation: saturation of ``FIFO_DROPS`` at 2^32 - 1, the 2^48 wrap of T, a W1C write in the clock of its own event at the top level, a host code write and a channel fetch of the same word in one clock, and the worst-case solve of about 1,940 clocks.
 - Under Verilator ``chain_long`` takes about 34 minutes, and ``timing_steps_1s`` and the other chain tests run close to the runner's 600 s limit on a loaded machine.
 - The ``pps_one_pulse`` proof holds the pulse width constant.
-- The mutant table carries two waivers, the limit. m003 flips the reset value of the time base's ``due_reg`` and is proved equivalent by eqy. m027 flips the reset value of the registered code aid carry, which is recomputed in every clock and taken by no channel in the first clock after reset, and no equivalence proof has been made for it.
+- The mutant table carries two waivers, the limit. Both are flipped reset values that eqy proves equivalent: m003 of the time base's ``due_reg``, and m027 of the registered code aid carry, which is recomputed in every clock and taken by no channel in the first clock after reset. The proof of m027 takes about 48 minutes, most of it in eqy's partitioning of the twelve channels.
 - A channel's handover-dropped status bit never sets, and ``ACQ_DONE`` is never set, until acquisition is built.
