@@ -530,7 +530,13 @@ Modules
    * - ``mw_acq``
      - the unit: wiring, capture RAM, the multiplexing of its port
    * - ``mw_acq_ctrl``
-     - start, abort, attempts, main search and dwell sequence, decisions, status and results, touched flag and handover issue
+     - start, abort, attempts, main search and dwell sequence, capture requests, propagation start, status
+   * - ``mw_acq_pass``
+     - pass issue for the main search and the dwell, noise and peak clears
+   * - ``mw_acq_decide``
+     - attempt results, the shared multiplier and the compares of the peak and dwell tests, peak and low Doppler
+   * - ``mw_acq_handover``
+     - handover sample, time-step shift, propagation operands, touched flag and handover record
    * - ``mw_acq_front``
      - carrier NCO, rotation, decimator, quantizer
    * - ``mw_acq_capture``

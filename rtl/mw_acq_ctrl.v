@@ -116,40 +116,12 @@ module mw_acq_ctrl #(
     output wire [                 31:0] res_clocks
 );
 
-  localparam PHASE_W = `MW_ACQ_PHASE_W;
-  localparam BIN_W = `MW_ACQ_BIN_W;
-  localparam DBIN_W = `MW_ACQ_DBIN_W;
-  localparam CELL_W = `MW_ACQ_CELL_W;
-  localparam NOISE_W = `MW_ACQ_NOISE_W;
   localparam ATT_W = `MW_ACQ_ATTEMPT_W;
   localparam THR_W = `MW_ACQ_THRESH_W;
   localparam TICK_W = `MW_TICK_W;
-  localparam TSTEP_W = `MW_STEP_W;
-  localparam GROUP_W = 4;
   localparam STEP_W = 3;
-  localparam CMP_W = 64;
-  localparam integer K = (GROUPS == 16) ? `MW_ACQ_PHASES : `MW_ACQ_TAPS * GROUPS;
-  localparam integer N = K * BINS;
-  localparam N_W = 16;
-  localparam [N_W-1:0] CELLS = N[N_W-1:0];
-  localparam [31:0] BIN_STEP = `MW_ACQ_BIN_STEP;
-  localparam [31:0] TWO_STEPS = 2 * `MW_ACQ_BIN_STEP;
   localparam [31:0] HALF_SPAN = ((BINS - 1) / 2) * `MW_ACQ_BIN_STEP;
-  localparam integer LAST_BIN_I = BINS - 1;
-  localparam [BIN_W-1:0] LAST_BIN = LAST_BIN_I[BIN_W-1:0];
-  localparam integer LAST_GROUP_I = GROUPS - 1;
-  localparam [GROUP_W-1:0] LAST_GROUP = LAST_GROUP_I[GROUP_W-1:0];
-  localparam [PHASE_W-1:0] GROUP_STRIDE = `MW_ACQ_TAPS;
-  localparam [PHASE_W-1:0] CENTRE_TAP = `MW_ACQ_TAPS / 2;
-  localparam [PHASE_W-1:0] CENTRE_WRAP = `MW_ACQ_PHASES - `MW_ACQ_TAPS / 2;
-  localparam [PHASE_W:0] PHASES = `MW_ACQ_PHASES;
-  localparam [`MW_ACQ_TAP_W-1:0] TAP_LOW = 7'd63;
-  localparam [`MW_ACQ_TAP_W-1:0] TAP_MID = 7'd64;
-  localparam [`MW_ACQ_TAP_W-1:0] TAP_HIGH = 7'd65;
-  localparam [31:0] HO_LEAD = `MW_ACQ_HO_LEAD;
-  localparam [31:0] HO_START = 5 * `MW_ACQ_HO_LEAD;
   localparam [3:0] LAST_CH = 4'd11;
-  localparam NCH = `MW_NCH;
 
   localparam ST_W = 4;
   localparam [ST_W-1:0] ST_IDLE = 4'd0;
@@ -167,15 +139,10 @@ module mw_acq_ctrl #(
 
   // decision steps
   localparam [STEP_W-1:0] STEP_PRODUCT_LOW = 3'd0;
-  localparam [STEP_W-1:0] STEP_PRODUCT_HIGH = 3'd1;
-  localparam [STEP_W-1:0] STEP_SUM_LOW = 3'd2;
-  localparam [STEP_W-1:0] STEP_SUM_HIGH = 3'd3;
-  localparam [STEP_W-1:0] STEP_COMPARE = 3'd4;
   localparam [STEP_W-1:0] STEP_DECIDE = 3'd5;
 
   // handover steps
   localparam [STEP_W-1:0] STEP_HO_LOW = 3'd0;
-  localparam [STEP_W-1:0] STEP_HO_HIGH = 3'd1;
   localparam [STEP_W-1:0] STEP_HO_START = 3'd2;
   localparam [STEP_W-1:0] STEP_HO_WAIT = 3'd3;
 
@@ -225,75 +192,13 @@ module mw_acq_ctrl #(
   assign run_scale = scale_reg;
   assign code_ch   = ch_reg;
 
-  // main results
-  reg [CELL_W-1:0] peak_reg;
-  reg [CELL_W-1:0] second_reg;
-  reg [PHASE_W-1:0] peak_phase_reg;
-  reg [BIN_W-1:0] peak_bin_reg;
-  reg [NOISE_W-1:0] noise_reg;
-  reg peak_seen_reg;
-
-  // dwell results
-  reg [CELL_W-1:0] dwell_value_reg;
-  reg [PHASE_W:0] dwell_raw_reg;
-  reg [BIN_W-1:0] dwell_tag_reg;
-  reg [CELL_W-1:0] dwell_peak_reg;
-  reg [PHASE_W-1:0] dwell_phase_reg;
-  reg [DBIN_W-1:0] dwell_bin_reg;
-  reg [31:0] dwell_dopp_reg;
-
-  // decision datapath
-  reg [CMP_W-1:0] lhs_reg;
-  reg [CMP_W-1:0] rhs_reg;
-  reg [40:0] part_low_reg;
-  reg [40:0] product_reg;
-  reg [17:0] mid_reg;
-  reg high_gt_reg;
-  reg high_eq_reg;
-  reg low_gt_reg;
-  reg low_eq_reg;
-  reg [31:0] bin_offset_reg;
-  reg [31:0] dopp_peak_reg;
-  reg [31:0] dopp_low_reg;
-
-  // pass issue
-  reg pass_valid_reg;
-  reg [PHASE_W-1:0] pass_k0_reg;
-  reg [31:0] pass_dopp_reg;
-  reg [BIN_W-1:0] pass_tag_reg;
-  reg pass_first_reg;
-  reg pass_last_reg;
-  reg pass_main_reg;
-  reg [GROUP_W-1:0] pass_group_reg;
-
-  // capture and handover
+  // capture and propagation start
   reg cap_req_reg;
   reg cap_wait_reg;
   reg cap_seen_reg;
   reg code_load_reg;
   reg capt_valid_reg;
-  reg noise_clear_reg;
-  reg peak_clear_reg;
-  reg [TICK_W-1:0] ho_tick_reg;
-  reg [TICK_W-1:0] ho_shift_reg;
-  reg [31:0] ho_count_reg;
-  reg ho_carry_reg;
   reg prop_start_reg;
-  reg [PHASE_W-1:0] prop_k_reg;
-  reg [31:0] prop_m_reg;
-  reg [31:0] prop_dopp_reg;
-  reg [TICK_W-1:0] prop_tick_reg;
-
-  reg ho_valid_reg;
-  reg [3:0] ho_ch_reg;
-  reg [31:0] ho_carr_reg;
-  reg [31:0] ho_code_reg;
-  reg [9:0] ho_chip_reg;
-  reg [31:0] ho_frac_reg;
-  reg [TICK_W-1:0] ho_tx_reg;
-  reg [TICK_W-1:0] ho_start_reg;
-  reg touched_reg;
-  reg [NCH-1:0] ho_drop_reg;
 
   // status
   reg done_evt_reg;
@@ -306,27 +211,28 @@ module mw_acq_ctrl #(
   reg [ATT_W-1:0] attempts_reg;
   reg [31:0] clocks_reg;
 
-  wire pass_take = pass_valid_reg && m_pass_ready;
+  // submodule results
+  wire pass_take;
+  wire last_group;
+  wire peak_seen;
+  wire decide_pass;
+  wire [31:0] dopp_peak;
+  wire [31:0] dopp_low;
+  wire [`MW_ACQ_BIN_W-1:0] dwell_tag;
+  wire touched;
+
   wire dwell_entry = m_max_valid && !m_max_main;
   wire more_attempts = attempts_reg < attempts_max_reg;
-  wire decide_pass = (state_reg == ST_PEAK_TEST) ? (high_gt_reg || high_eq_reg && (low_gt_reg || low_eq_reg))
-                                                  : (high_gt_reg || high_eq_reg && low_gt_reg);
   wire decision = (state_reg == ST_PEAK_TEST || state_reg == ST_DWELL_TEST) && step_reg == STEP_DECIDE;
-  wire main_collected = state_reg == ST_COLLECT && peak_seen_reg && !noncoh_busy && !search_busy;
+  wire main_collected = state_reg == ST_COLLECT && peak_seen && !noncoh_busy && !search_busy;
   wire dwell_collected = state_reg == ST_DWELL_COLLECT && dwell_entry && m_max_end;
   wire new_attempt = decision && !decide_pass && more_attempts;
   wire end_plain = decision && !decide_pass && !more_attempts;
   wire end_detect = decision && decide_pass && state_reg == ST_DWELL_TEST && !handover_reg;
   wire end_handover = state_reg == ST_HO_PROP && step_reg == STEP_HO_WAIT && prop_done;
   wire search_end = !abort_go && (end_plain || end_detect || end_handover);
-
-  // dwell phase reduced modulo the phase count
-  wire [PHASE_W-1:0] dwell_wrapped = dwell_raw_reg[PHASE_W-1:0] - PHASES[PHASE_W-1:0];
-  wire [PHASE_W-1:0] dwell_phase = (dwell_raw_reg >= PHASES) ? dwell_wrapped : dwell_raw_reg[PHASE_W-1:0];
-  wire [DBIN_W-1:0] dwell_bin = {1'b0, peak_bin_reg} + {1'b0, dwell_tag_reg} - {{(DBIN_W - 1) {1'b0}}, 1'b1};
-
-  // dwell start phase, centred on the propagated half-chip
-  wire [PHASE_W-1:0] dwell_k0 = (prop_half >= CENTRE_TAP) ? prop_half - CENTRE_TAP : prop_half + CENTRE_WRAP;
+  wire peak_test = state_reg == ST_PEAK_TEST;
+  wire dwell_test = state_reg == ST_DWELL_TEST;
 
   // sequence
   always @(posedge clk) begin
@@ -349,7 +255,7 @@ module mw_acq_ctrl #(
           end
         end
         ST_PASSES: begin
-          if (pass_take && pass_last_reg && pass_group_reg == LAST_GROUP) begin
+          if (pass_take && m_pass_last && last_group) begin
             state_reg <= ST_COLLECT;
           end
         end
@@ -384,7 +290,7 @@ module mw_acq_ctrl #(
           end
         end
         ST_DWELL_PASSES: begin
-          if (pass_take && pass_last_reg) begin
+          if (pass_take && m_pass_last) begin
             state_reg <= ST_DWELL_COLLECT;
           end
         end
@@ -453,349 +359,147 @@ module mw_acq_ctrl #(
   wire enter_passes = state_reg == ST_CAPTURE && cap_seen_reg && code_ready && !abort_go;
   wire enter_dwell_passes = state_reg == ST_DWELL_PROP && !prop_start_reg && prop_done && !abort_go;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pass_valid_reg  <= 1'b0;
-      pass_k0_reg     <= {PHASE_W{1'b0}};
-      pass_dopp_reg   <= 32'd0;
-      pass_tag_reg    <= {BIN_W{1'b0}};
-      pass_first_reg  <= 1'b0;
-      pass_last_reg   <= 1'b0;
-      pass_main_reg   <= 1'b0;
-      pass_group_reg  <= {GROUP_W{1'b0}};
-      noise_clear_reg <= 1'b0;
-      peak_clear_reg  <= 1'b0;
-    end else begin
-      noise_clear_reg <= enter_passes;
-      peak_clear_reg  <= enter_passes;
-      if (abort_go) begin
-        pass_valid_reg <= 1'b0;
-      end else if (enter_passes) begin
-        pass_valid_reg <= 1'b1;
-        pass_k0_reg    <= {PHASE_W{1'b0}};
-        pass_dopp_reg  <= dopp_base_reg;
-        pass_tag_reg   <= {BIN_W{1'b0}};
-        pass_first_reg <= 1'b1;
-        pass_last_reg  <= BINS == 1;
-        pass_main_reg  <= 1'b1;
-        pass_group_reg <= {GROUP_W{1'b0}};
-      end else if (enter_dwell_passes) begin
-        pass_valid_reg <= 1'b1;
-        pass_k0_reg    <= dwell_k0;
-        pass_dopp_reg  <= dopp_low_reg;
-        pass_tag_reg   <= {BIN_W{1'b0}};
-        pass_first_reg <= 1'b1;
-        pass_last_reg  <= 1'b0;
-        pass_main_reg  <= 1'b0;
-        pass_group_reg <= {GROUP_W{1'b0}};
-      end else if (pass_take) begin
-        pass_first_reg <= 1'b0;
-        if (!pass_main_reg) begin
-          pass_valid_reg <= !pass_last_reg;
-          pass_tag_reg   <= pass_tag_reg + 1'b1;
-          pass_dopp_reg  <= pass_dopp_reg + BIN_STEP;
-          pass_last_reg  <= pass_tag_reg == {{(BIN_W - 1) {1'b0}}, 1'b1};
-        end else if (!pass_last_reg) begin
-          pass_tag_reg  <= pass_tag_reg + 1'b1;
-          pass_dopp_reg <= pass_dopp_reg + BIN_STEP;
-          pass_last_reg <= pass_tag_reg + 1'b1 == LAST_BIN;
-        end else if (pass_group_reg != LAST_GROUP) begin
-          pass_k0_reg    <= pass_k0_reg + GROUP_STRIDE;
-          pass_group_reg <= pass_group_reg + 1'b1;
-          pass_tag_reg   <= {BIN_W{1'b0}};
-          pass_dopp_reg  <= dopp_base_reg;
-          pass_first_reg <= 1'b1;
-          pass_last_reg  <= BINS == 1;
-        end else begin
-          pass_valid_reg <= 1'b0;
-        end
-      end
-    end
-  end
+  mw_acq_pass #(
+      .GROUPS(GROUPS),
+      .BINS  (BINS)
+  ) u_pass (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .abort_go          (abort_go),
+      .enter_passes      (enter_passes),
+      .enter_dwell_passes(enter_dwell_passes),
+      .dopp_base         (dopp_base_reg),
+      .dopp_low          (dopp_low),
+      .prop_half         (prop_half),
+      .pass_take         (pass_take),
+      .last_group        (last_group),
+      .m_pass_valid      (m_pass_valid),
+      .m_pass_ready      (m_pass_ready),
+      .m_pass_k0         (m_pass_k0),
+      .m_pass_word       (m_pass_word),
+      .m_pass_tag        (m_pass_tag),
+      .m_pass_first      (m_pass_first),
+      .m_pass_last       (m_pass_last),
+      .m_pass_main       (m_pass_main),
+      .noise_clear       (noise_clear),
+      .peak_clear        (peak_clear)
+  );
 
-  assign m_pass_valid = pass_valid_reg && !abort_go;
-  assign m_pass_k0    = pass_k0_reg;
-  assign m_pass_word  = {pass_dopp_reg[28:0], 3'b000};
-  assign m_pass_tag   = pass_tag_reg;
-  assign m_pass_first = pass_first_reg;
-  assign m_pass_last  = pass_last_reg;
-  assign m_pass_main  = pass_main_reg;
-  assign noise_clear  = noise_clear_reg;
-  assign peak_clear   = peak_clear_reg;
-
-  // results of each attempt
+  // results and decisions
   wire attempt_clear = start_ok || new_attempt && !abort_go;
-  wire dwell_low_in = dwell_entry && state_reg == ST_DWELL_COLLECT && m_max_tap == TAP_LOW;
-  wire dwell_higher_in = dwell_entry && state_reg == ST_DWELL_COLLECT &&
-                         (m_max_tap == TAP_MID || m_max_tap == TAP_HIGH) && m_max_value > dwell_value_reg;
+
+  mw_acq_decide #(
+      .GROUPS(GROUPS),
+      .BINS  (BINS)
+  ) u_decide (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .attempt_clear  (attempt_clear),
+      .enter_passes   (enter_passes),
+      .peak_window    (state_reg == ST_PASSES || state_reg == ST_COLLECT),
+      .main_collected (main_collected),
+      .dwell_collect  (dwell_entry && state_reg == ST_DWELL_COLLECT),
+      .peak_test      (peak_test),
+      .dwell_test     (dwell_test),
+      .step           (step_reg),
+      .ratio          (ratio_reg),
+      .dwell          (dwell_reg),
+      .dopp_base      (dopp_base_reg),
+      .peak_done      (peak_done),
+      .peak_value     (peak_value),
+      .peak_phase     (peak_phase),
+      .peak_bin       (peak_bin),
+      .second_value   (second_value),
+      .noise_sum      (noise_sum),
+      .m_max_tap      (m_max_tap),
+      .m_max_phase    (m_max_phase),
+      .m_max_value    (m_max_value),
+      .m_max_tag      (m_max_tag),
+      .peak_seen      (peak_seen),
+      .decide_pass    (decide_pass),
+      .dopp_peak      (dopp_peak),
+      .dopp_low       (dopp_low),
+      .dwell_tag      (dwell_tag),
+      .res_peak       (res_peak),
+      .res_second     (res_second),
+      .res_peak_phase (res_peak_phase),
+      .res_peak_bin   (res_peak_bin),
+      .res_noise      (res_noise),
+      .res_dwell_peak (res_dwell_peak),
+      .res_dwell_phase(res_dwell_phase),
+      .res_dwell_bin  (res_dwell_bin)
+  );
+
+  // propagation start
+  wire dwell_prop_go = state_reg == ST_DWELL_CAPTURE && cap_seen_reg && !abort_go;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      peak_reg        <= {CELL_W{1'b0}};
-      second_reg      <= {CELL_W{1'b0}};
-      peak_phase_reg  <= {PHASE_W{1'b0}};
-      peak_bin_reg    <= {BIN_W{1'b0}};
-      noise_reg       <= {NOISE_W{1'b0}};
-      peak_seen_reg   <= 1'b0;
-      dwell_value_reg <= {CELL_W{1'b0}};
-      dwell_raw_reg   <= {(PHASE_W + 1) {1'b0}};
-      dwell_tag_reg   <= {BIN_W{1'b0}};
-      dwell_peak_reg  <= {CELL_W{1'b0}};
-      dwell_phase_reg <= {PHASE_W{1'b0}};
-      dwell_bin_reg   <= {DBIN_W{1'b0}};
-    end else if (attempt_clear) begin
-      peak_reg        <= {CELL_W{1'b0}};
-      second_reg      <= {CELL_W{1'b0}};
-      peak_phase_reg  <= {PHASE_W{1'b0}};
-      peak_bin_reg    <= {BIN_W{1'b0}};
-      noise_reg       <= {NOISE_W{1'b0}};
-      peak_seen_reg   <= 1'b0;
-      dwell_value_reg <= {CELL_W{1'b0}};
-      dwell_peak_reg  <= {CELL_W{1'b0}};
-      dwell_phase_reg <= {PHASE_W{1'b0}};
-      dwell_bin_reg   <= {DBIN_W{1'b0}};
+      prop_start_reg <= 1'b0;
     end else begin
-      if (enter_passes) begin
-        peak_seen_reg <= 1'b0;
-      end else if (peak_done && (state_reg == ST_PASSES || state_reg == ST_COLLECT)) begin
-        peak_seen_reg  <= 1'b1;
-        peak_reg       <= peak_value;
-        second_reg     <= second_value;
-        peak_phase_reg <= peak_phase;
-        peak_bin_reg   <= peak_bin;
+      prop_start_reg <= 1'b0;
+      if (dwell_prop_go) begin
+        prop_start_reg <= 1'b1;
       end
-      if (main_collected) begin
-        noise_reg <= noise_sum;
-      end
-      if (dwell_low_in || dwell_higher_in) begin
-        dwell_value_reg <= m_max_value;
-        dwell_raw_reg   <= m_max_phase;
-        dwell_tag_reg   <= m_max_tag;
-      end
-      if (state_reg == ST_DWELL_TEST && step_reg == STEP_PRODUCT_LOW) begin
-        dwell_peak_reg  <= dwell_value_reg;
-        dwell_phase_reg <= dwell_phase;
-        dwell_bin_reg   <= dwell_bin;
+      if (state_reg == ST_HO_PROP && step_reg == STEP_HO_START) begin
+        prop_start_reg <= !abort_go;
       end
     end
   end
 
-  // peak test P 256 >= ratio Q, dwell test V N 256 > dwell noise
-  wire dwell_test = state_reg == ST_DWELL_TEST;
-  wire testing = state_reg == ST_PEAK_TEST || dwell_test;
+  assign prop_start = prop_start_reg;
 
-  // one multiplier for ratio Q, the halves of dwell noise and V N
-  reg [THR_W-1:0] factor;
-  reg [CELL_W-1:0] operand;
-  wire [40:0] product = factor * operand;
-
-  always @(*) begin
-    factor  = ratio_reg;
-    operand = {CELL_W{1'b0}};
-    if (!dwell_test) begin
-      if (step_reg == STEP_PRODUCT_LOW) begin
-        operand = second_reg;
-      end
-    end else if (step_reg == STEP_PRODUCT_LOW) begin
-      factor  = dwell_reg;
-      operand = {1'b0, noise_reg[23:0]};
-    end else if (step_reg == STEP_PRODUCT_HIGH) begin
-      factor  = dwell_reg;
-      operand = {1'b0, noise_reg[47:24]};
-    end else begin
-      factor  = CELLS;
-      operand = dwell_value_reg;
-    end
-  end
-
-  wire [31:0] bin_offset = {{(32 - BIN_W) {1'b0}}, peak_bin_reg} * BIN_STEP;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lhs_reg        <= {CMP_W{1'b0}};
-      rhs_reg        <= {CMP_W{1'b0}};
-      part_low_reg   <= 41'd0;
-      product_reg    <= 41'd0;
-      mid_reg        <= 18'd0;
-      high_gt_reg    <= 1'b0;
-      high_eq_reg    <= 1'b0;
-      low_gt_reg     <= 1'b0;
-      low_eq_reg     <= 1'b0;
-      bin_offset_reg <= 32'd0;
-      dopp_peak_reg  <= 32'd0;
-      dopp_low_reg   <= 32'd0;
-    end else if (testing) begin
-      case (step_reg)
-        STEP_PRODUCT_LOW: begin
-          product_reg <= product;
-          if (!dwell_test) begin
-            lhs_reg        <= {{(CMP_W - CELL_W - 8) {1'b0}}, peak_reg, 8'd0};
-            bin_offset_reg <= bin_offset;
-          end
-        end
-        STEP_PRODUCT_HIGH: begin
-          part_low_reg  <= product_reg;
-          product_reg   <= product;
-          dopp_peak_reg <= dwell_test ? dopp_peak_reg : dopp_base_reg + bin_offset_reg;
-        end
-        STEP_SUM_LOW: begin
-          mid_reg      <= {2'b00, product_reg[15:0]} + {1'b0, part_low_reg[40:24]};
-          dopp_low_reg <= dwell_test ? dopp_low_reg : dopp_peak_reg - BIN_STEP;
-          if (dwell_test) begin
-            lhs_reg <= {{(CMP_W - 49) {1'b0}}, product, 8'd0};
-          end
-        end
-        STEP_SUM_HIGH: begin
-          rhs_reg <= {
-            product_reg[39:16] + {22'd0, mid_reg[17:16]}, mid_reg[15:0], part_low_reg[23:0]
-          };
-        end
-        STEP_COMPARE: begin
-          high_gt_reg <= lhs_reg[63:32] > rhs_reg[63:32];
-          high_eq_reg <= lhs_reg[63:32] == rhs_reg[63:32];
-          low_gt_reg  <= lhs_reg[31:0] > rhs_reg[31:0];
-          low_eq_reg  <= lhs_reg[31:0] == rhs_reg[31:0];
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // handover sample, operands and record
-  wire [32:0] ho_tick_low = {1'b0, ho_tick_reg[31:0]} + {1'b0, HO_START};
-  wire [31:0] tag_dopp = (dwell_tag_reg == {BIN_W{1'b0}}) ? 32'd0 :
-                         (dwell_tag_reg == {{(BIN_W - 1) {1'b0}}, 1'b1}) ? BIN_STEP : TWO_STEPS;
+  // propagation operands and handover
   wire ho_record = end_handover && !abort_go;
 
-  // time steps from the handover sample up to the record move the start tick
-  // but not the transmit-epoch tick
-  wire [TICK_W-1:0] step_now = tstep_stb ?
-      {{(TICK_W - TSTEP_W) {tstep_ticks[TSTEP_W-1]}}, tstep_ticks} : {TICK_W{1'b0}};
-  wire [TICK_W-1:0] ho_shift_next = ho_shift_reg + step_now;
+  mw_acq_handover u_handover (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .smp_valid       (smp_valid),
+      .tick            (tick),
+      .tstep_stb       (tstep_stb),
+      .tstep_ticks     (tstep_ticks),
+      .ch_enable       (ch_enable),
+      .host_start_valid(host_start_valid),
+      .host_start_ch   (host_start_ch),
+      .host_code_wr    (host_code_wr),
+      .host_code_ch    (host_code_ch),
+      .start_ok        (start_ok),
+      .idle            (idle),
+      .ch              (ch_reg),
+      .dwell_prop_go   (dwell_prop_go),
+      .ho_sample       (state_reg == ST_HO_SAMPLE),
+      .ho_prop         (state_reg == ST_HO_PROP),
+      .step            (step_reg),
+      .ho_record       (ho_record),
+      .cap_start_count (cap_start_count),
+      .smp_count       (smp_count),
+      .peak_phase      (res_peak_phase),
+      .dwell_phase     (res_dwell_phase),
+      .dwell_tag       (dwell_tag),
+      .dopp_peak       (dopp_peak),
+      .dopp_low        (dopp_low),
+      .prop_k          (prop_k),
+      .prop_m          (prop_m),
+      .prop_dopp       (prop_dopp),
+      .prop_start_tick (prop_start_tick),
+      .prop_chip       (prop_chip),
+      .prop_frac       (prop_frac),
+      .prop_carr_word  (prop_carr_word),
+      .prop_code_word  (prop_code_word),
+      .prop_tx_tick    (prop_tx_tick),
+      .touched         (touched),
+      .m_ho_valid      (m_ho_valid),
+      .m_ho_ch         (m_ho_ch),
+      .m_ho_carr       (m_ho_carr),
+      .m_ho_code       (m_ho_code),
+      .m_ho_chip       (m_ho_chip),
+      .m_ho_frac       (m_ho_frac),
+      .m_ho_tx_tick    (m_ho_tx_tick),
+      .m_ho_tick       (m_ho_tick),
+      .ho_drop_evt     (ho_drop_evt)
+  );
 
-  // target touched by the host since the start
-  wire [NCH-1:0] target;
-  genvar c;
-  generate
-    for (c = 0; c < NCH; c = c + 1) begin : g_target
-      localparam integer CH_VALUE = c;
-      assign target[c] = ch_reg == CH_VALUE[3:0];
-    end
-  endgenerate
-
-  wire touch_start = host_start_valid && host_start_ch == ch_reg;
-  wire touch_enable = |(target & ~ch_enable);
-  wire touch_code = host_code_wr && host_code_ch == ch_reg;
-  wire touch = touch_start || touch_enable || touch_code;
-  wire touched = touched_reg || touch;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      touched_reg <= 1'b0;
-    end else if (start_ok) begin
-      touched_reg <= 1'b0;
-    end else if (!idle && touch) begin
-      touched_reg <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ho_tick_reg    <= {TICK_W{1'b0}};
-      ho_shift_reg   <= {TICK_W{1'b0}};
-      ho_count_reg   <= 32'd0;
-      ho_carry_reg   <= 1'b0;
-      dwell_dopp_reg <= 32'd0;
-      prop_start_reg <= 1'b0;
-      prop_k_reg     <= {PHASE_W{1'b0}};
-      prop_m_reg     <= 32'd0;
-      prop_dopp_reg  <= 32'd0;
-      prop_tick_reg  <= {TICK_W{1'b0}};
-    end else begin
-      prop_start_reg <= 1'b0;
-      if (state_reg == ST_DWELL_CAPTURE && cap_seen_reg && !abort_go) begin
-        prop_start_reg <= 1'b1;
-        prop_k_reg     <= peak_phase_reg;
-        prop_m_reg     <= cap_start_count;
-        prop_dopp_reg  <= dopp_peak_reg;
-      end
-      if (state_reg == ST_HO_SAMPLE && smp_valid) begin
-        ho_tick_reg  <= tick;
-        ho_shift_reg <= step_now;
-        ho_count_reg <= smp_count;
-      end else if (state_reg == ST_HO_PROP) begin
-        ho_shift_reg <= ho_shift_next;
-      end
-      if (state_reg == ST_HO_PROP) begin
-        case (step_reg)
-          STEP_HO_LOW: begin
-            prop_tick_reg[31:0] <= ho_tick_low[31:0];
-            ho_carry_reg        <= ho_tick_low[32];
-            prop_m_reg          <= ho_count_reg + HO_LEAD;
-            prop_k_reg          <= dwell_phase_reg;
-            dwell_dopp_reg      <= dopp_low_reg + tag_dopp;
-          end
-          STEP_HO_HIGH: begin
-            prop_tick_reg[TICK_W-1:32] <= ho_tick_reg[TICK_W-1:32] + {{(TICK_W - 33) {1'b0}}, ho_carry_reg};
-            prop_dopp_reg <= dwell_dopp_reg;
-          end
-          STEP_HO_START: begin
-            prop_start_reg <= !abort_go;
-          end
-          default: begin
-          end
-        endcase
-      end
-    end
-  end
-
-  assign prop_start      = prop_start_reg;
-  assign prop_k          = prop_k_reg;
-  assign prop_m          = prop_m_reg;
-  assign prop_dopp       = prop_dopp_reg;
-  assign prop_start_tick = prop_tick_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ho_valid_reg <= 1'b0;
-      ho_ch_reg    <= 4'd0;
-      ho_carr_reg  <= 32'd0;
-      ho_code_reg  <= 32'd0;
-      ho_chip_reg  <= 10'd0;
-      ho_frac_reg  <= 32'd0;
-      ho_tx_reg    <= {TICK_W{1'b0}};
-      ho_start_reg <= {TICK_W{1'b0}};
-      ho_drop_reg  <= {NCH{1'b0}};
-    end else begin
-      ho_valid_reg <= 1'b0;
-      ho_drop_reg  <= {NCH{1'b0}};
-      if (ho_record) begin
-        if (touched) begin
-          ho_drop_reg <= target;
-        end else begin
-          ho_valid_reg <= 1'b1;
-        end
-        ho_ch_reg    <= ch_reg;
-        ho_carr_reg  <= prop_carr_word;
-        ho_code_reg  <= prop_code_word;
-        ho_chip_reg  <= prop_chip;
-        ho_frac_reg  <= prop_frac;
-        ho_tx_reg    <= prop_tx_tick;
-        ho_start_reg <= prop_tick_reg + ho_shift_next;
-      end
-    end
-  end
-
-  assign m_ho_valid   = ho_valid_reg;
-  assign m_ho_ch      = ho_ch_reg;
-  assign m_ho_carr    = ho_carr_reg;
-  assign m_ho_code    = ho_code_reg;
-  assign m_ho_chip    = ho_chip_reg;
-  assign m_ho_frac    = ho_frac_reg;
-  assign m_ho_tx_tick = ho_tx_reg;
-  assign m_ho_tick    = ho_start_reg;
-  assign ho_drop_evt  = ho_drop_reg;
 
   // status
   always @(posedge clk) begin
@@ -864,14 +568,6 @@ module mw_acq_ctrl #(
                          (state_reg == ST_PASSES || state_reg == ST_COLLECT || state_reg == ST_PEAK_TEST) ?
                          `MW_ACQ_SEARCH : `MW_ACQ_DWELL;
 
-  assign res_peak = peak_reg;
-  assign res_second = second_reg;
-  assign res_peak_phase = peak_phase_reg;
-  assign res_peak_bin = peak_bin_reg;
-  assign res_noise = noise_reg;
-  assign res_dwell_peak = dwell_peak_reg;
-  assign res_dwell_phase = dwell_phase_reg;
-  assign res_dwell_bin = dwell_bin_reg;
   assign res_capt_tick = capt_valid_reg ? cap_tick : {TICK_W{1'b0}};
   assign res_clocks = clocks_reg;
 
