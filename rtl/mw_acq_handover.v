@@ -62,7 +62,7 @@ module mw_acq_handover (
   localparam [31:0] BIN_STEP = `MW_ACQ_BIN_STEP;
   localparam [31:0] TWO_STEPS = 2 * `MW_ACQ_BIN_STEP;
   localparam [31:0] HO_LEAD = `MW_ACQ_HO_LEAD;
-  localparam [31:0] HO_START = 5 * `MW_ACQ_HO_LEAD;
+  localparam [`MW_TICK_W-1:0] HO_START = 5 * `MW_ACQ_HO_LEAD;
   localparam NCH = `MW_NCH;
 
   // handover steps
@@ -73,7 +73,6 @@ module mw_acq_handover (
   reg [TICK_W-1:0] ho_tick_reg;
   reg [TICK_W-1:0] ho_shift_reg;
   reg [31:0] ho_count_reg;
-  reg ho_carry_reg;
   reg [31:0] dwell_dopp_reg;
   reg [PHASE_W-1:0] prop_k_reg;
   reg [31:0] prop_m_reg;
@@ -93,7 +92,6 @@ module mw_acq_handover (
   reg [NCH-1:0] ho_drop_reg;
 
   // handover sample, operands and record
-  wire [32:0] ho_tick_low = {1'b0, ho_tick_reg[31:0]} + {1'b0, HO_START};
   wire [31:0] tag_dopp = (dwell_tag == {BIN_W{1'b0}}) ? 32'd0 :
                          (dwell_tag == {{(BIN_W - 1) {1'b0}}, 1'b1}) ? BIN_STEP : TWO_STEPS;
 
@@ -135,7 +133,6 @@ module mw_acq_handover (
       ho_tick_reg    <= {TICK_W{1'b0}};
       ho_shift_reg   <= {TICK_W{1'b0}};
       ho_count_reg   <= 32'd0;
-      ho_carry_reg   <= 1'b0;
       dwell_dopp_reg <= 32'd0;
       prop_k_reg     <= {PHASE_W{1'b0}};
       prop_m_reg     <= 32'd0;
@@ -157,14 +154,12 @@ module mw_acq_handover (
       if (ho_prop) begin
         case (step)
           STEP_HO_LOW: begin
-            prop_tick_reg[31:0] <= ho_tick_low[31:0];
-            ho_carry_reg        <= ho_tick_low[32];
-            prop_m_reg          <= ho_count_reg + HO_LEAD;
-            prop_k_reg          <= dwell_phase;
-            dwell_dopp_reg      <= dopp_low + tag_dopp;
+            prop_tick_reg  <= ho_tick_reg + HO_START;
+            prop_m_reg     <= ho_count_reg + HO_LEAD;
+            prop_k_reg     <= dwell_phase;
+            dwell_dopp_reg <= dopp_low + tag_dopp;
           end
           STEP_HO_HIGH: begin
-            prop_tick_reg[TICK_W-1:32] <= ho_tick_reg[TICK_W-1:32] + {{(TICK_W - 33) {1'b0}}, ho_carry_reg};
             prop_dopp_reg <= dwell_dopp_reg;
           end
           default: begin
