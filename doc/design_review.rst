@@ -240,8 +240,8 @@ recomputed and hold.
    * - A2
      - A time step of +4,000 ticks between the handover sample and the start tick starts the channel 800 samples (50 chips) ahead of the signal, with no event.
      - medium
-     - A waiting start record follows the step, and the engine moves its held handover tick by a step that falls before the record is issued.
-     - see the known issues until the fix lands
+     - A waiting start record follows the step, and the engine moves its held handover tick by a step that falls before the record is issued. The transmit-epoch tick is left as it is.
+     - ``track_step``, ``track_cmodel_step`` (host and handover records waiting across steps of both signs), ``acq_step``
    * - A3
      - A host warm start of the target channel on another satellite during a search is overwritten by the handover, which starts the channel on the old satellite's phase and Doppler with the new code.
      - medium
