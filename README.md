@@ -93,10 +93,11 @@ The cold-start test `cold_basic` loads a code, starts a search while the
 steering aid is in force, and follows the handover through lock, the host's
 transmit-epoch correction, the solution and the pulses. The multi-satellite
 tests (`multi_*`) track up to twelve satellites with one range outlier,
-single-satellite takeover on another or the same channel, measure-only mode and
-shadow writes in the last millisecond before an edge, and compare every dump
-with the C channel model. `cold_wrap` and `multi_twelve` fail and are listed in
-`doc/known_issues.rst`.
+single-satellite takeover on another or the same channel, measure-only mode,
+shadow writes in the last millisecond before an edge, and a sample outage with
+automatic holdover, and compare every dump with the C channel model.
+`cold_wrap` hands over at chip 1,022, across the code wrap. `multi_twelve`
+and `loop_handover_edge` fail and are listed in `doc/known_issues.rst`.
 
 Not measured yet: the PLL jitter and pseudorange noise against the thermal-noise
 formulas, and place and route (`make pnr` has not been run). The open items
