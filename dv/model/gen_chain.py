@@ -106,19 +106,24 @@ def scenario(case, seed):
     return values
 
 
+def write_scenarios(out, seed, pattern, make, prefix=""):
+    """One key-value file per scenario case matching pattern, from make(case, seed)."""
+    os.makedirs(out, exist_ok=True)
+    for path in sorted(glob.glob(os.path.join(CASES, pattern))):
+        name = os.path.splitext(os.path.basename(path))[0]
+        with open(path) as handle:
+            case = json.load(handle)
+        with open(os.path.join(out, prefix + name + ".txt"), "w") as handle:
+            for key, value in make(case, seed).items():
+                handle.write("{} {}\n".format(key, repr(value) if isinstance(value, float) else value))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
-    os.makedirs(args.out, exist_ok=True)
-    for path in sorted(glob.glob(os.path.join(CASES, "chain_*.json"))):
-        name = os.path.splitext(os.path.basename(path))[0]
-        with open(path) as handle:
-            case = json.load(handle)
-        with open(os.path.join(args.out, name + ".txt"), "w") as handle:
-            for key, value in scenario(case, args.seed).items():
-                handle.write("{} {}\n".format(key, repr(value) if isinstance(value, float) else value))
+    write_scenarios(args.out, args.seed, "chain_*.json", scenario)
 
 
 if __name__ == "__main__":

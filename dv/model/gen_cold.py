@@ -1,12 +1,9 @@
 #!/usr/bin/env python3
 import argparse
-import glob
-import json
-import os
 
 import numpy as np
 
-from gen_chain import CASES, DLL_BANDWIDTH_HZ, scenario
+from gen_chain import DLL_BANDWIDTH_HZ, scenario, write_scenarios
 from mwmodel.signal import SAMPLE_RATE
 
 IF_WORD = 0x4000_0000
@@ -42,14 +39,7 @@ def cold_scenario(case, seed):
 
 
 def generate(out, seed):
-    os.makedirs(out, exist_ok=True)
-    for path in sorted(glob.glob(os.path.join(CASES, "cold_*.json"))):
-        name = os.path.splitext(os.path.basename(path))[0]
-        with open(path) as handle:
-            case = json.load(handle)
-        with open(os.path.join(out, "chain_" + name + ".txt"), "w") as handle:
-            for key, value in cold_scenario(case, seed).items():
-                handle.write("{} {}\n".format(key, repr(value) if isinstance(value, float) else value))
+    write_scenarios(out, seed, "cold_*.json", cold_scenario, prefix="chain_")
 
 
 def read_capture(path):

@@ -1,17 +1,12 @@
 #!/usr/bin/env python3
 import argparse
-import glob
-import json
 import math
-import os
 import random
 
 from gen_chain import (BIAS_SIGMAS, LOOP_REGISTERS, NOISE_MARGIN, TICK_RATE, TICKS_PER_MS, WATCHDOG_CLOCKS,
-                       aid_gain, disciplining_gains, dll_sigma_ns)
+                       aid_gain, disciplining_gains, dll_sigma_ns, write_scenarios)
 from mwmodel.signal import CARRIER_FREQ
 
-ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-CASES = os.path.join(ROOT, "dv", "tests", "cases")
 TICK_NS = 1e9 / TICK_RATE
 KINDS = dict(plain=0, late_write=1, single_move=2, single_reuse=3, outage=4)
 WEIGHT_MAX = 1000
@@ -103,14 +98,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
-    os.makedirs(args.out, exist_ok=True)
-    for path in sorted(glob.glob(os.path.join(CASES, "multi_*.json"))):
-        name = os.path.splitext(os.path.basename(path))[0]
-        with open(path) as handle:
-            case = json.load(handle)
-        with open(os.path.join(args.out, name + ".txt"), "w") as handle:
-            for key, value in scenario(case, args.seed).items():
-                handle.write("{} {}\n".format(key, repr(value) if isinstance(value, float) else value))
+    write_scenarios(args.out, args.seed, "multi_*.json", scenario)
 
 
 if __name__ == "__main__":
