@@ -414,6 +414,17 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
   record_t *handover = &deferred[clock_count & 3][1];
   int cleared = 0;
   event_count = 0;
+
+  /* a clock with no sample and nothing staged, due or stepping only moves the histories */
+  if (!valid && staged_enable < 0 && !staged_step && !staged_start_valid && !staged_ho_valid &&
+      !staged_upd_valid && !staged_txc_valid && !staged_aid_valid && !staged_wr_valid && !host->valid &&
+      !handover->valid && (clock_count < 4 || !step_history[(clock_count - 4) & 7])) {
+    step_history[clock_count & 7] = 0;
+    tick_history[clock_count & 3] = tick;
+    prev_enable = enable_mask;
+    clock_count++;
+    return 0;
+  }
   if (staged_enable >= 0) {
     cleared = prev_enable & ~staged_enable;
     enable_mask = staged_enable;
@@ -705,6 +716,20 @@ int mw_sig_sample(long long n) {
 }
 
 void mw_sig_clear(void) { memset(signals, 0, sizeof(signals)); }
+
+/* tracking error of channel ch against signal index at sample n, from the NCO phases that sample uses:
+   carrier in cycles within half a cycle, code in chips within half a code period */
+void mw_sig_error(int index, int ch, long long n, double *carrier, double *code) {
+  const signal_t *s = &signals[index];
+  const channel_t *c = &channels[ch];
+  double t = (double)n / 16.368e6;
+  double cycles = s->carrier0 + s->carrier_freq * t + 0.5 * s->carrier_accel * t * t;
+  double chips = s->chip0 + s->chip_rate * t + 0.5 * s->chip_accel * t * t;
+  double error = (cycles - (double)c->C) - (double)c->P / 4294967296.0;
+  *carrier = error - floor(error + 0.5);
+  error = chips - ((double)c->K + (double)c->F / 4294967296.0);
+  *code = error - CHIPS * floor(error / CHIPS + 0.5);
+}
 
 /* samples from the synthesizer, one clock each, until an event; returns the samples used */
 int mw_bank_run(long long first_sample, int max_samples, long long first_tick) {
