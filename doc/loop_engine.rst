@@ -731,6 +731,254 @@ which the recommended DLL holds at a code error of about 0.08 chip. A
 handover from a neighbouring dwell bin (up to 750 Hz off) is outside the
 range.
 
+Thermal noise
+~~~~~~~~~~~~~
+
+The PLL phase jitter and the pseudorange noise must lie within 20% of the
+standard thermal-noise formulas. With C/N0 c in Hz, taken at the input of the
+2-bit sampler less its quantization loss, the formulas are::
+
+    sigma_PLL = (180 / pi) sqrt(Bn / c (1 + 1 / (2 T c)))        degrees
+    sigma_DLL = sqrt(Bd D / (2 c) (1 + 2 / (T c (2 - D))))       chips
+
+The DLL formula is the standard one of the noncoherent early-minus-late power
+discriminator, although the engine normalizes the early-minus-late envelope.
+The constants are those of the recommended settings and of the signal model:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Value
+     - Meaning
+   * - Bn
+     - 15 Hz
+     - PLL noise bandwidth as configured
+   * - Bd
+     - 1 Hz
+     - DLL noise bandwidth as configured
+   * - T
+     - 1 ms
+     - coherent integration (one dump)
+   * - D
+     - 1 chip
+     - early-late spacing
+   * - L
+     - 0.55 dB
+     - quantization loss, -10 log10((2 phi(0) + 4 phi(t))^2 / (1 + 16 Q(t))) for
+       levels 1 and 3 and a threshold of t = 1 noise sigma, with phi the normal
+       density and Q its tail probability
+   * - metres a chip
+     - 293.05 m
+     - c / 1.023 MHz
+
+``make noise-figure`` measures both on the loop engine RTL closed around the C
+channel-and-signal model under Verilator, outside CI. Every C/N0 of 35, 38,
+41, 44, 47 and 50 dB-Hz is run at a Doppler of 1,500 Hz and at 0.5 Hz, with
+navigation data, for 100 s of receiver time each. Two runs of six channels
+carry the twelve points, and the channels of one Doppler are placed at code
+phases where the cross-correlation of their codes is -1/1023 over the
+correlators' reach, so no channel disturbs another. Each channel starts up to
+5 Hz and 0.05 chip off. The first 2 s of every channel are left out, which
+covers the FLL pull-in, the hand-off and the DLL settling (time constant 0.25
+s).
+
+The jitter is measured against the truth of the signal model. After every dump
+the carrier phase of the NCO for the next sample is compared with the signal's
+carrier phase at that sample. The difference is taken modulo half a cycle, as
+the Costas loop tracks, and its mean is removed. The pseudorange noise is the
+standard deviation of the code NCO phase against the signal's code phase at
+the same sample. A point passes when both lie within 20% of the formulas,
+phase lock holds at every dump after the first 2 s and no half-cycle slip
+occurs. ``dv/model/gen_noise.py`` writes the runs and checks them, and the
+harness ``tb_loop_noise`` writes the errors of every dump.
+
+The last run of ``make noise-figure`` gave these results, on 98 s of every
+channel:
+
+.. list-table::
+   :header-rows: 1
+
+   * - C/N0 (dB-Hz)
+     - Doppler (Hz)
+     - PLL jitter (deg)
+     - Formula (deg)
+     - Ratio
+     - Code noise (m)
+     - Formula (m)
+     - Ratio
+     - Lock lost (dumps)
+     - Result
+   * - 35
+     - 1,500
+     - 5.67
+     - 4.57
+     - 1.24
+     - 4.16
+     - 5.15
+     - 0.81
+     - 0
+     - fail
+   * - 35
+     - 0.5
+     - 7.77
+     - 4.57
+     - 1.70
+     - 6.73
+     - 5.15
+     - 1.31
+     - 241
+     - fail
+   * - 38
+     - 1,500
+     - 3.80
+     - 3.11
+     - 1.22
+     - 3.17
+     - 3.24
+     - 0.98
+     - 0
+     - fail
+   * - 38
+     - 0.5
+     - 7.98
+     - 3.11
+     - 2.57
+     - 4.31
+     - 3.24
+     - 1.33
+     - 0
+     - fail
+   * - 41
+     - 1,500
+     - 2.56
+     - 2.15
+     - 1.19
+     - 2.73
+     - 2.14
+     - 1.28
+     - 0
+     - fail
+   * - 41
+     - 0.5
+     - 4.82
+     - 2.15
+     - 2.24
+     - 7.28
+     - 2.14
+     - 3.40
+     - 0
+     - fail
+   * - 44
+     - 1,500
+     - 1.72
+     - 1.51
+     - 1.14
+     - 1.58
+     - 1.45
+     - 1.08
+     - 0
+     - pass
+   * - 44
+     - 0.5
+     - 5.12
+     - 1.51
+     - 3.39
+     - 6.81
+     - 1.45
+     - 4.68
+     - 0
+     - fail
+   * - 47
+     - 1,500
+     - 1.20
+     - 1.06
+     - 1.13
+     - 1.23
+     - 1.01
+     - 1.22
+     - 0
+     - fail
+   * - 47
+     - 0.5
+     - 4.25
+     - 1.06
+     - 4.01
+     - 3.06
+     - 1.01
+     - 3.04
+     - 0
+     - fail
+   * - 50
+     - 1,500
+     - 0.85
+     - 0.75
+     - 1.13
+     - 0.80
+     - 0.71
+     - 1.13
+     - 0
+     - pass
+   * - 50
+     - 0.5
+     - 4.21
+     - 0.75
+     - 5.61
+     - 2.88
+     - 0.71
+     - 4.08
+     - 0
+     - fail
+
+At 1,500 Hz the jitter lies 1.13 to 1.24 times the formula. Two causes are
+part of the design. An update governs the second code period after its dump,
+and with this delay the configured PLL has a noise bandwidth of 16.5 Hz rather
+than 15 Hz (the DLL 1.008 Hz), which raises the jitter by 5%. The carrier
+table with its dither correlates 0.47 dB below an ideal replica, which adds
+another 6%. The rest, largest at 35 and 38 dB-Hz, is not accounted for. The
+code noise at 1,500 Hz lies 0.81 to 1.28 times the formula. It lies below the
+formula at 35 dB-Hz, where the squaring term of the power discriminator's
+formula is 1.72, and above it at high C/N0. The chip edges of the signal model
+are sharper than a sample, so at a code Doppler of 0.97 chip/s the DLL also
+follows a sawtooth of one sample at 15.6 Hz, which its 1 Hz bandwidth reduces
+to about 0.2 m rms.
+
+At 0.5 Hz the PLL follows the bias of the carrier table. The table vectors (2,
+1) and (1, 2) lie 4.07 degrees off the centres of their steps, so with the
+dither spanning one step the mean replica leads or lags the NCO by up to 4.1
+degrees (2.53 degrees rms), as a function of the NCO phase within a quarter
+cycle. The IF is a quarter of the sample rate, so every sample of a dump sees
+the same offset, and the offset sweeps at four times the Doppler. From the
+linear loop with its update delay, the NCO follows this bias with 2.5 degrees
+rms at Dopplers below 0.25 Hz, 4.1 degrees at 0.5 Hz (the sweep at 2 Hz falls
+on the loop's response peak of 1.7 at 2.2 Hz), 1.0 degree at 5 Hz, and less
+than 0.1 degree above 50 Hz. The measured 4.21 degrees at 50 dB-Hz agree with
+the prediction. At lower C/N0 the jitter exceeds the root sum of squares of
+the two terms (7.98 degrees against 5.3 at 38 dB-Hz). The bias also varies the
+slope of the replica phase against the NCO phase by up to 27%, which that
+estimate leaves out. The bias is an open finding (Design review, section Third
+review, finding V14). The 35 dB-Hz channel at 0.5 Hz declared lock only after
+1.26 s and was unlocked for 241 dumps after the first 2 s.
+
+At 0.5 Hz the code Doppler is 0.0003 chip/s, so the signal's chip edges stay
+at one position within a sample for tens of seconds. With edges sharper than a
+sample, the signal carries no information on that position, the DLL settles on
+the middle of the sample and its error against the truth holds a bias of up to
+1/32 chip that jumps when an edge crosses a sample. The check also prints the
+code noise against this sample grid (0.74 to 1.62 times the formula at 0.5
+Hz). A signal model with the front end's band limit is needed before the code
+noise at low Doppler can be measured against the truth.
+
+The dither register shifts one bit a sample, so successive carrier dither
+values share seven bits. The replica phase of each dump, computed from the
+carrier table with the LFSR sequence of channel 0 over 400 dumps, scatters
+from dump to dump by 0.21 degrees at 1,500 Hz and 0.18 degrees at 0.5 Hz,
+against 0.15 and 0.13 degrees with independent uniform dither values, with the
+same mean. A dump's own thermal phase error is 4.3 degrees at 50 dB-Hz, and
+after the loop the difference is below 0.04 degrees, so the correlation does
+not matter for these targets. No closed-loop run with decorrelated dither
+values was made.
+
 Implementation
 --------------
 

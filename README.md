@@ -81,6 +81,8 @@ multiply driven nets, `make formal` runs the SymbiYosys proofs and
 | Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
 | Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.05 ns, 343,616 cells | `make synth` |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
+| PLL phase jitter against the thermal-noise formula (15 Hz, 1 ms, 2-bit samples), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 1.13 to 1.24 times; 0.5 Hz: 1.70 to 5.61 times | `make noise-figure` |
+| Pseudorange noise against the thermal-noise formula (1 Hz DLL, one-chip spacing), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 0.81 to 1.28 times; 0.5 Hz: 1.31 to 4.68 times | `make noise-figure` |
 
 The warm-start chain tests (`make test`, `chain_steer`, `chain_steer_seed5`,
 `chain_measure`, `chain_long` and `chain_fifo_full`) close the whole block
@@ -99,6 +101,7 @@ automatic holdover, and compare every dump with the C channel model.
 `cold_wrap` hands over at chip 1,022, across the code wrap. `multi_twelve`
 and `loop_handover_edge` fail and are listed in `doc/known_issues.rst`.
 
-Not measured yet: the PLL jitter and pseudorange noise against the thermal-noise
-formulas, and place and route (`make pnr` has not been run). The open items
-are listed in `doc/known_issues.rst`.
+The noise figure misses its target at most points. Near zero Doppler the PLL
+follows a bias of the carrier table, and the code noise there needs a
+band-limited signal model. Place and route has not been run (`make pnr`).
+The open items are listed in `doc/known_issues.rst`.
