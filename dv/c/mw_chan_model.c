@@ -586,6 +586,7 @@ long long mw_bank_event_value(int index, int slot) { return (long long)events[in
 
 /* signal: C/A codes, trajectories, thermal noise and 2-bit quantization */
 #define MAX_SIGNALS 12
+#define CHIPS_PER_S 1.023e6
 
 typedef struct {
   int active;
@@ -599,6 +600,8 @@ typedef struct {
 static signal_t signals[MAX_SIGNALS];
 static double noise_sigma = 1.0, quant_threshold = 1.0;
 static uint64_t noise_state = 1;
+/* front end: 1 / (sigma sqrt 2) of its Gaussian response in chips, or 0 for none */
+static double front_scale;
 static const int g2_taps[37][2] = {
     {2, 6}, {3, 7}, {4, 8}, {5, 9}, {1, 9}, {2, 10}, {1, 8}, {2, 9}, {3, 10}, {2, 3},
     {3, 4}, {5, 6}, {6, 7}, {7, 8}, {8, 9}, {9, 10}, {1, 4}, {2, 5}, {3, 6}, {4, 7},
@@ -671,6 +674,29 @@ void mw_sig_config(int index, int prn, double chip0, double chip_rate, double ch
   s->data_seed = 0;
 }
 
+/* A Gaussian lowpass of -3 dB bandwidth W/2 about the carrier, W two-sided, acts on the chip
+   waveform in continuous time, so each sample sees where the chip edges lie within it. Its sigma
+   is sqrt(ln 2) / (pi W) seconds. The noise stays white. 0 turns the filter off. */
+void mw_sig_filter(double bandwidth_hz) {
+  front_scale = bandwidth_hz > 0 ? 1.0 / (CHIPS_PER_S * sqrt(log(2.0)) / (M_PI * bandwidth_hz) * sqrt(2.0)) : 0.0;
+}
+
+/* chips k - 1, k and k + 1 weighted by the step response at the two edges of chip k; edges a
+   chip or more away weigh below 1e-12 at 2 MHz and are left out */
+static double band_limited_level(const signal_t *s, double chips, long index) {
+  double whole = floor(chips);
+  double phase = chips - whole;
+  double rise = 0.5 * (1.0 + erf(phase * front_scale));
+  double fall = 0.5 * (1.0 + erf((phase - 1.0) * front_scale));
+  int sign = data_sign(s, whole);
+  int sign_before = index == 0 ? data_sign(s, whole - 1.0) : sign;
+  int sign_after = index == CHIPS - 1 ? data_sign(s, whole + 1.0) : sign;
+  double before = (1.0 - 2.0 * s->code[index == 0 ? CHIPS - 1 : index - 1]) * sign_before;
+  double now = (1.0 - 2.0 * s->code[index]) * sign;
+  double after = (1.0 - 2.0 * s->code[index == CHIPS - 1 ? 0 : index + 1]) * sign_after;
+  return before * (1.0 - rise) + now * (rise - fall) + after * fall;
+}
+
 static double uniform(void) {
   noise_state ^= noise_state << 13;
   noise_state ^= noise_state >> 7;
@@ -683,13 +709,13 @@ static double gaussian(void) {
   return sqrt(-2.0 * log(u)) * cos(2.0 * M_PI * v);
 }
 
-/* quantized sample n: bit 1 sign (1 negative), bit 0 magnitude (1 is 3) */
-int mw_sig_sample(long long n) {
+/* sample n ahead of the quantizer */
+double mw_sig_value(long long n) {
   double t = (double)n / 16.368e6;
   double value = noise_sigma > 0 ? noise_sigma * gaussian() : 0.0;
   for (int i = 0; i < MAX_SIGNALS; i++) {
     signal_t *s = &signals[i];
-    double chips, cycles, whole;
+    double chips, cycles, level, whole;
     long index;
     if (!s->active) continue;
     chips = s->chip0 + s->chip_rate * t + 0.5 * s->chip_accel * t * t;
@@ -698,13 +724,26 @@ int mw_sig_sample(long long n) {
     if (index < 0) index += CHIPS;
     cycles = s->carrier0 + s->carrier_freq * t + 0.5 * s->carrier_accel * t * t;
     cycles -= floor(cycles);
-    whole = (1.0 - 2.0 * s->code[index]) * data_sign(s, chips) * cos(2.0 * M_PI * cycles);
+    if (front_scale > 0)
+      level = band_limited_level(s, chips, index);
+    else
+      level = (1.0 - 2.0 * s->code[index]) * data_sign(s, chips);
+    whole = level * cos(2.0 * M_PI * cycles);
     value += s->amplitude * whole;
   }
+  return value;
+}
+
+/* quantized sample n: bit 1 sign (1 negative), bit 0 magnitude (1 is 3) */
+int mw_sig_sample(long long n) {
+  double value = mw_sig_value(n);
   return ((value < 0) ? 2 : 0) | ((fabs(value) >= quant_threshold) ? 1 : 0);
 }
 
-void mw_sig_clear(void) { memset(signals, 0, sizeof(signals)); }
+void mw_sig_clear(void) {
+  memset(signals, 0, sizeof(signals));
+  front_scale = 0.0;
+}
 
 /* samples from the synthesizer, one clock each, until an event; returns the samples used */
 int mw_bank_run(long long first_sample, int max_samples, long long first_tick) {
@@ -719,6 +758,9 @@ int mw_bank_run(long long first_sample, int max_samples, long long first_tick) {
 }
 
 int mw_bank_event_count(void) { return event_count; }
+
+/* code phase of a channel's next sample ahead of the dither, chips times 2^32 */
+long long mw_bank_code_phase(int ch) { return ((long long)channels[ch].K << 32) | channels[ch].F; }
 
 #ifdef __cplusplus
 }

@@ -6,12 +6,15 @@ prefix) unless --scenario is given.
 """
 import argparse
 import ctypes
+import math
 import os
+import re
 import subprocess
 import sys
 
 import numpy as np
 
+from gen_chain import NOISE_MARGIN, dll_sigma_ns
 from mwmodel import loop
 from mwmodel import signal
 
@@ -82,6 +85,10 @@ class Run:
         self.sources = [None] * NCH
         self.tx = [int(rng.integers(0, 1 << 48)) for _ in range(NCH)]
         self.bit_ends = [[] for _ in range(NCH)]
+        # closed loop: front-end bandwidth in Hz (0 for none), and the code bias window and bound
+        self.bandwidth = 0.0
+        self.bias_from = 0
+        self.bias_limit_ns = 0.0
         self.event(1, EV_RESET, 5)
 
     def event(self, cycle, kind, *args):
@@ -377,7 +384,25 @@ def load_channel_model(directory):
     model.mw_bank_dump.argtypes = [ctypes.c_int] + [ctypes.POINTER(c_long)] * 11
     model.mw_bank_event.argtypes = [ctypes.c_int, ctypes.POINTER(ctypes.c_int), ctypes.POINTER(ctypes.c_int)] + \
         [ctypes.POINTER(c_long)] * 8
+    model.mw_bank_code_phase.restype = c_long
+    model.mw_sig_value.argtypes = [c_long]
+    model.mw_sig_value.restype = ctypes.c_double
+    model.mw_sig_filter.argtypes = [ctypes.c_double]
     return model
+
+
+def check_front_end(model, bandwidth):
+    """The C and Python front ends agree to the bit on a band-limited code without noise, data or carrier."""
+    trajectory = signal.Trajectory(7, chip0=100.3, code_doppler=0.37, if_freq=0.0, cn0_dbhz=50.0)
+    model.mw_sig_clear()
+    model.mw_sig_noise(1, 1.0, 1.0)
+    model.mw_sig_config(0, 7, trajectory.chip0, signal.CHIP_RATE + trajectory.code_doppler, 0.0, 0.0, 0.0, 0.0, 50.0)
+    # the amplitude is set by the noise sigma in force at the configuration
+    model.mw_sig_noise(1, 0.0, 1.0)
+    model.mw_sig_filter(bandwidth)
+    values = np.array([model.mw_sig_value(n) for n in range(20000)])
+    if not np.array_equal(values, trajectory.signal(0, 20000, 1.0, bandwidth)):
+        raise AssertionError("C and Python front ends differ")
 
 
 def closed_loop(run, directory, channels, dumps_per_channel, tick0):
@@ -390,6 +415,7 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
                                                   c.lock, c.cn0, c.nav_raw)) + "\n")
         handle.write(f"{run.noise_seed} 1.0 {run.threshold:.17g}\n")
         handle.write(" ".join(str(v) for v in run.checks) + "\n")
+        handle.write(f"{run.bandwidth:.17g} {run.bias_from} {run.bias_limit_ns:.17g}\n")
         for spec in channels:
             handle.write(" ".join(str(v) for v in (spec["ch"], spec["prn"])) + " " +
                          " ".join(f"{v:.17g}" for v in spec["signal"]) + " " +
@@ -400,9 +426,12 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
         words = signal.code_words(signal.ca_code(spec["prn"]))
         if [model.mw_ca_word(spec["prn"], w) & loop.M32 for w in range(32)] != words:
             raise AssertionError(f"C and Python C/A codes of PRN {spec['prn']} differ")
+    if run.bandwidth > 0:
+        check_front_end(model, run.bandwidth)
     model.mw_bank_reset()
     model.mw_sig_clear()
     model.mw_sig_noise(run.noise_seed, 1.0, run.threshold)
+    model.mw_sig_filter(run.bandwidth)
     tick = tick0
     for spec in channels:
         model.mw_sig_config(spec["ch"], spec["prn"], *spec["signal"])
@@ -419,8 +448,9 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
                             tick0 + 1000, 0)
         model.mw_bank_clock(0, 0, tick, 0)
         tick += 1
-    # a record takes effect two clocks after its own
-    for _ in range(2):
+    # idle clocks up to the first sample, so that the start condition sees a steady tick and every
+    # channel starts on sample 0
+    while tick < tick0 + 1000:
         model.mw_bank_clock(0, 0, tick, 0)
         tick += 1
 
@@ -432,9 +462,12 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
     channel = ctypes.c_int()
     event_values = [ctypes.c_longlong() for _ in range(8)]
     errors = []
+    truth = {spec["ch"]: spec["signal"][:3] for spec in channels}
+    code_errors = {spec["ch"]: [] for spec in channels}
     while min(served.values()) < dumps_per_channel:
         used = model.mw_bank_run(sample, 100000, tick0 + 1000 + 5 * sample)
         sample += used
+        idle = False
         for index in range(model.mw_bank_event_count()):
             model.mw_bank_event(index, ctypes.byref(kind), ctypes.byref(channel),
                                 *[ctypes.byref(v) for v in event_values])
@@ -451,6 +484,8 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
             if served[ch] >= dumps_per_channel:
                 continue
             served[ch] += 1
+            if run.bias_from and served[ch] > run.bias_from:
+                code_errors[ch].append(code_error_ns(model.mw_bank_code_phase(ch), truth[ch], sample))
             carr, code, lost, record = loop.step(run.states[ch], dump, ch, run.config)
             lock, fll, bitsync, cn0 = loop.status(run.states[ch])
             run.expected.append((0, ch, [gen, carr, code, lock, fll, bitsync, cn0, lost]))
@@ -459,7 +494,34 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
             run.trace.append((ch, sample, ip, qp, carr, code))
             model.mw_bank_update(ch, gen, carr, code)
             model.mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0)
+            idle = True
+        # the bank drops a sample in the clock after a used one, so the frame gets an idle clock
+        if not idle:
+            model.mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0)
+    if run.bias_from:
+        means = []
+        for spec in channels:
+            values = np.array(code_errors[spec["ch"]])
+            means.append(float(values.mean()))
+            print(f"model: channel {spec['ch']} offset {sample_offset(spec['signal'][0]):.4f} sample, "
+                  f"code error {values.mean():+.3f} ns mean, {values.std():.3f} ns rms about it")
+        print(f"model: rms of the mean code errors {np.sqrt(np.mean(np.square(means))):.3f} ns, "
+              f"bound {run.bias_limit_ns:.3f} ns")
     return errors
+
+
+def code_error_ns(phase, truth, sample):
+    """Replica code phase of the next sample against the signal's, in ns."""
+    chip0, rate, accel = truth
+    t = sample / signal.SAMPLE_RATE
+    error = (phase >> 32) + (phase & loop.M32) / 2 ** 32 - (chip0 + rate * t + 0.5 * accel * t * t)
+    error -= 1023.0 * np.floor((error + 511.5) / 1023.0)
+    return error * 1e9 / signal.CHIP_RATE
+
+
+def sample_offset(chip0):
+    """Where the samples lie after the chip edges, in samples, at zero code Doppler."""
+    return float((chip0 * signal.SAMPLES_PER_CHIP) % 1.0)
 
 
 def closed_channel(run, ch, prn, doppler, cn0, carrier_error, code_error, bit_offset):
@@ -546,6 +608,68 @@ def scenario_cn0(run, dumps=2000):
     run.checks = (1000, FREQUENCY_TOLERANCE_HZ, 600, CN0_LOW_DB, CN0_HIGH_DB)
 
 
+# The requirements allow pseudorange noise 20% above the thermal-noise formula. A code bias b that
+# changes with the code phase against the sample grid adds to that noise, so its rms over a sample
+# may reach sqrt(1.2^2 - 1) of the formula, and each offset is held to that. It is taken at 50 dB-Hz,
+# the strongest signal in the specification's runs, where the bound is tightest.
+BIAS_BOUND_CN0_DBHZ = 50.0
+# two-sided -3 dB bandwidth of the front end
+FRONT_END_HZ = 2.0e6
+BIAS_CN0_DBHZ = 65.0
+BIAS_DUMPS = 1200
+# the first-order DLL settles in 0.25 s, so the mean starts after 0.4 s
+BIAS_FROM = 400
+
+
+def bias_limit_ns():
+    return math.sqrt(NOISE_MARGIN ** 2 - 1.0) * dll_sigma_ns(BIAS_BOUND_CN0_DBHZ)
+
+
+def bias_channel(run, ch, prn, doppler, cn0, offset):
+    """A start on the truth at zero code Doppler, 16 samples a chip, every sample offset after a chip edge."""
+    chip0 = float(run.rng.integers(0, 1023)) + (int(run.rng.integers(0, 16)) + offset) / 16.0
+    carr = int(round((4.092e6 + doppler) / 16.368e6 * 2 ** 32))
+    chip = int(np.floor(chip0)) % 1023
+    frac = int((chip0 - np.floor(chip0)) * 2 ** 32)
+    run.restart(ch, carr=carr, code=1 << 28)
+    return dict(ch=ch, prn=prn, carr=carr, code=1 << 28, chip=chip, frac=frac,
+                tx=int(run.rng.integers(0, 1 << 40)), data=int(run.rng.integers(1, 1 << 40)),
+                signal=(chip0, 1.023e6, 0.0, float(run.rng.random()), 4.092e6 + doppler, 0.0, cn0))
+
+
+def scenario_bias(run, bandwidth, offset):
+    """One signal at zero code Doppler, through the front end or with sharp chip edges.
+
+    The signal is alone, because signals that all sit still on the sample grid keep their
+    cross-correlations and quantizer products still as well. It is strong so that the mean of the
+    code error over 0.8 s resolves a small fraction of the bound.
+    The code words carry no Doppler, so the DLL holds no lag, and the carrier Doppler keeps away
+    from the carrier table's dead zone near zero.
+    """
+    run.set_config()
+    run.noise_seed = int(run.rng.integers(1, 1 << 31))
+    run.threshold = 1.0
+    run.trace = []
+    run.bandwidth = bandwidth
+    run.bias_from = BIAS_FROM
+    run.bias_limit_ns = bias_limit_ns() if bandwidth > 0 else 0.0
+    doppler = float(run.rng.uniform(300.0, 3000.0)) * (1 if run.rng.random() < 0.5 else -1)
+    channel = bias_channel(run, int(run.rng.integers(0, NCH)), int(run.rng.integers(1, 33)), doppler,
+                           BIAS_CN0_DBHZ, offset)
+    run.closed = ([channel], BIAS_DUMPS)
+    run.checks = (0, 0.0, 0, 0.0, 0.0)
+
+
+def bias_scenario(name):
+    """bias_band_K or bias_sharp_K: offset (K + 0.5) / 8 of a sample, with or without the front end."""
+    match = re.fullmatch(r"bias_(band|sharp)_([0-7])", name)
+    if match is None:
+        return None
+    bandwidth = FRONT_END_HZ if match.group(1) == "band" else 0.0
+    offset = (int(match.group(2)) + 0.5) / 8.0
+    return lambda run: scenario_bias(run, bandwidth, offset)
+
+
 SCENARIOS = dict(closed=scenario_closed, random=scenario_random, track=scenario_track, restart=scenario_restart,
                  recommended=scenario_recommended, gap=scenario_gap, handover=scenario_handover, handover_edge=scenario_handover_edge,
                  cn0=scenario_cn0)
@@ -562,11 +686,12 @@ def main():
     if name.startswith("loop_"):
         name = name[len("loop_"):]
     name = name.split("_seed")[0]
-    if name not in SCENARIOS:
+    scenario = SCENARIOS.get(name) or bias_scenario(name)
+    if scenario is None:
         sys.exit(f"unknown scenario {name}")
     run = Run(np.random.default_rng(args.seed))
-    SCENARIOS[name](run)
-    if name in CLOSED:
+    scenario(run)
+    if name in CLOSED or name.startswith("bias_"):
         os.makedirs(args.out, exist_ok=True)
         channels, dumps = run.closed
         closed_loop(run, args.out, channels, dumps, int(run.rng.integers(1 << 20, 1 << 40)))

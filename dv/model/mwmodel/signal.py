@@ -1,3 +1,5 @@
+import math
+
 import numpy as np
 
 CHIPS = 1023
@@ -107,14 +109,43 @@ class Trajectory:
         # real samples: C/N0 = (A^2 / 2) / (2 sigma^2 / fs)
         return np.sqrt(4.0 * noise_sigma ** 2 * 10.0 ** (self.cn0_dbhz / 10.0) / SAMPLE_RATE)
 
-    def signal(self, start_sample, count, noise_sigma=1.0):
+    def chip_level(self, chips):
+        """Code and data value of whole chips."""
+        index = np.floor(chips).astype(np.int64) % CHIPS
+        return (1.0 - 2.0 * self.code[index].astype(np.float64)) * self.data_sign(chips)
+
+    def band_limited_level(self, chips, bandwidth):
+        """Chips k - 1, k and k + 1 weighted by the front end's step response at the edges of chip k."""
+        scale = front_end_scale(bandwidth)
+        whole = np.floor(chips)
+        phase = chips - whole
+        rise = 0.5 * (1.0 + _erf(phase * scale))
+        fall = 0.5 * (1.0 + _erf((phase - 1.0) * scale))
+        return (self.chip_level(whole - 1.0) * (1.0 - rise) + self.chip_level(whole) * (rise - fall) +
+                self.chip_level(whole + 1.0) * fall)
+
+    def signal(self, start_sample, count, noise_sigma=1.0, bandwidth=0.0):
         n = np.arange(start_sample, start_sample + count, dtype=np.float64)
         t = n / SAMPLE_RATE
         chips = self.code_phase(t)
+        carrier = np.cos(2.0 * np.pi * self.carrier_phase(t))
+        if bandwidth > 0:
+            return self.amplitude(noise_sigma) * self.band_limited_level(chips, bandwidth) * carrier
         index = np.floor(chips).astype(np.int64) % CHIPS
         code = 1.0 - 2.0 * self.code[index].astype(np.float64)
-        carrier = np.cos(2.0 * np.pi * self.carrier_phase(t))
         return self.amplitude(noise_sigma) * code * self.data_sign(chips) * carrier
+
+
+_erf = np.vectorize(math.erf, otypes=[np.float64])
+
+
+def front_end_scale(bandwidth):
+    """1 / (sigma sqrt 2) in chips of a Gaussian front end whose -3 dB bandwidth is given two-sided.
+
+    The filter acts on the chip waveform in continuous time, so the samples carry the position of
+    the chip edges within a sample. A filter on the samples themselves cannot do that.
+    """
+    return 1.0 / (CHIP_RATE * math.sqrt(math.log(2.0)) / (math.pi * bandwidth) * math.sqrt(2.0))
 
 
 def quantize(values, threshold):
@@ -129,11 +160,11 @@ def sample_value(code):
     return np.where(np.asarray(code) & 2, -magnitude, magnitude)
 
 
-def synthesize(trajectories, start_sample, count, rng, noise_sigma=1.0, threshold=1.0):
-    """Quantized samples of the sum of trajectories and white noise."""
+def synthesize(trajectories, start_sample, count, rng, noise_sigma=1.0, threshold=1.0, bandwidth=0.0):
+    """Quantized samples of the sum of trajectories and white noise; a bandwidth band-limits the signals."""
     total = rng.normal(0.0, noise_sigma, count) if noise_sigma > 0 else np.zeros(count)
     for trajectory in trajectories:
-        total = total + trajectory.signal(start_sample, count, noise_sigma if noise_sigma > 0 else 1.0)
+        total = total + trajectory.signal(start_sample, count, noise_sigma if noise_sigma > 0 else 1.0, bandwidth)
     return quantize(total, threshold)
 
 

@@ -92,6 +92,8 @@ module tb_loop_closed;
     input int index,
     input longint seed
   );
+  import "DPI-C" function void mw_sig_filter(input real bandwidth_hz);
+  import "DPI-C" function longint mw_bank_code_phase(input int ch);
 
   logic clk = 0;
   always #5 clk = ~clk;
@@ -224,6 +226,27 @@ module tb_loop_closed;
   real cn0_sum[NCH];
   int cn0_count[NCH];
 
+  // code error against the signal's truth, from dump bias_from on
+  real bandwidth;
+  int bias_from;
+  real bias_limit;
+  real truth_code[NCH][3];
+  real code_error_sum[NCH];
+  real code_error_square[NCH];
+  int code_error_count[NCH];
+
+  function automatic real code_error_ns(int ch, longint samples);
+    longint unsigned phase;
+    real t;
+    real error;
+    phase = mw_bank_code_phase(ch);
+    t = real'(samples) / 16.368e6;
+    error = real'(phase >> 32) + real'(phase[31:0]) / 4294967296.0 -
+        (truth_code[ch][0] + truth_code[ch][1] * t + 0.5 * truth_code[ch][2] * t * t);
+    error = error - 1023.0 * $floor((error + 511.5) / 1023.0);
+    return error * 1.0e9 / 1.023e6;
+  endfunction
+
   task automatic load_expected(string out_dir);
     int fd;
     int code;
@@ -314,6 +337,7 @@ module tb_loop_closed;
     real threshold;
     longint sample;
     int pending_total;
+    bit idle;
 
     if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "no +out=DIR");
     load_expected(out_dir);
@@ -330,10 +354,13 @@ module tb_loop_closed;
     code =
         $fscanf(fd, " %d %f %d %f %f", lock_by, frequency_tolerance, cn0_from, cn0_low, cn0_high);
     if (code != 5) $fatal(1, "closed.txt: bad bounds line");
+    code = $fscanf(fd, " %f %d %f", bandwidth, bias_from, bias_limit);
+    if (code != 3) $fatal(1, "closed.txt: bad front-end line");
 
     mw_bank_reset();
     mw_sig_clear();
     mw_sig_noise(seed, sigma, threshold);
+    mw_sig_filter(bandwidth);
     tick = tick0;
     mask = 0;
     for (int c = 0; c < NCH; c++) begin
@@ -344,6 +371,9 @@ module tb_loop_closed;
       frequency_count[c] = 0;
       cn0_sum[c] = 0.0;
       cn0_count[c] = 0;
+      code_error_sum[c] = 0.0;
+      code_error_square[c] = 0.0;
+      code_error_count[c] = 0;
     end
     begin
       int ch[NCH];
@@ -382,6 +412,7 @@ module tb_loop_closed;
         used[ch[k]] = 1;
         truth_carrier[ch[k]] = s[k][4];
         truth_cn0[ch[k]] = s[k][6];
+        for (int i = 0; i < 3; i++) truth_code[ch[k]][i] = s[k][i];
       end
       mw_bank_enable(mask);
       void'(mw_bank_clock(0, 0, tick, 0));
@@ -393,7 +424,8 @@ module tb_loop_closed;
         tick++;
         ch_gen[ch[k]*`MW_GEN_W+:`MW_GEN_W] = 1;
       end
-      repeat (2) begin
+      // idle clocks up to the first sample, so every channel starts on sample 0
+      while (tick < tick0 + 1000) begin
         void'(mw_bank_clock(0, 0, tick, 0));
         tick++;
       end
@@ -412,6 +444,7 @@ module tb_loop_closed;
       if (done) break;
       sample += mw_bank_run(sample, 100000, tick0 + 1000 + 5 * sample);
       pending_total = mw_bank_event_count();
+      idle = 0;
       for (int e = 0; e < pending_total; e++) begin
         int kind;
         int ch;
@@ -424,6 +457,13 @@ module tb_loop_closed;
         mw_bank_ack(ch);
         if (served[ch] >= dumps) continue;
         served[ch]++;
+        if (bias_from > 0 && served[ch] > bias_from) begin
+          real error;
+          error = code_error_ns(ch, sample);
+          code_error_sum[ch] += error;
+          code_error_square[ch] += error * error;
+          code_error_count[ch]++;
+        end
 
         // present the dump and wait for the engine's words
         @(posedge clk);
@@ -451,6 +491,7 @@ module tb_loop_closed;
           got[7] = lock_lost_evt[m_upd_ch];
           mw_bank_update(m_upd_ch, m_upd_gen, m_upd_carr, m_upd_code);
           void'(mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0));
+          idle = 1;
           @(posedge clk);
           got[3] = ch_lock[m_upd_ch];
           got[4] = ch_fll[m_upd_ch];
@@ -481,6 +522,9 @@ module tb_loop_closed;
         end
         repeat (20) @(posedge clk);
       end
+
+      // the bank drops a sample in the clock after a used one, so the frame gets an idle clock
+      if (!idle) void'(mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0));
     end
     repeat (100) @(posedge clk);
     if (record_words > 0) check_record();
@@ -513,6 +557,47 @@ module tb_loop_closed;
         $display("ERROR: channel %0d C/N0 %.1f dB-Hz for %.1f dB-Hz, bounds %.1f to %.1f dB", c,
                  cn0_mean, truth_cn0[c], cn0_low, cn0_high);
       end
+    end
+
+    // code bias: every channel's mean error against the bound
+    if (bias_from > 0) begin
+      real square_sum = 0.0;
+      int  used_count = 0;
+      for (int c = 0; c < NCH; c++) begin
+        real mean;
+        real spread;
+        real offset;
+        if (!used[c]) continue;
+        checks++;
+        if (code_error_count[c] == 0) begin
+          errors++;
+          $display("ERROR: channel %0d: no code error measured", c);
+          continue;
+        end
+        mean   = code_error_sum[c] / real'(code_error_count[c]);
+        spread = $sqrt(code_error_square[c] / real'(code_error_count[c]) - mean * mean);
+        offset = truth_code[c][0] * 16.0 - $floor(truth_code[c][0] * 16.0);
+        $display(
+            "FIGURE code error: channel %0d, samples %.4f of a sample after the chip edges, %.3f ns mean, %.3f ns rms about it, %0d dumps",
+            c, offset, mean, spread, code_error_count[c]);
+        square_sum += mean * mean;
+        used_count++;
+        if (bias_limit > 0.0 && (mean > bias_limit || mean < -bias_limit)) begin
+          errors++;
+          $display("ERROR: channel %0d: code bias %.3f ns beyond the bound of %.3f ns", c, mean,
+                   bias_limit);
+        end
+      end
+      if (used_count > 0)
+        $display(
+            "FIGURE code bias: front end %.1f MHz, rms of the mean errors %.3f ns over %0d offsets, bound %.3f ns",
+            bandwidth / 1.0e6,
+            $sqrt(
+                square_sum / real'(used_count)
+            ),
+            used_count,
+            bias_limit
+        );
     end
 
     for (int c = 0; c < NCH; c++) begin
