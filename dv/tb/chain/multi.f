@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/tb/chain
 -f rtl/mw_gpsdo.f
 -f rtl/chk/mw_chk.f
 dv/macros/RM_IHPSG13_1P_1024x64_c2_bm_bist.v

@@ -15,119 +15,9 @@ module tb_chain;
     input longint t_ref, output longint c0, output int c1, output int c2);
   import "DPI-C" function real chain_true_residual(
     input longint c0, input int c1, input int c2, input longint t_ref, input longint ts);
-  import "DPI-C" function void chain_target(
-    input longint boundary, input longint bias, input longint rate, input int holdover,
-    input int period_ms, input int cable_ps, input int user_ps, output longint edge_tick,
-    output longint correction, output int correction_ps, output real exact_ps, output int clamped);
-  import "DPI-C" function void chain_disc_reset();
-  import "DPI-C" function longint chain_disc_integrator();
-  import "DPI-C" function int chain_disc_step(
-    input longint bias, input int kp, input int ki, input int center, input int low, input int high);
-  import "DPI-C" function int mw_ca_word(input int prn, input int word);
 
 `include "mw_defs.vh"
-
-  localparam int TICKS_PER_MS = 81840;
-  localparam int CLOCKS_PER_SAMPLE = 5;
-  localparam real TICK_NS = 1e3 / 81.84;
-  localparam real TICK_PS = 1e6 / 81.84;
-  localparam longint MASK48 = (64'd1 << 48) - 1;
-
-  // register map
-  localparam logic [15:0] A_ID = 16'h0000;
-  localparam logic [15:0] A_CTRL = 16'h0004;
-  localparam logic [15:0] A_STATUS = 16'h0008;
-  localparam logic [15:0] A_IRQ_STATUS = 16'h000C;
-  localparam logic [15:0] A_IRQ_ENABLE = 16'h0010;
-  localparam logic [15:0] A_TICK_LO = 16'h0018;
-  localparam logic [15:0] A_TICK_HI = 16'h001C;
-  localparam logic [15:0] A_PERIOD = 16'h0100;
-  localparam logic [15:0] A_CABLE_PS = 16'h0104;
-  localparam logic [15:0] A_USER_PS = 16'h0108;
-  localparam logic [15:0] A_WIDTH = 16'h010C;
-  localparam logic [15:0] A_START_LO = 16'h0118;
-  localparam logic [15:0] A_START_HI = 16'h011C;
-  localparam logic [15:0] A_CORR_PS = 16'h0120;
-  localparam logic [15:0] A_EDGE_LO = 16'h0124;
-  localparam logic [15:0] A_EDGE_HI = 16'h0128;
-  localparam logic [15:0] A_PPS_COUNT = 16'h012C;
-  localparam logic [15:0] A_TB_STATUS = 16'h0134;
-  localparam logic [15:0] A_MODE = 16'h0200;
-  localparam logic [15:0] A_KP = 16'h0204;
-  localparam logic [15:0] A_KI = 16'h0208;
-  localparam logic [15:0] A_FILTER = 16'h020C;
-  localparam logic [15:0] A_AID_GAIN = 16'h0228;
-  localparam logic [15:0] A_AID_REF = 16'h022C;
-  localparam logic [15:0] A_SPI_CFG = 16'h0234;
-  localparam logic [15:0] A_DAC_WORD = 16'h0238;
-  localparam logic [15:0] A_DISC_STATUS = 16'h023C;
-  localparam logic [15:0] A_INTEG_LO = 16'h0240;
-  localparam logic [15:0] A_RATE_LO = 16'h0258;
-  localparam logic [15:0] A_RATE_HI = 16'h025C;
-  localparam logic [15:0] A_CARR_AID = 16'h0260;
-  localparam logic [15:0] A_CODE_AID = 16'h0264;
-  localparam logic [15:0] A_RAW_BIAS_LO = 16'h0308;
-  localparam logic [15:0] A_RAW_BIAS_HI = 16'h030C;
-  localparam logic [15:0] A_BIAS_LO = 16'h0310;
-  localparam logic [15:0] A_BIAS_HI = 16'h0314;
-  localparam logic [15:0] A_TOFFS_LO = 16'h0318;
-  localparam logic [15:0] A_TOFFS_HI = 16'h031C;
-  localparam logic [15:0] A_SOL_STATUS = 16'h0320;
-  localparam logic [15:0] A_SOL_TICK_LO = 16'h0324;
-  localparam logic [15:0] A_SOL_TICK_HI = 16'h0328;
-  localparam logic [15:0] A_SOL_COUNT = 16'h032C;
-  localparam logic [15:0] A_PLL_K1 = 16'h0400;
-  localparam logic [15:0] A_PLL_K2 = 16'h0404;
-  localparam logic [15:0] A_PLL_K3 = 16'h0408;
-  localparam logic [15:0] A_FLL_K1 = 16'h040C;
-  localparam logic [15:0] A_FLL_K2 = 16'h0410;
-  localparam logic [15:0] A_DLL_K = 16'h0414;
-  localparam logic [15:0] A_LOCK_CFG = 16'h0418;
-  localparam logic [15:0] A_CN0_CFG = 16'h041C;
-  localparam logic [15:0] A_NAV_RAW = 16'h0420;
-  localparam logic [15:0] A_FIFO_DATA = 16'h0600;
-  localparam logic [15:0] A_FIFO_LEVEL = 16'h0604;
-  localparam logic [15:0] A_FIFO_DROPS = 16'h0608;
-  localparam logic [15:0] A_CODE_RAM = 16'h4000;
-
-  // channel window offsets
-  localparam logic [15:0] W_CTRL = 16'h00;
-  localparam logic [15:0] W_CMD = 16'h04;
-  localparam logic [15:0] W_INIT_CARR = 16'h08;
-  localparam logic [15:0] W_INIT_CODE = 16'h0C;
-  localparam logic [15:0] W_INIT_CHIP = 16'h10;
-  localparam logic [15:0] W_INIT_FRAC = 16'h14;
-  localparam logic [15:0] W_INIT_TX_LO = 16'h18;
-  localparam logic [15:0] W_INIT_TX_HI = 16'h1C;
-  localparam logic [15:0] W_INIT_START_LO = 16'h20;
-  localparam logic [15:0] W_INIT_START_HI = 16'h24;
-  localparam logic [15:0] W_STATUS = 16'h28;
-  localparam logic [15:0] W_CN0 = 16'h2C;
-  localparam logic [15:0] W_PRED_C0_LO = 16'h30;
-  localparam logic [15:0] W_PRED_C0_HI = 16'h34;
-  localparam logic [15:0] W_PRED_C1 = 16'h38;
-  localparam logic [15:0] W_PRED_C2 = 16'h3C;
-  localparam logic [15:0] W_PRED_TREF_LO = 16'h40;
-  localparam logic [15:0] W_PRED_TREF_HI = 16'h44;
-  localparam logic [15:0] W_RESID_LO = 16'h4C;
-  localparam logic [15:0] W_RESID_HI = 16'h50;
-  localparam logic [15:0] W_RESID_STATUS = 16'h54;
-  localparam logic [15:0] W_TXCORR = 16'h58;
-
-  // interrupt bits
-  localparam int IRQ_CADENCE = 0;
-  localparam int IRQ_PPS_POSTED = 1;
-  localparam int IRQ_PPS_CLAMP = 2;
-  localparam int IRQ_PPS_LATE = 3;
-  localparam int IRQ_EPOCH = 4;
-  localparam int IRQ_FIFO_DROP = 7;
-  localparam int IRQ_HOLDOVER = 5;
-  localparam int IRQ_DAC_SAT = 6;
-  localparam int IRQ_START_ERR = 9;
-  localparam int IRQ_DEADLINE = 10;
-  localparam int IRQ_LOCK_LOST = 11;
-  localparam int IRQ_OVERRUN = 12;
-  localparam int IRQ_RUN_ERR = 16;
+`include "chain_harness.svh"
 
   // dump FIFO and raw records
   localparam int FIFO_WORDS = 256;
@@ -135,90 +25,14 @@ module tb_chain;
   localparam int NAV_WORDS = 4;
   localparam int TYPE_NAV = 1;
   localparam int TYPE_RAW = 2;
-  localparam logic [31:0] IRQ_FAULTS = (32'd1 << IRQ_CADENCE) | (32'd1 << IRQ_PPS_CLAMP) |
-      (32'd1 << IRQ_PPS_LATE) | (32'd1 << IRQ_HOLDOVER) | (32'd1 << IRQ_DAC_SAT) |
-      (32'd1 << IRQ_START_ERR) | (32'd1 << IRQ_DEADLINE) | (32'd1 << IRQ_LOCK_LOST) |
-      (32'd1 << IRQ_OVERRUN) | (32'd1 << IRQ_RUN_ERR);
-
-  logic clk = 0;
-  always #5 clk = ~clk;
-
-  logic        rst_n = 0;
-  logic        sample_valid = 0;
-  logic [ 1:0] sample_data = 0;
-  wire         psel;
-  wire         penable;
-  wire         pwrite;
-  wire  [15:0] paddr;
-  wire  [31:0] pwdata;
-  wire  [31:0] prdata;
-  wire         pready;
-  wire         pslverr;
-  wire         irq;
-  wire         spi_sclk;
-  wire         spi_mosi;
-  wire         spi_cs_n;
-  wire         pps;
-
-  mw_gpsdo_top u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_sample_valid(sample_valid),
-      .s_sample_data (sample_data),
-      .s_apb_psel    (psel),
-      .s_apb_penable (penable),
-      .s_apb_pwrite  (pwrite),
-      .s_apb_paddr   (paddr),
-      .s_apb_pwdata  (pwdata),
-      .s_apb_prdata  (prdata),
-      .s_apb_pready  (pready),
-      .s_apb_pslverr (pslverr),
-      .irq           (irq),
-      .m_spi_sclk    (spi_sclk),
-      .m_spi_mosi    (spi_mosi),
-      .m_spi_cs_n    (spi_cs_n),
-      .pps           (pps)
-  );
-
-  apb_master u_apb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr)
-  );
-
-  longint watchdog = 64'd40_000_000;
-  string scenario_name;
-  string out_dir;
-  int checks = 0;
-  int errors = 0;
-  longint cycle = 0;
-  longint tick_offset = 0;
-  bit ticking = 0;
 
   // scenario
   int channel;
   int prn;
-  int mode;
-  int period_ms;
-  int cable_ps;
-  int user_ps;
-  int width;
-  int aid_gain;
-  int aid_ref;
-  int spi_cmd;
-  int valid_epochs;
   int fifo_fill_ms;
   real bias_tol_ns;
   real pulse_tol_ns;
   longint period_ticks;
-  logic [15:0] window;
 
   // results
   longint start_tick;
@@ -229,28 +43,15 @@ module tb_chain;
   bit pred_committed = 0;
   int first_valid_epoch = -1;
   bit epoch_valid[int];
-  longint posted_edge[int];
-  int posted_corr_ps[int];
-  int postings = 0;
-  int pulses = 0;
-  int pulses_truth = 0;
   int epochs_checked = 0;
   real bias_err_max = 0.0;
   real bias_err_sum2 = 0.0;
-  real pulse_err_max = 0.0;
-  real corr_err_max = 0.0;
   real lock_ms = 0.0;
   longint start_cycle;
   real bias_err_sum = 0.0;
-  int aid_changes = 0;
-  int frames_checked = 0;
-  int frames_compared = 0;
-  int expected_word[$];
 
   // cold start
   bit cold = 0;
-  bit pulse_tracking = 1;
-  int frame_skip = 0;
   int first_valid_k = 1;
   int last_epoch_k = 0;
   int commit_k = 1;
@@ -263,61 +64,9 @@ module tb_chain;
   real handover_error_ns = 0.0;
   longint handover_tick = 0;
 
-  function automatic longint tick_now();
-    return cycle + tick_offset;
-  endfunction
-
   function automatic longint boundary(input int k);
     return (start_tick + longint'(k) * period_ticks) & MASK48;
   endfunction
-
-  task automatic fail(input string what);
-    errors++;
-    if (errors <= 40) $display("ERROR: cycle %0d: %s", cycle, what);
-  endtask
-
-  task automatic expect_that(input bit condition, input string what);
-    checks++;
-    if (!condition) fail(what);
-  endtask
-
-  // bus access; called just after a falling edge
-  task automatic reg_write(input logic [15:0] address, input logic [31:0] data);
-    logic [31:0] read_data;
-    logic error;
-    int waits;
-    bit timed_out;
-    u_apb.transfer(1, address, data, 16, read_data, error, waits, timed_out);
-    if (timed_out || error !== 1'b0)
-      $fatal(1, "write 0x%04h: pslverr %b, timed out %0d", address, error, timed_out);
-  endtask
-
-  task automatic reg_read(input logic [15:0] address, output logic [31:0] data);
-    logic error;
-    int waits;
-    bit timed_out;
-    u_apb.transfer(0, address, 0, 16, data, error, waits, timed_out);
-    if (timed_out || error !== 1'b0)
-      $fatal(1, "read 0x%04h: pslverr %b, timed out %0d", address, error, timed_out);
-  endtask
-
-  task automatic reg_read64(input logic [15:0] address, output longint value);
-    logic [31:0] low;
-    logic [31:0] high;
-    reg_read(address, low);
-    reg_read(address + 16'd4, high);
-    value = {high, low};
-  endtask
-
-  task automatic wait_clocks(input int count);
-    repeat (count) @(negedge clk);
-  endtask
-
-  // clock count and watchdog
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > watchdog) $fatal(1, "watchdog: %0d clocks", cycle);
-  end
 
   // samples on ticks that are multiples of five, from the signal and oscillator model
   always @(negedge clk) begin
@@ -337,67 +86,29 @@ module tb_chain;
     end
   end
 
-  // DAC port: mode 0, 24 bits MSB first, output changes when chip select rises
-  int frame_bits = 0;
-  logic [23:0] frame_shift = 0;
-  int frames = 0;
-  int frame_word[$];
-  longint frame_tick[$];
-  logic prev_sclk = 0;
-  logic prev_cs_n = 1;
-  always @(negedge clk) begin
-    if (rst_n) begin
-      if (!spi_cs_n && spi_sclk && !prev_sclk) begin
-        frame_shift = {frame_shift[22:0], spi_mosi};
-        frame_bits++;
-      end
-      if (spi_cs_n && !prev_cs_n) begin
-        frames++;
-        if (frame_bits != 24) fail($sformatf("SPI frame of %0d bits", frame_bits));
-        if (frame_shift[23:20] != spi_cmd[3:0])
-          fail($sformatf("SPI command %0h, expected %0h", frame_shift[23:20], spi_cmd[3:0]));
-        if (mode == 2) fail("SPI frame in measure-only mode");
-        chain_dac(tick_now(), int'(frame_shift[19:0]));
-        frame_word.push_back(int'(frame_shift[19:0]));
-        frame_tick.push_back(tick_now());
-        frame_bits = 0;
-      end
-    end
-    prev_sclk = spi_sclk;
-    prev_cs_n = spi_cs_n;
-  end
+  function automatic longint scenario_param(input string key);
+    return chain_param(key);
+  endfunction
 
-  // pulse pin: rises only at the posted edge tick and stays high for the active width
-  logic prev_pps = 0;
-  longint pps_rise_tick;
-  int pps_high = 0;
-  int width_expected;
-  always @(negedge clk) begin
-    if (rst_n && ticking) begin
-      if (pps && !prev_pps) begin
-        pulses++;
-        pps_rise_tick = tick_now();
-        pps_high = 0;
-        if (pulse_tracking) begin
-          checks++;
-          if (!posted_edge.exists(pulses))
-            fail($sformatf("pulse %0d at tick %0d without a posted edge", pulses, pps_rise_tick));
-          else if (posted_edge[pulses] != pps_rise_tick)
-            fail($sformatf("pulse %0d at tick %0d, posted edge %0d", pulses, pps_rise_tick,
-                           posted_edge[pulses]));
-          else check_pulse_truth(pulses);
-        end
-      end
-      if (pps) pps_high++;
-      if (!pps && prev_pps) begin
-        checks++;
-        if (pps_high != width_expected)
-          fail($sformatf("pulse %0d high for %0d clocks, expected %0d", pulses, pps_high,
-                         width_expected));
-      end
-    end
-    prev_pps = pps;
-  end
+  task automatic oscillator_dac(input longint tick, input int word);
+    chain_dac(tick, word);
+  endtask
+
+  task automatic pulse_rise(input int k, input longint at);
+  endtask
+
+  task automatic posting_target(input int k, output longint target_boundary,
+                                output int target_period, output int target_cable,
+                                output int target_user);
+    target_boundary = boundary(k);
+    target_period = period_ms;
+    target_cable = cable_ps;
+    target_user = user_ps;
+  endtask
+
+  task automatic expected_faults(input logic [31:0] irq_status, output logic [31:0] allowed);
+    allowed = 0;
+  endtask
 
   // pulse time against the true boundary with the user offset; the cable delay is in the bias
   task automatic check_pulse_truth(input int k);
@@ -453,36 +164,16 @@ module tb_chain;
     watchdog = chain_param("watchdog_clocks");
     fifo_fill_ms = int'(chain_param("fifo_fill_ms"));
     period_ticks = longint'(period_ms) * TICKS_PER_MS;
-    window = 16'h1000 + 16'(channel) * 16'h0100;
     width_expected = width == 0 ? 1 : width;
     if (width_expected > 40920 * period_ms) width_expected = 40920 * period_ms;
   endtask
 
   task automatic configure();
-    reg_write(A_PLL_K1, 32'(chain_param("pll_k1")));
-    reg_write(A_PLL_K2, 32'(chain_param("pll_k2")));
-    reg_write(A_PLL_K3, 32'(chain_param("pll_k3")));
-    reg_write(A_FLL_K1, 32'(chain_param("fll_k1")));
-    reg_write(A_FLL_K2, 32'(chain_param("fll_k2")));
-    reg_write(A_DLL_K, 32'(chain_param("dll_k")));
-    reg_write(A_LOCK_CFG, 32'(chain_param("lock_cfg")));
-    reg_write(A_CN0_CFG, 32'(chain_param("cn0_cfg")));
-    reg_write(A_PERIOD, 32'(period_ms));
-    reg_write(A_CABLE_PS, 32'(cable_ps));
-    reg_write(A_USER_PS, 32'(user_ps));
-    reg_write(A_WIDTH, 32'(width));
     // a cold start waits for the handover in holdover, which sends the centre word every epoch
-    reg_write(A_MODE, cold ? 32'd1 : 32'(mode));
-    reg_write(A_KP, 32'(chain_param("kp")));
-    reg_write(A_KI, 32'(chain_param("ki")));
-    reg_write(A_FILTER, 32'(chain_param("filter")));
-    reg_write(A_AID_GAIN, 32'(aid_gain));
-    reg_write(A_AID_REF, 32'(aid_ref));
-    reg_write(A_SPI_CFG, 32'(chain_param("spi_cfg")));
-    reg_write(A_IRQ_ENABLE, (32'd1 << IRQ_PPS_POSTED) | (32'd1 << IRQ_EPOCH));
-    for (int word = 0; word < 32; word++)
-      reg_write(A_CODE_RAM + 16'(4 * (32 * channel + word)), 32'(mw_ca_word(prn, word)));
-    if (!cold) reg_write(window + W_CTRL, 32'd1);
+    configure_loops(cold ? 32'd1 : 32'(mode));
+    reg_write(`MW_REG_IRQ_ENABLE, (32'd1 << `MW_IRQ_PPS_POSTED) | (32'd1 << `MW_IRQ_EPOCH));
+    write_code(channel, prn);
+    if (!cold) reg_write(window(channel) + `MW_CH_CTRL, 32'd1);
   endtask
 
   // warm start from the truth at a sample tick a little ahead
@@ -497,15 +188,7 @@ module tb_chain;
     chain_init(at, chip, fraction, transmit_epoch, carrier_word, code_word);
     $display("warm start at tick %0d: chip %0d fraction 0x%08h tx %0d carrier 0x%08h code 0x%08h",
              at, chip, fraction, transmit_epoch, carrier_word, code_word);
-    reg_write(window + W_INIT_CARR, carrier_word);
-    reg_write(window + W_INIT_CODE, code_word);
-    reg_write(window + W_INIT_CHIP, chip);
-    reg_write(window + W_INIT_FRAC, fraction);
-    reg_write(window + W_INIT_TX_LO, transmit_epoch[31:0]);
-    reg_write(window + W_INIT_TX_HI, 32'(transmit_epoch[47:32]));
-    reg_write(window + W_INIT_START_LO, at[31:0]);
-    reg_write(window + W_INIT_START_HI, 32'(at[47:32]));
-    reg_write(window + W_CMD, 32'd1);
+    write_start(channel, at, chip, fraction, transmit_epoch, carrier_word, code_word);
     start_cycle = cycle;
   endtask
 
@@ -515,7 +198,7 @@ module tb_chain;
     longint limit = longint'(chain_param("lock_timeout_ms")) * TICKS_PER_MS;
     forever begin
       wait_clocks(TICKS_PER_MS / 10);
-      reg_read(window + W_STATUS, status);
+      reg_read(window(channel) + `MW_CH_STATUS, status);
       if (status[1]) break;
       if (cycle - started > limit) begin
         expect_that(0, $sformatf("no phase lock within %0d ms (status 0x%08h)",
@@ -534,7 +217,7 @@ module tb_chain;
     while (cycle - started < longint'(chain_param("settle_ms")) * TICKS_PER_MS) begin
       wait_clocks(1000);
       if (cold) begin
-        reg_read(window + W_STATUS, status);
+        reg_read(window(channel) + `MW_CH_STATUS, status);
         expect_that(status[1], $sformatf("phase lock lost %.1f ms after the start (status 0x%08h)",
                                          real'(cycle - started) / TICKS_PER_MS, status));
       end
@@ -544,21 +227,13 @@ module tb_chain;
   // schedule, then the prediction once an epoch has been solved without one
   task automatic start_schedule();
     start_tick = (tick_now() + 2 * TICKS_PER_MS) & MASK48;
-    reg_write(A_START_LO, start_tick[31:0]);
-    reg_write(A_START_HI, 32'(start_tick[47:32]));
-    reg_write(A_CTRL, 32'd1);
+    write_schedule(start_tick);
   endtask
 
   task automatic commit_prediction();
     t_ref = boundary(commit_k);
     chain_prediction(t_ref, pred_c0, pred_c1, pred_c2);
-    reg_write(window + W_PRED_C0_LO, pred_c0[31:0]);
-    reg_write(window + W_PRED_C0_HI, pred_c0[63:32]);
-    reg_write(window + W_PRED_C1, pred_c1);
-    reg_write(window + W_PRED_C2, pred_c2);
-    reg_write(window + W_PRED_TREF_LO, t_ref[31:0]);
-    reg_write(window + W_PRED_TREF_HI, 32'(t_ref[47:32]));
-    reg_write(window + W_CMD, 32'd2);
+    write_prediction(channel, pred_c0, pred_c1, pred_c2, t_ref);
     pred_committed = 1;
   endtask
 
@@ -576,16 +251,16 @@ module tb_chain;
     int k;
     real truth;
     real error_ns;
-    reg_read(A_SOL_COUNT, count);
+    reg_read(`MW_REG_SOL_COUNT, count);
     k = int'(count) - 1;
     last_epoch_k = k;
-    reg_read(A_SOL_STATUS, status);
-    reg_read64(A_SOL_TICK_LO, sol_tick);
-    reg_read64(A_BIAS_LO, bias);
-    reg_read64(A_RAW_BIAS_LO, raw_bias);
-    reg_read64(A_TOFFS_LO, toffs);
-    reg_read64(window + W_RESID_LO, resid);
-    reg_read(window + W_RESID_STATUS, resid_status);
+    reg_read(`MW_REG_SOL_STATUS, status);
+    reg_read64(`MW_REG_SOL_TICK_LO, sol_tick);
+    reg_read64(`MW_REG_BIAS_LO, bias);
+    reg_read64(`MW_REG_RAW_BIAS_LO, raw_bias);
+    reg_read64(`MW_REG_TOFFS_LO, toffs);
+    reg_read64(window(channel) + `MW_CH_RESID_LO, resid);
+    reg_read(window(channel) + `MW_CH_RESID_STATUS, resid_status);
     expected_tick = ((boundary(k) + CLOCKS_PER_SAMPLE - 1) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
     expect_that(sol_tick == expected_tick,
                 $sformatf("epoch %0d tick %0d, expected %0d", k, sol_tick, expected_tick));
@@ -624,118 +299,6 @@ module tb_chain;
     end
   endtask
 
-  task automatic compare_frames();
-    while (frames_compared + frame_skip < frame_word.size() &&
-           frames_compared < expected_word.size()) begin
-      expect_that(frame_word[frames_compared+frame_skip] == expected_word[frames_compared],
-                  $sformatf("frame %0d DAC word 0x%05h, expected 0x%05h",
-                            frames_compared + frame_skip + 1,
-                            frame_word[frames_compared+frame_skip],
-                            expected_word[frames_compared]));
-      frames_compared++;
-    end
-  endtask
-
-  // one posting: edge and correction against the target recomputed from the read-back values
-  task automatic handle_posting();
-    logic [31:0] edge_low;
-    logic [31:0] edge_high;
-    logic [31:0] corr;
-    logic [31:0] status;
-    logic [31:0] disc_status;
-    longint bias;
-    longint rate;
-    longint integ;
-    longint edge_read;
-    longint edge_expected;
-    longint correction;
-    int corr_expected;
-    int clamped;
-    int active_period;
-    real exact_ps;
-    real difference;
-    int k;
-    reg_read(A_EDGE_LO, edge_low);
-    reg_read(A_EDGE_HI, edge_high);
-    reg_read(A_CORR_PS, corr);
-    reg_read64(A_BIAS_LO, bias);
-    reg_read64(A_RATE_LO, rate);
-    reg_read(A_STATUS, status);
-    reg_read(A_DISC_STATUS, disc_status);
-    reg_read64(A_INTEG_LO, integ);
-    postings++;
-    if (mode == 0)
-      expect_that(integ == chain_disc_integrator(),
-                  $sformatf("posting %0d: integrator 0x%016h, expected 0x%016h", postings, integ,
-                            chain_disc_integrator()));
-    k = postings;
-    active_period = int'(status[17:8]);
-    expect_that(active_period == period_ms,
-                $sformatf("active period %0d ms, expected %0d", active_period, period_ms));
-    edge_read = {16'd0, edge_high[15:0], edge_low};
-    chain_target(boundary(k), bias, rate, int'(disc_status[0]), active_period, cable_ps, user_ps,
-                 edge_expected, correction, corr_expected, exact_ps, clamped);
-    posted_edge[k] = edge_read;
-    posted_corr_ps[k] = int'($signed(corr));
-    difference = real'(posted_corr_ps[k]) - exact_ps;
-    if ((difference < 0 ? -difference : difference) > corr_err_max)
-      corr_err_max = difference < 0 ? -difference : difference;
-    $display("posting %0d: edge %0d corr %0d ps (exact %.4f ps), bias 0x%016h rate 0x%016h", k,
-             edge_read, posted_corr_ps[k], exact_ps, bias, rate);
-    expect_that(edge_read == edge_expected,
-                $sformatf("posting %0d edge %0d, expected %0d", k, edge_read, edge_expected));
-    expect_that(posted_corr_ps[k] == corr_expected,
-                $sformatf("posting %0d correction %0d ps, expected %0d ps", k, posted_corr_ps[k],
-                          corr_expected));
-    expect_that((difference < 0 ? -difference : difference) < 1.0,
-                $sformatf("posting %0d correction %0d ps against the exact %.4f ps", k,
-                          posted_corr_ps[k], exact_ps));
-    expect_that(clamped == 0, $sformatf("posting %0d target clamped", k));
-    expect_that(edge_read - tick_now() > 0,
-                $sformatf("posting %0d read after its edge %0d", k, edge_read));
-  endtask
-
-  // every DAC word sent: register read-back and the aid words it gives
-  task automatic check_frames();
-    logic [31:0] dac_word;
-    logic [31:0] carr_aid;
-    logic [31:0] code_aid;
-    longint product;
-    longint rounded;
-    longint carr;
-    longint code;
-    int word;
-    compare_frames();
-    while (frames_checked < frame_word.size()) begin
-      word = frame_word[frames_checked];
-      frames_checked++;
-      if (frames_checked < frame_word.size()) continue;
-      reg_read(A_DAC_WORD, dac_word);
-      reg_read(A_CARR_AID, carr_aid);
-      reg_read(A_CODE_AID, code_aid);
-      product = longint'(aid_gain) * longint'(word - aid_ref);
-      rounded = product >= 0 ? (product + 32768) >>> 16 : -((-product + 32768) >>> 16);
-      carr = rounded > 64'sh7FFF_FFFF ? 64'sh7FFF_FFFF :
-             rounded < -64'sh8000_0000 ? -64'sh8000_0000 : rounded;
-      code = carr >= 0 ? carr / 1540 : -((-carr + 1539) / 1540);
-      $display("frame %0d: DAC word 0x%05h at tick %0d, carrier aid %0d, code aid %0d",
-               frames_checked, word, frame_tick[frames_checked-1], $signed(carr_aid),
-               $signed(code_aid));
-      expect_that(dac_word == 32'(word),
-                  $sformatf("DAC_WORD 0x%05h, frame sent 0x%05h", dac_word, word));
-      expect_that(carr_aid == 32'(carr) && code_aid == 32'(code),
-                  $sformatf("aid %0d/%0d for word 0x%05h, expected %0d/%0d", $signed(carr_aid),
-                            $signed(code_aid), word, carr, code));
-      if (carr != 0) aid_changes++;
-    end
-  endtask
-
-  task automatic check_faults(input logic [31:0] irq_status);
-    checks++;
-    if ((irq_status & IRQ_FAULTS) != 0)
-      fail($sformatf("fault interrupt status 0x%08h", irq_status & IRQ_FAULTS));
-  endtask
-
   // code period of the signal seen at a tick, and the position within it, from the truth
   function automatic longint code_period(input longint tick);
     real transmit;
@@ -761,9 +324,9 @@ module tb_chain;
     logic [31:0] level;
     logic [31:0] word;
     words.delete();
-    reg_read(A_FIFO_LEVEL, level);
+    reg_read(`MW_REG_FIFO_LEVEL, level);
     repeat (int'(level)) begin
-      reg_read(A_FIFO_DATA, word);
+      reg_read(`MW_REG_FIFO_DATA, word);
       words.push_back(word);
     end
   endtask
@@ -833,21 +396,21 @@ module tb_chain;
     int level_expected = 0;
     int drops_expected = 0;
 
-    reg_read(window + W_STATUS, status);
+    reg_read(window(channel) + `MW_CH_STATUS, status);
     generation = status[7:4];
     wait_mid_period();
-    reg_read(A_FIFO_DROPS, drops);
-    reg_read(A_IRQ_STATUS, irq_status);
-    expect_that(drops == 0 && !irq_status[IRQ_FIFO_DROP],
-                $sformatf("FIFO_DROPS %0d, IRQ_STATUS 0x%08h before the FIFO filled", drops,
+    reg_read(`MW_REG_FIFO_DROPS, drops);
+    reg_read(`MW_REG_IRQ_STATUS, irq_status);
+    expect_that(drops == 0 && !irq_status[`MW_IRQ_FIFO_DROP],
+                $sformatf("FIFO_DROPS %0d, `MW_IRQ_STATUS 0x%08h before the FIFO filled", drops,
                           irq_status));
 
     // navigation-bit records pushed so far leave before the raw ones start
-    reg_write(A_NAV_RAW, 32'd1 << channel);
+    reg_write(`MW_REG_NAV_RAW, 32'd1 << channel);
     first_period = code_period(tick_now());
     drain_fifo(words);
     check_records(words, TYPE_NAV, generation, 0, records_read);
-    reg_read(A_FIFO_LEVEL, level);
+    reg_read(`MW_REG_FIFO_LEVEL, level);
     expect_that(level == 0, $sformatf("FIFO_LEVEL %0d after the drain", level));
     expect_that(code_period(tick_now()) == first_period, "drain ran past a code epoch");
     $display("fifo: raw records from code period %0d, %0d navigation-bit records drained first",
@@ -862,17 +425,17 @@ module tb_chain;
         if (FIFO_WORDS - level_expected >= RAW_WORDS) level_expected += RAW_WORDS;
         else drops_expected++;
       end
-      reg_read(A_FIFO_LEVEL, level);
-      reg_read(A_FIFO_DROPS, drops);
-      reg_read(A_IRQ_STATUS, irq_status);
+      reg_read(`MW_REG_FIFO_LEVEL, level);
+      reg_read(`MW_REG_FIFO_DROPS, drops);
+      reg_read(`MW_REG_IRQ_STATUS, irq_status);
       expect_that(level == level_expected,
                   $sformatf("FIFO_LEVEL %0d after %0d raw records, expected %0d", level, records,
                             level_expected));
       expect_that(drops == drops_expected,
                   $sformatf("FIFO_DROPS %0d after %0d raw records, expected %0d", drops, records,
                             drops_expected));
-      expect_that(irq_status[IRQ_FIFO_DROP] == (drops_expected > 0),
-                  $sformatf("IRQ_STATUS 0x%08h after %0d raw records, %0d dropped", irq_status,
+      expect_that(irq_status[`MW_IRQ_FIFO_DROP] == (drops_expected > 0),
+                  $sformatf("`MW_IRQ_STATUS 0x%08h after %0d raw records, %0d dropped", irq_status,
                             records, drops_expected));
     end
     expect_that(level_expected == FIFO_WORDS && drops_expected > 0,
@@ -880,20 +443,20 @@ module tb_chain;
     $display("fifo: %0d raw records, level %0d, %0d dropped", records, level, drops);
 
     // drain with raw records off; the oldest records are the ones kept
-    reg_write(A_NAV_RAW, 32'd0);
+    reg_write(`MW_REG_NAV_RAW, 32'd0);
     drain_fifo(words);
     expect_that(words.size() == level_expected,
                 $sformatf("%0d words drained, expected %0d", words.size(), level_expected));
     check_records(words, TYPE_RAW, generation, (first_period * TICKS_PER_MS) & MASK48,
                   records_read);
-    reg_read(A_FIFO_LEVEL, level);
+    reg_read(`MW_REG_FIFO_LEVEL, level);
     expect_that(level == 0, $sformatf("FIFO_LEVEL %0d after draining the full FIFO", level));
-    reg_read(A_FIFO_DATA, status);
+    reg_read(`MW_REG_FIFO_DATA, status);
     expect_that(status == 0, $sformatf("empty FIFO reads 0x%08h", status));
-    reg_write(A_IRQ_STATUS, 32'd1 << IRQ_FIFO_DROP);
-    reg_read(A_IRQ_STATUS, irq_status);
-    expect_that(!irq_status[IRQ_FIFO_DROP],
-                $sformatf("IRQ_STATUS 0x%08h after clearing FIFO_DROP", irq_status));
+    reg_write(`MW_REG_IRQ_STATUS, 32'd1 << `MW_IRQ_FIFO_DROP);
+    reg_read(`MW_REG_IRQ_STATUS, irq_status);
+    expect_that(!irq_status[`MW_IRQ_FIFO_DROP],
+                $sformatf("`MW_IRQ_STATUS 0x%08h after clearing FIFO_DROP", irq_status));
     $display("fifo: %0d whole raw records drained, %0d words", records_read, words.size());
   endtask
 
@@ -1067,10 +630,10 @@ module tb_chain;
     acq_recording = 0;
     elapsed = tick_now() - write_at;
     acq_read_results();
-    reg_read(A_IRQ_STATUS, irq_status);
+    reg_read(`MW_REG_IRQ_STATUS, irq_status);
     expect_that(irq_status[`MW_IRQ_ACQ_DONE],
-                $sformatf("search %0d: IRQ_STATUS 0x%08h without ACQ_DONE", acq_searches, irq_status));
-    reg_write(A_IRQ_STATUS, 32'd1 << `MW_IRQ_ACQ_DONE);
+                $sformatf("search %0d: `MW_IRQ_STATUS 0x%08h without ACQ_DONE", acq_searches, irq_status));
+    reg_write(`MW_REG_IRQ_STATUS, 32'd1 << `MW_IRQ_ACQ_DONE);
     $display("search %0d: start at tick %0d, captures %p %p, ACQ_STATUS 0x%08h, %0d clocks",
              acq_searches, write_at, acq_capture_kind, acq_capture_tick, acq_result["status"],
              acq_result["clocks"]);
@@ -1160,12 +723,12 @@ module tb_chain;
              correction, true_epoch, truth - phase - real'(true_epoch));
     expect_that(correction >= -64'sh8000_0000 && correction <= 64'sh7FFF_FFFF,
                 $sformatf("transmit-epoch correction %0d does not fit TXCORR", correction));
-    reg_write(window + W_TXCORR, 32'(correction));
-    reg_write(window + W_CMD, 32'd4);
+    reg_write(window(channel) + `MW_CH_TXCORR, 32'(correction));
+    reg_write(window(channel) + `MW_CH_CMD, 32'd4);
   endtask
 
   task automatic channel_status(output logic [31:0] status);
-    reg_read(window + W_STATUS, status);
+    reg_read(window(channel) + `MW_CH_STATUS, status);
   endtask
 
   // cold start: search with the aid in force, handover, lock, correction, then steering
@@ -1195,9 +758,9 @@ module tb_chain;
     while (frame_word.size() == 0) wait_clocks(1000);
     wait_clocks(100);
     check_frames();
-    reg_read(A_CARR_AID, value);
+    reg_read(`MW_REG_CARR_AID, value);
     acq_carr_aid = int'(value);
-    reg_read(A_CODE_AID, value);
+    reg_read(`MW_REG_CODE_AID, value);
     acq_code_aid = int'(value);
     expect_that(acq_carr_aid != 0 && acq_code_aid != 0,
                 $sformatf("aid %0d/%0d in force for the search", acq_carr_aid, acq_code_aid));
@@ -1214,13 +777,13 @@ module tb_chain;
                             acq_result["status"]));
       while (tick_now() < acq_result["ho_start"] + 200) wait_clocks(100);
       channel_status(status_after);
-      reg_read(A_IRQ_STATUS, irq_status);
+      reg_read(`MW_REG_IRQ_STATUS, irq_status);
       expect_that(!status_after[0] && status_after[7:4] == status_before[7:4] && status_after[11] && !status_after[8],
                   $sformatf("probe drop: CH_STATUS 0x%08h before 0x%08h", status_after,
                             status_before));
-      expect_that(irq_status[`MW_IRQ_HANDOVER_DROP] && !irq_status[IRQ_START_ERR],
-                  $sformatf("probe drop: IRQ_STATUS 0x%08h", irq_status));
-      reg_write(A_IRQ_STATUS, 32'd1 << `MW_IRQ_HANDOVER_DROP);
+      expect_that(irq_status[`MW_IRQ_HANDOVER_DROP] && !irq_status[`MW_IRQ_START_ERR],
+                  $sformatf("probe drop: `MW_IRQ_STATUS 0x%08h", irq_status));
+      reg_write(`MW_REG_IRQ_STATUS, 32'd1 << `MW_IRQ_HANDOVER_DROP);
       probe_span = acq_result["ho_start"] - probe_write;
 
       // time the next start so that the start tick finds the code near chip 1,022
@@ -1239,7 +802,7 @@ module tb_chain;
     end
 
     // the search that hands over
-    reg_write(window + W_CTRL, 32'd1);
+    reg_write(window(channel) + `MW_CH_CTRL, 32'd1);
     channel_status(status_before);
     acq_search(target_start, write_at);
     expect_that(acq_result["status"][2] && acq_result["status"][4],
@@ -1254,27 +817,27 @@ module tb_chain;
     while (tick_now() < acq_result["ho_start"] + 200) wait_clocks(100);
     start_cycle = cycle - (tick_now() - acq_result["ho_start"]);
     channel_status(status_after);
-    reg_read(A_IRQ_STATUS, irq_status);
+    reg_read(`MW_REG_IRQ_STATUS, irq_status);
     // bit 11 is sticky, so a probe's drop still shows; a new drop would raise HANDOVER_DROP again
     expect_that(status_after[0] && status_after[7:4] == status_before[7:4] + 4'd1 &&
                 status_after[11] == status_before[11] && !status_after[8],
                 $sformatf("handover start: CH_STATUS 0x%08h, before 0x%08h", status_after, status_before));
-    expect_that(!irq_status[`MW_IRQ_HANDOVER_DROP] && !irq_status[IRQ_START_ERR],
-                $sformatf("handover start: IRQ_STATUS 0x%08h", irq_status));
+    expect_that(!irq_status[`MW_IRQ_HANDOVER_DROP] && !irq_status[`MW_IRQ_START_ERR],
+                $sformatf("handover start: `MW_IRQ_STATUS 0x%08h", irq_status));
     wait_lock();
     apply_txcorr();
 
     // steering from the next edge, then the solution follows the pulses
-    reg_write(A_MODE, 32'(mode));
-    reg_read(A_SOL_COUNT, value);
+    reg_write(`MW_REG_MODE, 32'(mode));
+    reg_read(`MW_REG_SOL_COUNT, value);
     count_before = int'(value);
     do begin
       wait_clocks(5000);
-      reg_read(A_SOL_COUNT, value);
+      reg_read(`MW_REG_SOL_COUNT, value);
       count_now = int'(value);
     end while (count_now < count_before + 3);
     wait_clocks(3000);
-    reg_read(A_DISC_STATUS, value);
+    reg_read(`MW_REG_DISC_STATUS, value);
     expect_that(value[0] == 0 && value[4] == 0,
                 $sformatf("DISC_STATUS 0x%08h three epochs after the mode write", value));
     follow_pulses();
@@ -1293,13 +856,13 @@ module tb_chain;
     pulse = pulses;
     do begin
       wait_clocks(1000);
-      reg_read(A_EDGE_LO, low);
-      reg_read(A_EDGE_HI, high);
+      reg_read(`MW_REG_EDGE_LO, low);
+      reg_read(`MW_REG_EDGE_HI, high);
       edge_tick = {high[15:0], low};
     end while (edge_tick <= pps_rise_tick);
-    reg_read(A_IRQ_STATUS, irq_status);
+    reg_read(`MW_REG_IRQ_STATUS, irq_status);
     check_faults(irq_status);
-    reg_write(A_IRQ_STATUS, irq_status);
+    reg_write(`MW_REG_IRQ_STATUS, irq_status);
     postings = pulse;
     handle_posting();
     pulse_tracking = 1;
@@ -1309,25 +872,10 @@ module tb_chain;
   initial begin
     logic [31:0] value;
     logic [31:0] irq_status;
-    longint tick_read;
-    longint read_cycle;
-    real rate_allowance_ns;
 
     load_scenario();
     chain_disc_reset();
-    repeat (20) @(negedge clk);
-    rst_n = 1;
-    @(negedge clk);
-
-    // tick of each clock from one read of the counter
-    reg_read(A_ID, value);
-    expect_that(value == 32'h4D57_0100, $sformatf("ID 0x%08h", value));
-    read_cycle = cycle;
-    reg_read(A_TICK_LO, value);
-    tick_read = value;
-    reg_read(A_TICK_HI, value);
-    tick_offset = {value[15:0], 32'(tick_read)} - read_cycle;
-    ticking = 1;
+    bring_up();
 
     configure();
     if (cold) begin
@@ -1341,14 +889,9 @@ module tb_chain;
     end
 
     forever begin
-      while (irq !== 1'b1) begin
-        @(negedge clk);
-        if (frames_checked < frame_word.size()) check_frames();
-      end
-      reg_read(A_IRQ_STATUS, irq_status);
-      reg_write(A_IRQ_STATUS, irq_status);
+      take_interrupts(irq_status);
       check_faults(irq_status);
-      if (irq_status[IRQ_EPOCH]) begin
+      if (irq_status[`MW_IRQ_EPOCH]) begin
         handle_epoch();
         if (!pred_committed) begin
           if (cold) begin
@@ -1359,41 +902,15 @@ module tb_chain;
           commit_prediction();
         end
       end
-      if (irq_status[IRQ_PPS_POSTED]) handle_posting();
+      if (irq_status[`MW_IRQ_PPS_POSTED]) handle_posting();
       if (epochs_checked >= valid_epochs && postings >= last_epoch_k + 1) break;
     end
-    while (pulses < postings && cycle < watchdog) @(negedge clk);
-
-    // last pulse's width, the counters and the aid
-    wait_clocks(width_expected + 2);
-    check_frames();
-    reg_read(A_PPS_COUNT, value);
-    expect_that(value == 32'(pulses), $sformatf("PPS_COUNT %0d, pulses seen %0d", value, pulses));
-    expect_that(pulses == postings,
-                $sformatf("%0d pulses for %0d postings", pulses, postings));
-    reg_read(A_IRQ_STATUS, irq_status);
-    check_faults(irq_status);
-    reg_read(A_DISC_STATUS, value);
-    reg_read(A_CARR_AID, irq_status);
-    if (mode == 2) begin
-      expect_that(frames == 0, $sformatf("%0d DAC frames in measure-only mode", frames));
-      expect_that(value[4], $sformatf("DISC_STATUS 0x%08h without measure-only", value));
-      expect_that(irq_status == 0, $sformatf("carrier aid %0d in measure-only mode", irq_status));
-    end else begin
-      expect_that(frames > 0, "no DAC frame in steering mode");
-      // the epoch after the last one handled may have sent its word by now
-      expect_that(frames_compared == expected_word.size() &&
-                  frames - frame_skip <= frames_compared + 1,
-                  $sformatf("%0d DAC frames for %0d valid steering epochs", frames,
-                            expected_word.size()));
-      expect_that(aid_changes > 0, "the aid never changed");
-      expect_that(value[4:0] == 0, $sformatf("DISC_STATUS 0x%08h in steering", value));
-    end
+    check_run_end();
     expect_that(pulses_truth >= valid_epochs,
                 $sformatf("%0d pulses checked against truth", pulses_truth));
 
-    reg_read(window + W_CN0, value);
-    reg_read(window + W_STATUS, irq_status);
+    reg_read(window(channel) + `MW_CH_CN0, value);
+    reg_read(window(channel) + `MW_CH_STATUS, irq_status);
     $display("scenario %s: C/N0 %.1f dB-Hz reported (%.1f dB-Hz synthesized), channel status 0x%08h",
              scenario_name, real'(value[15:0]) / 10.0, chain_real("cn0_dbhz"), irq_status);
     $display("scenario %s: lock %.1f ms, %0d valid epochs, bias error mean %.3f ns max %.3f ns rms %.3f ns (tolerance %.3f ns)",
@@ -1404,9 +921,7 @@ module tb_chain;
              scenario_name, postings, pulses, corr_err_max, pulse_err_max, pulse_tol_ns);
     $display("scenario %s: %0d DAC frames, %0d with a nonzero aid, largest clock frequency error %.3g",
              scenario_name, frames, aid_changes, chain_freq_max());
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
-    else $fatal(1, "%0d of %0d checks failed", errors, checks);
-    $finish;
+    finish_test();
   end
 
 endmodule

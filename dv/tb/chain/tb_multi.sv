@@ -17,18 +17,6 @@ module tb_multi;
     input int sat, input longint t_ref, output longint c0, output int c1, output int c2);
   import "DPI-C" function real multi_true_residual(
     input int sat, input longint c0, input int c1, input int c2, input longint t_ref, input longint ts);
-  import "DPI-C" function void chain_target(
-    input longint boundary, input longint bias, input longint rate, input int holdover,
-    input int period_ms, input int cable_ps, input int user_ps, output longint edge_tick,
-    output longint correction, output int correction_ps, output real exact_ps, output int clamped);
-  import "DPI-C" function void chain_disc_reset();
-  import "DPI-C" function longint chain_disc_integrator();
-  import "DPI-C" function int chain_disc_step(
-    input longint bias, input int kp, input int ki, input int center, input int low, input int high);
-  import "DPI-C" function int chain_disc_hold(input int center, input int low, input int high);
-  import "DPI-C" function void chain_disc_resume(
-    input longint last_bias, input int kp, input int center, input int low, input int high);
-  import "DPI-C" function int mw_ca_word(input int prn, input int word);
   import "DPI-C" function void mw_bank_reset();
   import "DPI-C" function void mw_bank_dump(
     input int ch, output longint gen, output longint first, output longint ie, output longint qe,
@@ -48,189 +36,19 @@ module tb_multi;
   import "DPI-C" function int multi_dump_count(input int ch);
 
 `include "mw_defs.vh"
+`include "chain_harness.svh"
 
   localparam int NCH = 12;
   localparam int MAX_SATS = 16;
-  localparam int TICKS_PER_MS = 81840;
-  localparam int CLOCKS_PER_SAMPLE = 5;
-  localparam real TICK_NS = 1e3 / 81.84;
-  localparam real TICK_PS = 1e6 / 81.84;
-  localparam longint MASK48 = (64'd1 << 48) - 1;
   localparam int KIND_LATE_WRITE = 1;
   localparam int KIND_SINGLE_MOVE = 2;
   localparam int KIND_SINGLE_REUSE = 3;
   localparam int KIND_OUTAGE = 4;
   localparam int EMPTY_WAIT = 8184;
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
-
-  // register map
-  localparam logic [15:0] A_ID = 16'h0000;
-  localparam logic [15:0] A_CTRL = 16'h0004;
-  localparam logic [15:0] A_STATUS = 16'h0008;
-  localparam logic [15:0] A_IRQ_STATUS = 16'h000C;
-  localparam logic [15:0] A_IRQ_ENABLE = 16'h0010;
-  localparam logic [15:0] A_TICK_LO = 16'h0018;
-  localparam logic [15:0] A_TICK_HI = 16'h001C;
-  localparam logic [15:0] A_PERIOD = 16'h0100;
-  localparam logic [15:0] A_CABLE_PS = 16'h0104;
-  localparam logic [15:0] A_USER_PS = 16'h0108;
-  localparam logic [15:0] A_WIDTH = 16'h010C;
-  localparam logic [15:0] A_START_LO = 16'h0118;
-  localparam logic [15:0] A_START_HI = 16'h011C;
-  localparam logic [15:0] A_CORR_PS = 16'h0120;
-  localparam logic [15:0] A_EDGE_LO = 16'h0124;
-  localparam logic [15:0] A_EDGE_HI = 16'h0128;
-  localparam logic [15:0] A_PPS_COUNT = 16'h012C;
-  localparam logic [15:0] A_EPOCH_COUNT = 16'h0130;
-  localparam logic [15:0] A_TB_STATUS = 16'h0134;
-  localparam logic [15:0] A_MODE = 16'h0200;
-  localparam logic [15:0] A_KP = 16'h0204;
-  localparam logic [15:0] A_KI = 16'h0208;
-  localparam logic [15:0] A_FILTER = 16'h020C;
-  localparam logic [15:0] A_AID_GAIN = 16'h0228;
-  localparam logic [15:0] A_AID_REF = 16'h022C;
-  localparam logic [15:0] A_HOLD_N = 16'h0230;
-  localparam logic [15:0] A_SPI_CFG = 16'h0234;
-  localparam logic [15:0] A_DAC_WORD = 16'h0238;
-  localparam logic [15:0] A_DISC_STATUS = 16'h023C;
-  localparam logic [15:0] A_INTEG_LO = 16'h0240;
-  localparam logic [15:0] A_RATE_LO = 16'h0258;
-  localparam logic [15:0] A_CARR_AID = 16'h0260;
-  localparam logic [15:0] A_CODE_AID = 16'h0264;
-  localparam logic [15:0] A_MEDIAN_THRESH = 16'h0300;
-  localparam logic [15:0] A_SLEW_LIMIT = 16'h0304;
-  localparam logic [15:0] A_RAW_BIAS_LO = 16'h0308;
-  localparam logic [15:0] A_BIAS_LO = 16'h0310;
-  localparam logic [15:0] A_TOFFS_LO = 16'h0318;
-  localparam logic [15:0] A_SOL_STATUS = 16'h0320;
-  localparam logic [15:0] A_SOL_TICK_LO = 16'h0324;
-  localparam logic [15:0] A_SOL_COUNT = 16'h032C;
-  localparam logic [15:0] A_PLL_K1 = 16'h0400;
-  localparam logic [15:0] A_PLL_K2 = 16'h0404;
-  localparam logic [15:0] A_PLL_K3 = 16'h0408;
-  localparam logic [15:0] A_FLL_K1 = 16'h040C;
-  localparam logic [15:0] A_FLL_K2 = 16'h0410;
-  localparam logic [15:0] A_DLL_K = 16'h0414;
-  localparam logic [15:0] A_LOCK_CFG = 16'h0418;
-  localparam logic [15:0] A_CN0_CFG = 16'h041C;
-  localparam logic [15:0] A_CODE_RAM = 16'h4000;
-
-  // channel window offsets
-  localparam logic [15:0] W_CTRL = 16'h00;
-  localparam logic [15:0] W_CMD = 16'h04;
-  localparam logic [15:0] W_INIT_CARR = 16'h08;
-  localparam logic [15:0] W_INIT_CODE = 16'h0C;
-  localparam logic [15:0] W_INIT_CHIP = 16'h10;
-  localparam logic [15:0] W_INIT_FRAC = 16'h14;
-  localparam logic [15:0] W_INIT_TX_LO = 16'h18;
-  localparam logic [15:0] W_INIT_TX_HI = 16'h1C;
-  localparam logic [15:0] W_INIT_START_LO = 16'h20;
-  localparam logic [15:0] W_INIT_START_HI = 16'h24;
-  localparam logic [15:0] W_STATUS = 16'h28;
-  localparam logic [15:0] W_CN0 = 16'h2C;
-  localparam logic [15:0] W_PRED_C0_LO = 16'h30;
-  localparam logic [15:0] W_PRED_C0_HI = 16'h34;
-  localparam logic [15:0] W_PRED_C1 = 16'h38;
-  localparam logic [15:0] W_PRED_C2 = 16'h3C;
-  localparam logic [15:0] W_PRED_TREF_LO = 16'h40;
-  localparam logic [15:0] W_PRED_TREF_HI = 16'h44;
-  localparam logic [15:0] W_WEIGHT = 16'h48;
-  localparam logic [15:0] W_RESID_LO = 16'h4C;
-  localparam logic [15:0] W_RESID_STATUS = 16'h54;
-
-  // interrupt bits
-  localparam int IRQ_CADENCE = 0;
-  localparam int IRQ_PPS_POSTED = 1;
-  localparam int IRQ_PPS_CLAMP = 2;
-  localparam int IRQ_PPS_LATE = 3;
-  localparam int IRQ_EPOCH = 4;
-  localparam int IRQ_HOLDOVER = 5;
-  localparam int IRQ_DAC_SAT = 6;
-  localparam int IRQ_START_ERR = 9;
-  localparam int IRQ_DEADLINE = 10;
-  localparam int IRQ_LOCK_LOST = 11;
-  localparam int IRQ_OVERRUN = 12;
-  localparam int IRQ_RUN_ERR = 16;
-  localparam logic [31:0] IRQ_FAULTS = (32'd1 << IRQ_CADENCE) | (32'd1 << IRQ_PPS_CLAMP) |
-      (32'd1 << IRQ_PPS_LATE) | (32'd1 << IRQ_HOLDOVER) | (32'd1 << IRQ_DAC_SAT) |
-      (32'd1 << IRQ_START_ERR) | (32'd1 << IRQ_DEADLINE) | (32'd1 << IRQ_LOCK_LOST) |
-      (32'd1 << IRQ_OVERRUN) | (32'd1 << IRQ_RUN_ERR);
-
-  logic clk = 0;
-  always #5 clk = ~clk;
-
-  logic        rst_n = 0;
-  logic        sample_valid = 0;
-  logic [ 1:0] sample_data = 0;
-  wire         psel;
-  wire         penable;
-  wire         pwrite;
-  wire  [15:0] paddr;
-  wire  [31:0] pwdata;
-  wire  [31:0] prdata;
-  wire         pready;
-  wire         pslverr;
-  wire         irq;
-  wire         spi_sclk;
-  wire         spi_mosi;
-  wire         spi_cs_n;
-  wire         pps;
-
-  mw_gpsdo_top u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_sample_valid(sample_valid),
-      .s_sample_data (sample_data),
-      .s_apb_psel    (psel),
-      .s_apb_penable (penable),
-      .s_apb_pwrite  (pwrite),
-      .s_apb_paddr   (paddr),
-      .s_apb_pwdata  (pwdata),
-      .s_apb_prdata  (prdata),
-      .s_apb_pready  (pready),
-      .s_apb_pslverr (pslverr),
-      .irq           (irq),
-      .m_spi_sclk    (spi_sclk),
-      .m_spi_mosi    (spi_mosi),
-      .m_spi_cs_n    (spi_cs_n),
-      .pps           (pps)
-  );
-
-  apb_master u_apb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr)
-  );
-
-  longint watchdog = 64'd40_000_000;
-  string scenario_name;
-  string out_dir;
-  int checks = 0;
-  int errors = 0;
-  longint cycle = 0;
-  longint tick_offset = 0;
-  bit ticking = 0;
-  semaphore bus = new(1);
-
   // scenario
   int kind;
   int sat_count;
-  int mode;
-  int period_ms;
-  int cable_ps;
-  int user_ps;
-  int width;
-  int aid_gain;
-  int aid_ref;
-  int spi_cmd;
-  int valid_epochs;
   int median_thresh;
   int slew_limit;
   real bias_sigmas;
@@ -254,7 +72,6 @@ module tb_multi;
   bit commit_wanted[NCH];
 
   // shadow registers and their copies at each edge
-  longint write_done_tick = -1;
   int shadow_period;
   int shadow_cable;
   int shadow_user;
@@ -274,25 +91,14 @@ module tb_multi;
   int last_epoch_k = 0;
   bit epoch_valid[int];
   real epoch_tol[int];
-  longint posted_edge[int];
-  int posted_corr_ps[int];
-  int postings = 0;
-  int pulses = 0;
-  int pulses_truth = 0;
   int pulses_skipped = 0;
   real bias_err_max = 0.0;
   real bias_err_sum2 = 0.0;
-  real pulse_err_max = 0.0;
   real pulse_step_max = 0.0;
   real pulse_err_last = 0.0;
   bit pulse_err_seen = 0;
-  real corr_err_max = 0.0;
   real lock_ms = 0.0;
   real tol_max = 0.0;
-  int aid_changes = 0;
-  int frames_checked = 0;
-  int frames_compared = 0;
-  int expected_word[$];
 
   // continuity state of the exact solution check
   longint kept_resid[NCH];
@@ -332,70 +138,6 @@ module tb_multi;
   real outage_err_max = 0.0;
   real relock_ms = 0.0;
 
-  function automatic longint tick_now();
-    return cycle + tick_offset;
-  endfunction
-
-  function automatic real abs_real(input real value);
-    return value < 0 ? -value : value;
-  endfunction
-
-  task automatic fail(input string what);
-    errors++;
-    if (errors <= 60) $display("ERROR: cycle %0d: %s", cycle, what);
-  endtask
-
-  task automatic expect_that(input bit condition, input string what);
-    checks++;
-    if (!condition) fail(what);
-  endtask
-
-  // bus access; called just after a falling edge, one process at a time
-  task automatic reg_write(input logic [15:0] address, input logic [31:0] data);
-    logic [31:0] read_data;
-    logic error;
-    int waits;
-    bit timed_out;
-    bus.get(1);
-    u_apb.transfer(1, address, data, 16, read_data, error, waits, timed_out);
-    bus.put(1);
-    if (timed_out || error !== 1'b0)
-      $fatal(1, "write 0x%04h: pslverr %b, timed out %0d", address, error, timed_out);
-  endtask
-
-  task automatic reg_read(input logic [15:0] address, output logic [31:0] data);
-    logic error;
-    int waits;
-    bit timed_out;
-    bus.get(1);
-    u_apb.transfer(0, address, 0, 16, data, error, waits, timed_out);
-    bus.put(1);
-    if (timed_out || error !== 1'b0)
-      $fatal(1, "read 0x%04h: pslverr %b, timed out %0d", address, error, timed_out);
-  endtask
-
-  task automatic reg_read64(input logic [15:0] address, output longint value);
-    logic [31:0] low;
-    logic [31:0] high;
-    reg_read(address, low);
-    reg_read(address + 16'd4, high);
-    value = {high, low};
-  endtask
-
-  task automatic wait_clocks(input int count);
-    repeat (count) @(negedge clk);
-  endtask
-
-  function automatic logic [15:0] window(input int ch);
-    return 16'h1000 + 16'(ch) * 16'h0100;
-  endfunction
-
-  // clock count and watchdog
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > watchdog) $fatal(1, "watchdog: %0d clocks", cycle);
-  end
-
   // samples on ticks that are multiples of five, from the signal and oscillator model
   always @(negedge clk) begin
     longint next_tick;
@@ -412,15 +154,14 @@ module tb_multi;
     end
   end
 
-  // completing clock of every write, and the shadow registers it reaches from the next clock
+  // shadow registers that a write reaches from the next clock
   always @(posedge clk) begin
     if (rst_n && psel && penable && pready && pwrite) begin
-      write_done_tick = tick_now();
       case (paddr)
-        A_PERIOD: shadow_period = int'(pwdata);
-        A_CABLE_PS: shadow_cable = int'(pwdata);
-        A_USER_PS: shadow_user = int'(pwdata);
-        A_MODE: shadow_mode = int'(pwdata);
+        `MW_REG_PERIOD: shadow_period = int'(pwdata);
+        `MW_REG_CABLE_PS: shadow_cable = int'(pwdata);
+        `MW_REG_USER_PS: shadow_user = int'(pwdata);
+        `MW_REG_MODE: shadow_mode = int'(pwdata);
         default: ;
       endcase
     end
@@ -507,66 +248,27 @@ module tb_multi;
     end
   end
 
-  // DAC port: mode 0, 24 bits MSB first, output changes when chip select rises
-  int frame_bits = 0;
-  logic [23:0] frame_shift = 0;
-  int frames = 0;
-  int frame_word[$];
-  longint frame_tick[$];
-  logic prev_sclk = 0;
-  logic prev_cs_n = 1;
-  always @(negedge clk) begin
-    if (rst_n) begin
-      if (!spi_cs_n && spi_sclk && !prev_sclk) begin
-        frame_shift = {frame_shift[22:0], spi_mosi};
-        frame_bits++;
-      end
-      if (spi_cs_n && !prev_cs_n) begin
-        frames++;
-        if (frame_bits != 24) fail($sformatf("SPI frame of %0d bits", frame_bits));
-        if (frame_shift[23:20] != spi_cmd[3:0])
-          fail($sformatf("SPI command %0h, expected %0h", frame_shift[23:20], spi_cmd[3:0]));
-        if (mode == 2) fail("SPI frame in measure-only mode");
-        multi_dac(tick_now(), int'(frame_shift[19:0]));
-        frame_word.push_back(int'(frame_shift[19:0]));
-        frame_tick.push_back(tick_now());
-        frame_bits = 0;
-      end
-    end
-    prev_sclk = spi_sclk;
-    prev_cs_n = spi_cs_n;
-  end
+  function automatic longint scenario_param(input string key);
+    return multi_param(key);
+  endfunction
 
-  // pulse pin: rises only at the posted edge tick; the shadow registers are copied in that clock
-  logic prev_pps = 0;
-  longint pps_rise_tick;
-  int pps_high = 0;
-  int width_expected;
-  always @(negedge clk) begin
-    if (rst_n && ticking) begin
-      if (pps && !prev_pps) begin
-        pulses++;
-        pps_rise_tick = tick_now();
-        pps_high = 0;
-        edge_copy(pulses, pps_rise_tick);
-        checks++;
-        if (!posted_edge.exists(pulses))
-          fail($sformatf("pulse %0d at tick %0d without a posted edge", pulses, pps_rise_tick));
-        else if (posted_edge[pulses] != pps_rise_tick)
-          fail($sformatf("pulse %0d at tick %0d, posted edge %0d", pulses, pps_rise_tick,
-                         posted_edge[pulses]));
-        else check_pulse_truth(pulses);
-      end
-      if (pps) pps_high++;
-      if (!pps && prev_pps) begin
-        checks++;
-        if (pps_high != width_expected)
-          fail($sformatf("pulse %0d high for %0d clocks, expected %0d", pulses, pps_high,
-                         width_expected));
-      end
-    end
-    prev_pps = pps;
-  end
+  task automatic oscillator_dac(input longint tick, input int word);
+    multi_dac(tick, word);
+  endtask
+
+  // the shadow registers are copied in the clock of every pulse
+  task automatic pulse_rise(input int k, input longint at);
+    edge_copy(k, at);
+  endtask
+
+  task automatic posting_target(input int k, output longint target_boundary,
+                                output int target_period, output int target_cable,
+                                output int target_user);
+    target_boundary = bound[k];
+    target_period = act_period[k-1];
+    target_cable = act_cable[k-1];
+    target_user = act_user[k-1];
+  endtask
 
   // a write that completes in the edge clock reaches the shadow after this copy
   task automatic edge_copy(input int k, input longint at);
@@ -676,39 +378,20 @@ module tb_multi;
 
   task automatic load_code(input int sat);
     int ch = sat_channel[sat];
-    for (int word = 0; word < 32; word++)
-      reg_write(A_CODE_RAM + 16'(4 * (32 * ch + word)), 32'(mw_ca_word(sat_prn[sat], word)));
-    reg_write(window(ch) + W_WEIGHT, 32'(sat_weight[sat]));
+    write_code(ch, sat_prn[sat]);
+    reg_write(window(ch) + `MW_CH_WEIGHT, 32'(sat_weight[sat]));
   endtask
 
   task automatic configure();
-    reg_write(A_PLL_K1, 32'(multi_param("pll_k1")));
-    reg_write(A_PLL_K2, 32'(multi_param("pll_k2")));
-    reg_write(A_PLL_K3, 32'(multi_param("pll_k3")));
-    reg_write(A_FLL_K1, 32'(multi_param("fll_k1")));
-    reg_write(A_FLL_K2, 32'(multi_param("fll_k2")));
-    reg_write(A_DLL_K, 32'(multi_param("dll_k")));
-    reg_write(A_LOCK_CFG, 32'(multi_param("lock_cfg")));
-    reg_write(A_CN0_CFG, 32'(multi_param("cn0_cfg")));
-    reg_write(A_PERIOD, 32'(period_ms));
-    reg_write(A_CABLE_PS, 32'(cable_ps));
-    reg_write(A_USER_PS, 32'(user_ps));
-    reg_write(A_WIDTH, 32'(width));
-    reg_write(A_MODE, 32'(shadow_mode));
-    reg_write(A_KP, 32'(multi_param("kp")));
-    reg_write(A_KI, 32'(multi_param("ki")));
-    reg_write(A_FILTER, 32'(multi_param("filter")));
-    reg_write(A_AID_GAIN, 32'(aid_gain));
-    reg_write(A_AID_REF, 32'(aid_ref));
-    reg_write(A_SPI_CFG, 32'(multi_param("spi_cfg")));
-    reg_write(A_HOLD_N, 32'(multi_param("hold_n")));
-    reg_write(A_MEDIAN_THRESH, 32'(median_thresh));
-    reg_write(A_SLEW_LIMIT, 32'(slew_limit));
-    reg_write(A_IRQ_ENABLE, (32'd1 << IRQ_PPS_POSTED) | (32'd1 << IRQ_EPOCH));
+    configure_loops(32'(shadow_mode));
+    reg_write(`MW_REG_HOLD_N, 32'(multi_param("hold_n")));
+    reg_write(`MW_REG_MEDIAN_THRESH, 32'(median_thresh));
+    reg_write(`MW_REG_SLEW_LIMIT, 32'(slew_limit));
+    reg_write(`MW_REG_IRQ_ENABLE, (32'd1 << `MW_IRQ_PPS_POSTED) | (32'd1 << `MW_IRQ_EPOCH));
     for (int s = 0; s < sat_count; s++) begin
       if (multi_sat_param(s, "start") != 0) begin
         load_code(s);
-        reg_write(window(sat_channel[s]) + W_CTRL, 32'd1);
+        reg_write(window(sat_channel[s]) + `MW_CH_CTRL, 32'd1);
       end
     end
   endtask
@@ -730,21 +413,13 @@ module tb_multi;
     multi_init(sat, at, chip, fraction, transmit_epoch, carrier_word, code_word);
 
     // the init words exclude the aid in force
-    reg_read(A_CARR_AID, carr_aid);
-    reg_read(A_CODE_AID, code_aid);
+    reg_read(`MW_REG_CARR_AID, carr_aid);
+    reg_read(`MW_REG_CODE_AID, code_aid);
     carrier_word -= int'(carr_aid);
     code_word -= int'(code_aid);
     $display("warm start of PRN %0d on channel %0d at tick %0d: chip %0d fraction 0x%08h tx %0d carrier 0x%08h code 0x%08h",
              sat_prn[sat], ch, at, chip, fraction, transmit_epoch, carrier_word, code_word);
-    reg_write(window(ch) + W_INIT_CARR, carrier_word);
-    reg_write(window(ch) + W_INIT_CODE, code_word);
-    reg_write(window(ch) + W_INIT_CHIP, chip);
-    reg_write(window(ch) + W_INIT_FRAC, fraction);
-    reg_write(window(ch) + W_INIT_TX_LO, transmit_epoch[31:0]);
-    reg_write(window(ch) + W_INIT_TX_HI, 32'(transmit_epoch[47:32]));
-    reg_write(window(ch) + W_INIT_START_LO, at[31:0]);
-    reg_write(window(ch) + W_INIT_START_HI, 32'(at[47:32]));
-    reg_write(window(ch) + W_CMD, 32'd1);
+    write_start(ch, at, chip, fraction, transmit_epoch, carrier_word, code_word);
     channel_sat[ch] = sat;
   endtask
 
@@ -758,7 +433,7 @@ module tb_multi;
       wait_clocks(TICKS_PER_MS / 10);
       for (int c = 0; c < NCH; c++) begin
         if (channels[c] && !locked[c]) begin
-          reg_read(window(c) + W_STATUS, status);
+          reg_read(window(c) + `MW_CH_STATUS, status);
           if (status[1]) begin
             locked[c] = 1;
             expect_that(status[0], $sformatf("channel %0d not running at lock", c));
@@ -780,10 +455,8 @@ module tb_multi;
 
   task automatic start_schedule();
     start_tick = (tick_now() + 2 * TICKS_PER_MS) & MASK48;
-    reg_write(A_START_LO, start_tick[31:0]);
-    reg_write(A_START_HI, 32'(start_tick[47:32]));
     bound[0] = start_tick;
-    reg_write(A_CTRL, 32'd1);
+    write_schedule(start_tick);
     edge_copy(0, write_done_tick);
   endtask
 
@@ -795,13 +468,7 @@ module tb_multi;
     error = longint'(sat_error[sat] * 4294967296.0);
     pred_c0[ch] += error;
     pred_tref[ch] = t_ref;
-    reg_write(window(ch) + W_PRED_C0_LO, pred_c0[ch][31:0]);
-    reg_write(window(ch) + W_PRED_C0_HI, pred_c0[ch][63:32]);
-    reg_write(window(ch) + W_PRED_C1, pred_c1[ch]);
-    reg_write(window(ch) + W_PRED_C2, pred_c2[ch]);
-    reg_write(window(ch) + W_PRED_TREF_LO, t_ref[31:0]);
-    reg_write(window(ch) + W_PRED_TREF_HI, 32'(t_ref[47:32]));
-    reg_write(window(ch) + W_CMD, 32'd2);
+    write_prediction(ch, pred_c0[ch], pred_c1[ch], pred_c2[ch], t_ref);
     commit_tick[ch] = write_done_tick;
     channel_live[ch] = 1;
     $display("channel %0d: prediction of PRN %0d committed at tick %0d, range error %.3f ticks",
@@ -861,8 +528,8 @@ module tb_multi;
     logic [31:0] epoch_count;
     logic [31:0] tb_status;
     bit empty;
-    reg_read(A_EPOCH_COUNT, epoch_count);
-    reg_read(A_TB_STATUS, tb_status);
+    reg_read(`MW_REG_EPOCH_COUNT, epoch_count);
+    reg_read(`MW_REG_TB_STATUS, tb_status);
     empty = first_sample(bound[k]) > bound[k] + EMPTY_WAIT;
     if (empty) empty_epochs++;
     expect_that(k == epoch_seen + 1, $sformatf("epoch %0d solved after epoch %0d", k, epoch_seen));
@@ -942,19 +609,19 @@ module tb_multi;
     real variance;
     bit resumed;
 
-    reg_read(A_SOL_COUNT, count);
+    reg_read(`MW_REG_SOL_COUNT, count);
     k = int'(count) - 1;
     if (kind == KIND_OUTAGE) outage_epoch_checks(k);
     last_epoch_k = k;
-    reg_read(A_SOL_STATUS, status);
-    reg_read64(A_SOL_TICK_LO, sol_tick);
-    reg_read64(A_BIAS_LO, bias);
-    reg_read64(A_RAW_BIAS_LO, raw_bias);
-    reg_read64(A_TOFFS_LO, toffs);
+    reg_read(`MW_REG_SOL_STATUS, status);
+    reg_read64(`MW_REG_SOL_TICK_LO, sol_tick);
+    reg_read64(`MW_REG_BIAS_LO, bias);
+    reg_read64(`MW_REG_RAW_BIAS_LO, raw_bias);
+    reg_read64(`MW_REG_TOFFS_LO, toffs);
     for (int c = 0; c < NCH; c++) begin
-      reg_read64(window(c) + W_RESID_LO, resid[c]);
-      reg_read(window(c) + W_RESID_STATUS, resid_status[c]);
-      reg_read(window(c) + W_STATUS, value);
+      reg_read64(window(c) + `MW_CH_RESID_LO, resid[c]);
+      reg_read(window(c) + `MW_CH_RESID_STATUS, resid_status[c]);
+      reg_read(window(c) + `MW_CH_STATUS, value);
       gen[c] = int'(value[7:4]);
       locked_now[c] = value[1];
       measured[c] = resid_status[c][1];
@@ -1115,128 +782,21 @@ module tb_multi;
     end
   endtask
 
-  task automatic compare_frames();
-    while (frames_compared < frame_word.size() && frames_compared < expected_word.size()) begin
-      expect_that(frame_word[frames_compared] == expected_word[frames_compared],
-                  $sformatf("frame %0d DAC word 0x%05h, expected 0x%05h", frames_compared + 1,
-                            frame_word[frames_compared], expected_word[frames_compared]));
-      frames_compared++;
-    end
-  endtask
-
-  // one posting: edge and correction against the target recomputed from the read-back values
-  task automatic handle_posting();
-    logic [31:0] edge_low;
-    logic [31:0] edge_high;
-    logic [31:0] corr;
-    logic [31:0] status;
-    logic [31:0] disc_status;
-    longint bias;
-    longint rate;
-    longint integ;
-    longint edge_read;
-    longint edge_expected;
-    longint correction;
-    int corr_expected;
-    int clamped;
-    real exact_ps;
-    real difference;
-    int k;
-    reg_read(A_EDGE_LO, edge_low);
-    reg_read(A_EDGE_HI, edge_high);
-    reg_read(A_CORR_PS, corr);
-    reg_read64(A_BIAS_LO, bias);
-    reg_read64(A_RATE_LO, rate);
-    reg_read(A_STATUS, status);
-    reg_read(A_DISC_STATUS, disc_status);
-    reg_read64(A_INTEG_LO, integ);
-    postings++;
-    k = postings;
-    if (mode == 0)
-      expect_that(integ == chain_disc_integrator(),
-                  $sformatf("posting %0d: integrator 0x%016h, expected 0x%016h", k, integ,
-                            chain_disc_integrator()));
-    expect_that(int'(status[17:8]) == act_period[k-1],
-                $sformatf("posting %0d: active period %0d ms, expected %0d", k, status[17:8],
-                          act_period[k-1]));
-    if (kind == KIND_OUTAGE && hold_state.exists(k - 1))
-      expect_that(disc_status[0] == hold_state[k-1] && disc_status[3] == hold_state[k-1] &&
-                  disc_status[4] == 0 && status[1] == hold_state[k-1],
-                  $sformatf("posting %0d: DISC_STATUS 0x%02h STATUS 0x%08h, holdover %0d expected",
-                            k, disc_status, status, hold_state[k-1]));
-    edge_read = {16'd0, edge_high[15:0], edge_low};
-    chain_target(bound[k], bias, rate, int'(disc_status[0]), act_period[k-1], act_cable[k-1],
-                 act_user[k-1], edge_expected, correction, corr_expected, exact_ps, clamped);
-    posted_edge[k] = edge_read;
-    posted_corr_ps[k] = int'($signed(corr));
-    difference = real'(posted_corr_ps[k]) - exact_ps;
-    if (abs_real(difference) > corr_err_max) corr_err_max = abs_real(difference);
-    $display("posting %0d: edge %0d corr %0d ps (exact %.4f ps), boundary %0d", k, edge_read,
-             posted_corr_ps[k], exact_ps, bound[k]);
-    expect_that(edge_read == edge_expected,
-                $sformatf("posting %0d edge %0d, expected %0d", k, edge_read, edge_expected));
-    expect_that(posted_corr_ps[k] == corr_expected,
-                $sformatf("posting %0d correction %0d ps, expected %0d ps", k, posted_corr_ps[k],
-                          corr_expected));
-    expect_that(abs_real(difference) < 1.0,
-                $sformatf("posting %0d correction %0d ps against the exact %.4f ps", k,
-                          posted_corr_ps[k], exact_ps));
-    expect_that(clamped == 0, $sformatf("posting %0d target clamped", k));
-    expect_that(edge_read - tick_now() > 0,
-                $sformatf("posting %0d read after its edge %0d", k, edge_read));
-  endtask
-
-  // every DAC word sent: register read-back and the aid words it gives
-  task automatic check_frames();
-    logic [31:0] dac_word;
-    logic [31:0] carr_aid;
-    logic [31:0] code_aid;
-    longint product;
-    longint rounded;
-    longint carr;
-    longint code;
-    int word;
-    compare_frames();
-    while (frames_checked < frame_word.size()) begin
-      word = frame_word[frames_checked];
-      frames_checked++;
-      if (frames_checked < frame_word.size()) continue;
-      reg_read(A_DAC_WORD, dac_word);
-      reg_read(A_CARR_AID, carr_aid);
-      reg_read(A_CODE_AID, code_aid);
-      product = longint'(aid_gain) * longint'(word - aid_ref);
-      rounded = product >= 0 ? (product + 32768) >>> 16 : -((-product + 32768) >>> 16);
-      carr = rounded > 64'sh7FFF_FFFF ? 64'sh7FFF_FFFF :
-             rounded < -64'sh8000_0000 ? -64'sh8000_0000 : rounded;
-      code = carr >= 0 ? carr / 1540 : -((-carr + 1539) / 1540);
-      expect_that(dac_word == 32'(word),
-                  $sformatf("DAC_WORD 0x%05h, frame sent 0x%05h", dac_word, word));
-      expect_that(carr_aid == 32'(carr) && code_aid == 32'(code),
-                  $sformatf("aid %0d/%0d for word 0x%05h, expected %0d/%0d", $signed(carr_aid),
-                            $signed(code_aid), word, carr, code));
-      if (carr != 0) aid_changes++;
-    end
-  endtask
-
-  task automatic check_faults(input logic [31:0] irq_status);
-    logic [31:0] faults = IRQ_FAULTS;
-
-    // the outage expects one holdover entry and one cadence error where the samples return
+  // the outage expects one holdover entry and one cadence error where the samples return
+  task automatic expected_faults(input logic [31:0] irq_status, output logic [31:0] allowed);
+    allowed = 0;
     if (kind == KIND_OUTAGE) begin
-      faults &= ~((32'd1 << IRQ_HOLDOVER) | (32'd1 << IRQ_CADENCE));
-      if (irq_status[IRQ_HOLDOVER]) begin
+      allowed = (32'd1 << `MW_IRQ_HOLDOVER) | (32'd1 << `MW_IRQ_CADENCE);
+      if (irq_status[`MW_IRQ_HOLDOVER]) begin
         holdover_irqs++;
         holdover_irq_epoch = last_epoch_k;
       end
-      if (irq_status[IRQ_CADENCE]) begin
+      if (irq_status[`MW_IRQ_CADENCE]) begin
         cadence_irqs++;
         expect_that(outage_to != NEVER && tick_now() > outage_to,
                     $sformatf("CADENCE at tick %0d, samples return at %0d", tick_now(), outage_to));
       end
     end
-    checks++;
-    if ((irq_status & faults) != 0)
-      fail($sformatf("fault interrupt status 0x%08h", irq_status & faults));
   endtask
 
   // the sample stream stops after a valid epoch, for more than HOLD_N boundaries
@@ -1300,8 +860,8 @@ module tb_multi;
     int new_period = int'(multi_param("late_period_ms"));
     int new_cable = int'(multi_param("late_cable_ps"));
     longint edge_tick = posted_edge[k];
-    write_at(edge_tick - TICKS_PER_MS / 2, A_PERIOD, 32'(new_period));
-    reg_write(A_CABLE_PS, 32'(new_cable));
+    write_at(edge_tick - TICKS_PER_MS / 2, `MW_REG_PERIOD, 32'(new_period));
+    reg_write(`MW_REG_CABLE_PS, 32'(new_cable));
     expect_that(edge_tick - write_done_tick > 0 && edge_tick - write_done_tick < TICKS_PER_MS,
                 $sformatf("last write at tick %0d, edge %0d", write_done_tick, edge_tick));
     $display("period %0d ms and cable %0d ps written at tick %0d, %0d ticks before edge %0d",
@@ -1310,8 +870,8 @@ module tb_multi;
 
   task automatic edge_writes(input int k);
     longint edge_tick = posted_edge[k];
-    write_at(edge_tick, A_PERIOD, 32'(multi_param("edge_period_ms")));
-    reg_write(A_CABLE_PS, 32'(multi_param("edge_cable_ps")));
+    write_at(edge_tick, `MW_REG_PERIOD, 32'(multi_param("edge_period_ms")));
+    reg_write(`MW_REG_CABLE_PS, 32'(multi_param("edge_cable_ps")));
     $display("period %0d ms written in the clock of edge %0d (tick %0d), cable %0d ps after it",
              multi_param("edge_period_ms"), k, edge_tick, multi_param("edge_cable_ps"));
   endtask
@@ -1323,10 +883,10 @@ module tb_multi;
     int old_ch = sat_channel[from];
     int new_ch = sat_channel[to];
     multi_fade(from, tick_now());
-    reg_write(window(old_ch) + W_CTRL, 32'd0);
+    reg_write(window(old_ch) + `MW_CH_CTRL, 32'd0);
     channel_live[old_ch] = 0;
     channel_sat[old_ch] = -1;
-    reg_write(A_MODE, 32'(mode | (1 << 4) | (new_ch << 8)));
+    reg_write(`MW_REG_MODE, 32'(mode | (1 << 4) | (new_ch << 8)));
     $display("PRN %0d faded, channel %0d stopped at tick %0d; single-satellite channel %0d (PRN %0d)",
              sat_prn[from], old_ch, tick_now(), new_ch, sat_prn[to]);
     switch_done = 1;
@@ -1340,18 +900,27 @@ module tb_multi;
     int ch = sat_channel[sat];
     longint started;
     load_code(sat);
-    reg_write(window(ch) + W_CTRL, 32'd1);
+    reg_write(window(ch) + `MW_CH_CTRL, 32'd1);
     warm_start(sat);
     started = cycle;
     wait_lock(12'(1) << ch, started, multi_param("settle_ms"));
     commit_prediction(ch, (bound[last_epoch_k] + 2 * longint'(period_ms) * TICKS_PER_MS) & MASK48);
   endtask
 
+  // holdover state of the disciplining loop at every posting of the outage
+  task automatic check_posting_holdover();
+    int k = postings;
+    if (kind == KIND_OUTAGE && hold_state.exists(k - 1))
+      expect_that(posting_disc_status[0] == hold_state[k-1] &&
+                  posting_disc_status[3] == hold_state[k-1] && posting_disc_status[4] == 0 &&
+                  posting_status[1] == hold_state[k-1],
+                  $sformatf("posting %0d: DISC_STATUS 0x%02h STATUS 0x%08h, holdover %0d expected",
+                            k, posting_disc_status, posting_status, hold_state[k-1]));
+  endtask
+
   initial begin
     logic [31:0] value;
     logic [31:0] irq_status;
-    longint tick_read;
-    longint read_cycle;
     bit [NCH-1:0] started_channels;
     longint started;
     int late_k;
@@ -1359,19 +928,7 @@ module tb_multi;
     load_scenario();
     chain_disc_reset();
     mw_bank_reset();
-    repeat (20) @(negedge clk);
-    rst_n = 1;
-    @(negedge clk);
-
-    // tick of each clock from one read of the counter
-    reg_read(A_ID, value);
-    expect_that(value == 32'h4D57_0100, $sformatf("ID 0x%08h", value));
-    read_cycle = cycle;
-    reg_read(A_TICK_LO, value);
-    tick_read = value;
-    reg_read(A_TICK_HI, value);
-    tick_offset = {value[15:0], 32'(tick_read)} - read_cycle;
-    ticking = 1;
+    bring_up();
 
     configure();
     started = cycle;
@@ -1387,13 +944,8 @@ module tb_multi;
     late_k = kind == KIND_LATE_WRITE ? int'(multi_param("late_k")) : -1;
 
     forever begin
-      while (irq !== 1'b1) begin
-        @(negedge clk);
-        if (frames_checked < frame_word.size()) check_frames();
-      end
-      reg_read(A_IRQ_STATUS, irq_status);
-      reg_write(A_IRQ_STATUS, irq_status);
-      if (irq_status[IRQ_EPOCH]) begin
+      take_interrupts(irq_status);
+      if (irq_status[`MW_IRQ_EPOCH]) begin
         handle_epoch();
         if (kind == KIND_OUTAGE) outage_step();
         if (last_epoch_k == 0)
@@ -1404,8 +956,9 @@ module tb_multi;
           single_switch();
       end
       check_faults(irq_status);
-      if (irq_status[IRQ_PPS_POSTED]) begin
+      if (irq_status[`MW_IRQ_PPS_POSTED]) begin
         handle_posting();
+        check_posting_holdover();
         if (postings == late_k) late_writes(late_k);
         if (postings == late_k + 1) edge_writes(late_k + 1);
       end
@@ -1413,28 +966,7 @@ module tb_multi;
           (!switch_done || epochs_after_switch >= int'(multi_param("after_epochs"))))
         break;
     end
-    while (pulses < postings && cycle < watchdog) @(negedge clk);
-
-    // last pulse's width, the counters, the aid and the dumps
-    wait_clocks(width_expected + 2);
-    check_frames();
-    reg_read(A_PPS_COUNT, value);
-    expect_that(value == 32'(pulses), $sformatf("PPS_COUNT %0d, pulses seen %0d", value, pulses));
-    expect_that(pulses == postings, $sformatf("%0d pulses for %0d postings", pulses, postings));
-    reg_read(A_IRQ_STATUS, irq_status);
-    check_faults(irq_status);
-    reg_read(A_DISC_STATUS, value);
-    if (mode == 2) begin
-      expect_that(frames == 0, $sformatf("%0d DAC frames in measure-only mode", frames));
-      expect_that(value[4], $sformatf("DISC_STATUS 0x%08h without measure-only", value));
-    end else begin
-      expect_that(frames > 0, "no DAC frame in steering mode");
-      expect_that(frames_compared == expected_word.size() && frames <= frames_compared + 1,
-                  $sformatf("%0d DAC frames for %0d valid steering epochs", frames,
-                            expected_word.size()));
-      expect_that(aid_changes > 0, "the aid never changed");
-      expect_that(value[4:0] == 0, $sformatf("DISC_STATUS 0x%08h in steering", value));
-    end
+    check_run_end();
     expect_that(pulses_truth >= valid_epochs - 1,
                 $sformatf("%0d pulses checked against truth", pulses_truth));
     for (int c = 0; c < NCH; c++) begin
@@ -1443,7 +975,7 @@ module tb_multi;
                     multi_dump_count(c) >= dumps_compared[c],
                     $sformatf("channel %0d: %0d dumps compared, %0d in the model", c,
                               dumps_compared[c], multi_dump_count(c)));
-        reg_read(window(c) + W_CN0, value);
+        reg_read(window(c) + `MW_CH_CN0, value);
         $display("channel %0d: PRN %0d, C/N0 %.1f dB-Hz reported, %0d dumps equal to the model, rejected at %0d epochs",
                  c, channel_sat[c] >= 0 ? sat_prn[channel_sat[c]] : 0, real'(value[15:0]) / 10.0,
                  dumps_compared[c], rejected_seen[c]);
@@ -1482,9 +1014,7 @@ module tb_multi;
              pulse_err_max, pulse_step_max);
     $display("scenario %s: %0d DAC frames, %0d with a nonzero aid, %0d dump mismatches",
              scenario_name, frames, aid_changes, dump_errors);
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
-    else $fatal(1, "%0d of %0d checks failed", errors, checks);
-    $finish;
+    finish_test();
   end
 
 endmodule
