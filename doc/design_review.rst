@@ -43,7 +43,7 @@ First review
      - The carrier-aiding term and the code aid, each rounded after division by 1540, leave a code-rate error of up to half an LSB (1.9 ns/s), which a 0.1 Hz DLL turns into up to 9 ns of steady pseudorange error.
      - medium
      - Both carry their division remainders, so their mean rates are exact.
-     - ``track_aid`` (global code aid remainder), ``loop_random`` and ``loop_track`` (carrier-aiding remainder per channel)
+     - ``track_aid`` (global code aid remainder), ``loop_random`` and ``loop_track`` (carrier-aiding remainder per channel); at the top level ``multi_steer`` (code aid words against the true code rate at every DAC step)
    * - R6
      - A time step of +60 ms at P = 10 ms left boundaries k+1 to k+5 in the past, so the strobes fired back to back and the pulse train stopped. A -200 ms step at P = 1 s placed the next pulse 200 ms wrong, because the target used the bias from before the step.
      - high

@@ -47,4 +47,6 @@ Other weaknesses
 - Not exercised in simulation: saturation of ``FIFO_DROPS`` at 2^32 - 1, the 2^48 wrap of T, a W1C write in the clock of its own event at the top level, a host code write and a channel fetch of the same word in one clock, and the worst-case solve of about 1,940 clocks.
 - Under Verilator ``chain_long`` takes about 34 minutes, and ``timing_steps_1s`` and the other chain tests run close to the runner's 600 s limit on a loaded machine.
 - The ``pps_one_pulse`` proof holds the pulse width constant.
+- ``multi_steer`` bounds the carrier step that the aid leaves from the signal model and the aid words at the tracking bank, and only reports the loop's own frequency error (at most 7.5 Hz). Its channels run at 40 to 50 dB-Hz, so a large steer with a channel near 35 dB-Hz, where a lock can be lost without any steer, is not tested.
+- The top-level tests change ``KP`` and ``KI`` only with the pulses placed 1 us before their boundaries, so that the processing that takes the new gains is known. A gain write copied by an edge that falls between an epoch strobe and its solve is not exercised at the top level.
 - The mutant table has three survivors. m003 (the reset value of the time base's ``due_reg``) and m027 (the registered code aid carry of the tracking bank) are proved equivalent by eqy (``python3 dv/mutants/prove.py``, outside CI; the proof of m027 takes about 48 minutes). m038 (the reset value of the acquisition front end's carrier phase, which every capture's first sample forces to zero) is waived without a proof, because it is equivalent only at the unit's ports.

@@ -292,6 +292,19 @@ and a sample in clock c still uses the previous values. All three reset to
 zero. When a word load and an aid change first take effect at the same
 sample, that sample's increment uses both.
 
+A DAC step of dW LSBs leaves each carrier loop the part of the frequency step
+that the aid does not cancel. Rounding the old and the new carrier aid to
+whole NCO units leaves at most one unit (3.8 mHz). An error in ``AID_GAIN``
+adds that error times dW, which is at most 2^-17 dW units (0.03 Hz for a
+full-scale step) when the host rounds the gain to its 16 fractional bits. A
+satellite's Doppler D is scaled by the step as well, which adds D times the
+fractional frequency step (1 mHz for 5 kHz and 0.2 ppm). The aid applies from
+the first sample after the clock in which the frame ends, which is the clock in
+which the DAC output changes, so the NCOs follow the oscillator from the same
+sample and the step leaves no phase error. The code aid carries the
+remainder of its division by 1540, so the code NCO is left with the carrier
+residual divided by 1540.
+
 Starts
 ------
 

@@ -153,6 +153,16 @@ void chain_disc_resume(long long last_bias, int kp, int center, int low, int hig
   integrator = next;
 }
 
+/* bumpless change of the proportional gain in force, on the bias of the last valid epoch */
+void chain_disc_switch(long long last_bias, int kp_old, int kp_new, int center, int low, int high) {
+  wide_t upper = (wide_t)(high - center) << 32;
+  wide_t lower = (wide_t)(low - center) << 32;
+  wide_t next = integrator + gain_product(kp_old, last_bias) - gain_product(kp_new, last_bias);
+  if (next > upper) next = upper;
+  if (next < lower) next = lower;
+  integrator = next;
+}
+
 #ifdef __cplusplus
 }
 #endif

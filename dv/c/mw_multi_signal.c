@@ -245,6 +245,16 @@ void multi_init(int sat, long long tick, int *chip, int *fraction, long long *tr
   *code_word = (int)(uint32_t)llround(chips_per_tick * 5.0 * 4294967296.0);
 }
 
+/* carrier and code NCO words that follow a satellite's signal at a tick, unrounded */
+void multi_rates(int sat, long long tick, double *carrier_word, double *code_word) {
+  const satellite_t *s = &sats[sat];
+  double x = multi_bias(tick);
+  double y = multi_freq(tick);
+  double rate = range_rate_at(s, (double)tick - x - cable_ticks) * (1.0 - y);
+  *carrier_word = (0.05 - (MULTI_L1 / MULTI_TICK_RATE) * (y + rate)) * 5.0 * 4294967296.0;
+  *code_word = (1.0 - y - rate) / MULTI_TICKS_PER_CHIP * 5.0 * 4294967296.0;
+}
+
 /* prediction of a satellite's range for a perfect clock around t_ref, in the register formats */
 void multi_prediction(int sat, long long t_ref, long long *c0, int *c1, int *c2) {
   const satellite_t *s = &sats[sat];

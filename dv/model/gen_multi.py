@@ -8,7 +8,7 @@ from gen_chain import (BIAS_SIGMAS, LOOP_REGISTERS, NOISE_MARGIN, TICK_RATE, TIC
 from mwmodel.signal import CARRIER_FREQ
 
 TICK_NS = 1e9 / TICK_RATE
-KINDS = dict(plain=0, late_write=1, single_move=2, single_reuse=3, outage=4)
+KINDS = dict(plain=0, late_write=1, single_move=2, single_reuse=3, outage=4, steer=5)
 WEIGHT_MAX = 1000
 
 
@@ -73,6 +73,10 @@ def scenario(case, seed):
         bias_sigmas=BIAS_SIGMAS,
         noise_margin=NOISE_MARGIN,
     )
+    values["doppler_max_hz"] = max(abs(sat["doppler_hz"]) for sat in case["sats"])
+    if "switch_time_constant_s" in loop:
+        values["switch_kp"], values["switch_ki"] = disciplining_gains(
+            osc["dac_gain"], loop["switch_time_constant_s"], loop["damping"], timing["period_ms"])
     for key, value in case.get("events", {}).items():
         values[key] = value
     for index, sat in enumerate(case["sats"]):

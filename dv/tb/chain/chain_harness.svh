@@ -9,6 +9,9 @@
   import "DPI-C" function int chain_disc_hold(input int center, input int low, input int high);
   import "DPI-C" function void chain_disc_resume(
     input longint last_bias, input int kp, input int center, input int low, input int high);
+  import "DPI-C" function void chain_disc_switch(
+    input longint last_bias, input int kp_old, input int kp_new, input int center, input int low,
+    input int high);
   import "DPI-C" function int mw_ca_word(input int prn, input int word);
 
   localparam int TICKS_PER_MS = `MW_TICKS_PER_MS;

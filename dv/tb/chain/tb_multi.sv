@@ -34,6 +34,8 @@ module tb_multi;
     input int upd_carr, input int upd_code, input int ack_valid, input int ack_ch);
   import "DPI-C" function void multi_bank_idle(input longint first_tick, input int count);
   import "DPI-C" function int multi_dump_count(input int ch);
+  import "DPI-C" function void multi_rates(
+    input int sat, input longint tick, output real carrier_word, output real code_word);
 
 `include "mw_defs.vh"
 `include "chain_harness.svh"
@@ -44,6 +46,9 @@ module tb_multi;
   localparam int KIND_SINGLE_MOVE = 2;
   localparam int KIND_SINGLE_REUSE = 3;
   localparam int KIND_OUTAGE = 4;
+  localparam int KIND_STEER = 5;
+  localparam real SAMPLE_HZ = 16.368e6;
+  localparam real WORD_HZ = SAMPLE_HZ / 4294967296.0;
   localparam int EMPTY_WAIT = 8184;
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
   // scenario
@@ -76,11 +81,15 @@ module tb_multi;
   int shadow_cable;
   int shadow_user;
   int shadow_mode;
+  int shadow_kp;
+  int shadow_ki;
   int act_period[int];
   int act_cable[int];
   int act_user[int];
   longint edge_tick_of[int];
   int edge_mode[int];
+  int edge_kp[int];
+  int edge_ki[int];
   longint bound[int];
   longint start_tick;
 
@@ -138,6 +147,14 @@ module tb_multi;
   real outage_err_max = 0.0;
   real relock_ms = 0.0;
 
+  // gains of the disciplining model and the time-constant switch
+  int model_kp;
+  int model_ki;
+  int gain_switches = 0;
+  int gain_switch_epoch = -1;
+  longint gain_switch_write = -1;
+  int gain_word_before = -1;
+
   // samples on ticks that are multiples of five, from the signal and oscillator model
   always @(negedge clk) begin
     longint next_tick;
@@ -162,6 +179,8 @@ module tb_multi;
         `MW_REG_CABLE_PS: shadow_cable = int'(pwdata);
         `MW_REG_USER_PS: shadow_user = int'(pwdata);
         `MW_REG_MODE: shadow_mode = int'(pwdata);
+        `MW_REG_KP: shadow_kp = int'(pwdata);
+        `MW_REG_KI: shadow_ki = int'(pwdata);
         default: ;
       endcase
     end
@@ -276,6 +295,8 @@ module tb_multi;
     act_cable[k] = shadow_cable;
     act_user[k] = shadow_user;
     edge_mode[k] = shadow_mode;
+    edge_kp[k] = shadow_kp;
+    edge_ki[k] = shadow_ki;
     edge_tick_of[k] = at;
     bound[k+1] = (bound[k] + longint'(act_period[k]) * TICKS_PER_MS) & MASK48;
   endtask
@@ -370,6 +391,10 @@ module tb_multi;
       sat_error[s] = multi_sat_real(s, "pred_error_ticks");
     end
     shadow_mode = mode;
+    model_kp = int'(multi_param("kp"));
+    model_ki = int'(multi_param("ki"));
+    shadow_kp = model_kp;
+    shadow_ki = model_ki;
     if (kind == KIND_SINGLE_MOVE || kind == KIND_SINGLE_REUSE) begin
       single_ch = sat_channel[int'(multi_param("single_from"))];
       shadow_mode = mode | (1 << 4) | (single_ch << 8);
@@ -632,6 +657,10 @@ module tb_multi;
     expected_tick = epoch_tick(k);
     expect_that(sol_tick == expected_tick,
                 $sformatf("epoch %0d tick %0d, expected %0d", k, sol_tick, expected_tick));
+    if (kind == KIND_STEER)
+      for (int c = 0; c < NCH; c++)
+        if (channel_sat[c] >= 0)
+          expect_that(locked_now[c], $sformatf("epoch %0d: channel %0d lost phase lock", k, c));
     expect_that(measured == measured_expected,
                 $sformatf("epoch %0d measured channels 0x%03h, expected 0x%03h", k, measured,
                           measured_expected));
@@ -640,6 +669,9 @@ module tb_multi;
     edge_index = -1;
     foreach (edge_tick_of[index]) if (edge_tick_of[index] <= sol_tick) edge_index = index;
     single = edge_index >= 0 ? (edge_mode[edge_index] >> 4) & 1 : 0;
+    if (kind == KIND_STEER && edge_tick_of.exists(edge_index + 1))
+      $fatal(1, "epoch %0d: the edge at tick %0d falls between the strobe at %0d and the solve",
+             k, edge_tick_of[edge_index+1], sol_tick);
     single_channel = edge_index >= 0 ? (edge_mode[edge_index] >> 8) & 15 : 0;
     for (int c = 0; c < NCH; c++)
       eligible[c] = measured[c] && weights[c] != 0 && (!single || c == single_channel);
@@ -770,14 +802,28 @@ module tb_multi;
     kept_truth = truth;
     any_valid = 1;
 
-    // DAC word of this epoch from the read-back bias and the reference integrator
+    // DAC word of this epoch from the read-back bias and the reference integrator; gains copied
+    // at an edge take effect at the next processing, with the proportional change folded into I
     if (mode == 0) begin
-      if (resumed)
-        chain_disc_resume(last_valid_bias, int'(multi_param("kp")), 'h80000, 0, 'hFFFFF);
+      if (resumed) chain_disc_resume(last_valid_bias, model_kp, 'h80000, 0, 'hFFFFF);
+      if (edge_index >= 0 && (edge_kp[edge_index] != model_kp || edge_ki[edge_index] != model_ki))
+      begin
+        if (edge_kp[edge_index] != model_kp)
+          chain_disc_switch(last_valid_bias, model_kp, edge_kp[edge_index], 'h80000, 0, 'hFFFFF);
+        model_kp = edge_kp[edge_index];
+        model_ki = edge_ki[edge_index];
+        gain_switches++;
+        gain_switch_epoch = k;
+        gain_word_before = expected_word.size() > 0 ? expected_word[$] : -1;
+        $display("epoch %0d: gains KP 0x%08h KI 0x%08h copied at the edge of tick %0d take effect",
+                 k, model_kp, model_ki, edge_tick_of[edge_index]);
+      end
       last_valid_bias = bias;
       steer_valid_epochs++;
-      expected_word.push_back(chain_disc_step(bias, int'(multi_param("kp")),
-                                              int'(multi_param("ki")), 'h80000, 0, 'hFFFFF));
+      expected_word.push_back(chain_disc_step(bias, model_kp, model_ki, 'h80000, 0, 'hFFFFF));
+      $display("epoch %0d: DAC word 0x%05h expected, %0d LSB from the previous word", k,
+               expected_word[$], expected_word[$] - (expected_word.size() > 1 ?
+               expected_word[expected_word.size()-2] : aid_ref));
       compare_frames();
     end
   endtask
@@ -907,6 +953,145 @@ module tb_multi;
     commit_prediction(ch, (bound[last_epoch_k] + 2 * longint'(period_ms) * TICKS_PER_MS) & MASK48);
   endtask
 
+  // time constant switched while the first large steer is still being pulled in
+  task automatic gain_switch();
+    reg_write(`MW_REG_KP, 32'(multi_param("switch_kp")));
+    reg_write(`MW_REG_KI, 32'(multi_param("switch_ki")));
+    gain_switch_write = write_done_tick;
+    switch_done = 1;
+    $display("KP 0x%08h and KI 0x%08h written at tick %0d, after epoch %0d",
+             multi_param("switch_kp"), multi_param("switch_ki"), gain_switch_write, last_epoch_k);
+  endtask
+
+  // steering feed-forward: at every aid change the aid step the bank takes against the step of
+  // each tracked signal's true NCO rates across the frame, taken on the next clock so that the
+  // oscillator model holds the new word
+  int aid_seen = 0;
+  longint aid_tick[$];
+  bit aid_pending = 0;
+  int aid_carr_last = 0;
+  real aid_code_last = 0.0;
+  int aid_carr_new;
+  real aid_code_new;
+  real residual_max[NCH];
+  real code_residual_max[NCH];
+  real residual_bound_min = 1e9;
+  real steer_step_max_ppm = 0.0;
+  int residual_checks = 0;
+  always @(negedge clk) begin
+    if (aid_pending) begin
+      aid_pending = 0;
+      steer_residual(aid_tick[$]);
+    end
+    if (rst_n && kind == KIND_STEER && u_dut.u_track_bank.aid_valid) begin
+      aid_pending = 1;
+      aid_tick.push_back(tick_now());
+      aid_carr_new = int'(u_dut.u_track_bank.carr_aid);
+      aid_code_new = real'(int'(u_dut.u_track_bank.code_aid)) +
+          real'(int'(u_dut.u_track_bank.code_aid_rem)) / 1540.0;
+    end
+  end
+
+  task automatic steer_residual(input longint at);
+    int word;
+    int step_lsb;
+    real carrier_before;
+    real carrier_after;
+    real code_before;
+    real code_after;
+    real residual_hz;
+    real code_residual_hz;
+    real bound_hz;
+    aid_seen++;
+    if (frame_word.size() < aid_seen) begin
+      fail($sformatf("aid change %0d at tick %0d without a DAC frame", aid_seen, at));
+      return;
+    end
+    word = frame_word[aid_seen-1];
+    step_lsb = word - (aid_seen > 1 ? frame_word[aid_seen-2] : aid_ref);
+    expect_that(frame_tick[aid_seen-1] == at,
+                $sformatf("aid change %0d at tick %0d, DAC frame %0d ends at tick %0d", aid_seen, at,
+                          aid_seen, frame_tick[aid_seen-1]));
+
+    // rounding of both aid words, a gain rounded to its 16 fractional bits, and the satellite
+    // Doppler scaled by the step
+    bound_hz = WORD_HZ * (1.0 + abs_real(real'(step_lsb)) / 131072.0) +
+        multi_real("doppler_max_hz") * abs_real(multi_real("dac_gain") * real'(step_lsb)) + 1e-6;
+    if (bound_hz < residual_bound_min) residual_bound_min = bound_hz;
+    if (abs_real(multi_real("dac_gain") * real'(step_lsb)) * 1e6 > steer_step_max_ppm)
+      steer_step_max_ppm = abs_real(multi_real("dac_gain") * real'(step_lsb)) * 1e6;
+    for (int c = 0; c < NCH; c++) begin
+      if (channel_sat[c] < 0) continue;
+      multi_rates(channel_sat[c], at, carrier_before, code_before);
+      multi_rates(channel_sat[c], at + 1, carrier_after, code_after);
+      residual_hz = (carrier_after - carrier_before - real'(aid_carr_new - aid_carr_last)) * WORD_HZ;
+      code_residual_hz = (code_after - code_before - (aid_code_new - aid_code_last)) * WORD_HZ;
+      if (abs_real(residual_hz) > residual_max[c]) residual_max[c] = abs_real(residual_hz);
+      if (abs_real(code_residual_hz) > code_residual_max[c])
+        code_residual_max[c] = abs_real(code_residual_hz);
+      residual_checks++;
+      expect_that(abs_real(residual_hz) <= bound_hz,
+                  $sformatf("DAC frame %0d (%0d LSB): channel %0d carrier step left %.6f Hz, bound %.6f Hz",
+                            aid_seen, step_lsb, c, residual_hz, bound_hz));
+      expect_that(abs_real(code_residual_hz) <= bound_hz / 1540.0,
+                  $sformatf("DAC frame %0d (%0d LSB): channel %0d code step left %.3e Hz, bound %.3e Hz",
+                            aid_seen, step_lsb, c, code_residual_hz, bound_hz / 1540.0));
+    end
+    $display("DAC frame %0d at tick %0d: word 0x%05h, step %0d LSB (%.4f ppm), carrier aid %0d, bound %.4f mHz",
+             aid_seen, at, word, step_lsb, multi_real("dac_gain") * real'(step_lsb) * 1e6,
+             aid_carr_new, bound_hz * 1e3);
+    aid_carr_last = aid_carr_new;
+    aid_code_last = aid_code_new;
+  endtask
+
+  // loop frequency error: each new carrier word plus the aid in force against the true rate
+  real loop_error_last[NCH];
+  bit loop_error_seen[NCH];
+  real loop_error_max[NCH];
+  real loop_change_max[NCH];
+  always @(negedge clk) begin
+    int ch;
+    real carrier_true;
+    real code_true;
+    real error_hz;
+    if (rst_n && kind == KIND_STEER && any_valid && u_dut.u_track_bank.s_upd_valid) begin
+      ch = int'(u_dut.u_track_bank.s_upd_ch);
+      if (channel_sat[ch] >= 0) begin
+        multi_rates(channel_sat[ch], tick_now(), carrier_true, code_true);
+        error_hz = (real'(32'(u_dut.u_track_bank.s_upd_carr + u_dut.u_track_bank.carr_aid)) -
+                    carrier_true) * WORD_HZ;
+        if (abs_real(error_hz) > loop_error_max[ch]) loop_error_max[ch] = abs_real(error_hz);
+        if (loop_error_seen[ch] && abs_real(error_hz - loop_error_last[ch]) > loop_change_max[ch])
+          loop_change_max[ch] = abs_real(error_hz - loop_error_last[ch]);
+        loop_error_last[ch] = error_hz;
+        loop_error_seen[ch] = 1;
+      end
+    end
+  end
+
+  task automatic steer_report();
+    real worst = 0.0;
+    real code_worst = 0.0;
+    expect_that(aid_seen == frames && frames > 0,
+                $sformatf("%0d aid changes for %0d DAC frames", aid_seen, frames));
+    expect_that(steer_step_max_ppm >= 0.15,
+                $sformatf("largest DAC step %.3f ppm, the scenario wants about 0.2 ppm",
+                          steer_step_max_ppm));
+    expect_that(gain_switches == 1 && gain_switch_epoch > 1 && gain_word_before >= 0,
+                $sformatf("%0d gain switches, at epoch %0d", gain_switches, gain_switch_epoch));
+    for (int c = 0; c < NCH; c++) begin
+      if (channel_sat[c] < 0) continue;
+      if (residual_max[c] > worst) worst = residual_max[c];
+      if (code_residual_max[c] > code_worst) code_worst = code_residual_max[c];
+      $display("channel %0d: steering residual carrier %.4f mHz code %.2e Hz; loop frequency error max %.2f Hz, largest change between dumps %.2f Hz",
+               c, residual_max[c] * 1e3, code_residual_max[c], loop_error_max[c],
+               loop_change_max[c]);
+    end
+    $display("scenario %s: %0d DAC frames, largest step %.4f ppm, gains switched at epoch %0d, steering residual max %.4f mHz carrier, %.2e Hz code (bound at least %.4f mHz), %0d residuals checked",
+             scenario_name, frames, steer_step_max_ppm, gain_switch_epoch, worst * 1e3, code_worst,
+             residual_bound_min * 1e3, residual_checks);
+  endtask
+
   // holdover state of the disciplining loop at every posting of the outage
   task automatic check_posting_holdover();
     int k = postings;
@@ -954,6 +1139,9 @@ module tb_multi;
         if ((kind == KIND_SINGLE_MOVE || kind == KIND_SINGLE_REUSE) && !switch_done &&
             epochs_checked >= int'(multi_param("switch_epoch")))
           single_switch();
+        if (kind == KIND_STEER && !switch_done &&
+            epochs_checked >= int'(multi_param("switch_epoch")))
+          gain_switch();
       end
       check_faults(irq_status);
       if (irq_status[`MW_IRQ_PPS_POSTED]) begin
@@ -1006,6 +1194,7 @@ module tb_multi;
                scenario_name, outage_from, outage_to, empty_epochs, hold_entry_epoch, hold_words,
                relock_ms, outage_err_max);
     end
+    if (kind == KIND_STEER) steer_report();
     $display("scenario %s: lock %.1f ms, %0d valid epochs, bias error max %.3f ns rms %.3f ns (largest tolerance %.3f ns)",
              scenario_name, lock_ms, epochs_checked, bias_err_max,
              $sqrt(bias_err_sum2 / (epochs_checked > 0 ? epochs_checked : 1)), tol_max);

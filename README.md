@@ -81,6 +81,7 @@ multiply driven nets, `make formal` runs the SymbiYosys proofs and
 | Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
 | Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.05 ns, 343,616 cells | `make synth` |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
+| Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.82 to 10.53 mHz here), no lock lost | 2.20 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
 
 The warm-start chain tests (`make test`, `chain_steer`, `chain_steer_seed5`,
 `chain_measure`, `chain_long` and `chain_fifo_full`) close the whole block
@@ -94,8 +95,9 @@ steering aid is in force, and follows the handover through lock, the host's
 transmit-epoch correction, the solution and the pulses. The multi-satellite
 tests (`multi_*`) track up to twelve satellites with one range outlier,
 single-satellite takeover on another or the same channel, measure-only mode,
-shadow writes in the last millisecond before an edge, and a sample outage with
-automatic holdover, and compare every dump with the C channel model.
+shadow writes in the last millisecond before an edge, a sample outage with
+automatic holdover, and a 0.2 ppm steer with a time-constant switch while twelve
+channels track, and compare every dump with the C channel model.
 `cold_wrap` hands over at chip 1,022, across the code wrap. `multi_twelve`
 and `loop_handover_edge` fail and are listed in `doc/known_issues.rst`.
 
