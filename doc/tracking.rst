@@ -223,6 +223,90 @@ Chip n of channel c is bit (n mod 32) of code RAM word 32 c + (n >> 5). A bit
 of 0 is the chip value +1 and a bit of 1 is -1. Bit 31 of word 31 is never
 used.
 
+Code bias at zero code Doppler
+------------------------------
+
+At zero code Doppler a chip lasts exactly 16 samples, so every sample lies the
+same fraction u of a sample after a chip edge, and u does not change. With chip
+edges sharper than a sample the samples are the same for every u within one
+sample, and no replica position or dither can recover it. The DLL then holds
+the code (0.5 - u) samples from the truth, up to 30.5 ns either way. A real
+front end band-limits the signal ahead of the sampler, so the samples next to
+an edge take values that depend on u, and the dither, which spreads the replica
+edge evenly over one sample, lets the discriminator use them.
+
+The signal models used for verification (the C channel-and-signal model and
+the Python signal model) have a front-end filter as a scenario setting. It is
+off unless a scenario sets a bandwidth, so earlier scenarios keep their sample
+streams. The filter is a Gaussian lowpass acting on the code and data waveform
+about the carrier, with a two-sided -3 dB bandwidth W of 2.0 MHz and an impulse
+response of standard deviation sqrt(ln 2) / (pi W), 132.5 ns or 2.17 samples.
+It acts in continuous time, before sampling, and has zero phase, so the truth is
+not delayed. A filter on the samples themselves cannot restore u and was seen to
+leave the bias unchanged. Each sample takes the chip before, the chip itself and
+the chip after, weighted by the step response at the two edges of its chip. Edges
+a chip or more away weigh less than 1e-12 and are left out. The noise stays white,
+which keeps its power and the meaning of the quantizer threshold, and does not move
+the mean of the discriminator. The two models agree to the bit on a band-limited
+code, and the loop generator checks this on every run that uses the filter.
+
+The bound on the bias comes from the requirement that pseudorange noise lie
+within 20% of the thermal-noise formula. A bias that changes with u adds to that
+noise as the satellite's code phase moves across the sample grid, so it may
+reach sqrt(1.2^2 - 1) = 0.663 times the formula at each u. The formula is that
+of a coherent early-minus-late DLL (1 Hz, one chip between early and late, 1 ms,
+0.55 dB quantization loss). At 50 dB-Hz, the strongest signal in the project's
+runs and the C/N0 where the bound is tightest, it gives 2.355 ns, so the bound is
+1.562 ns.
+
+The bias is measured with the loop engine RTL closed around the C model, with
+the recommended settings. One signal is tracked at a time, started on the truth
+with a code word of exactly 2^28 and a carrier Doppler between 300 and 3,000 Hz
+in magnitude. The code error is the replica code phase against the signal's
+truth at each dump, and the bias at u is its mean from 0.4 s to 1.2 s. The runs
+are at 65 dB-Hz, where that mean has a noise of about 0.2 ns. Several signals
+that all sit still on the sample grid are avoided, because their
+cross-correlations and quantizer products then stay still too. With four such
+signals at 65 dB-Hz the loop model showed mean errors of up to 14 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - u (sample)
+     - Mean code error, 2.0 MHz front end
+     - Mean code error, sharp chips
+   * - 0.0625
+     - -0.016 ns
+     - 25.15 ns
+   * - 0.1875
+     - 0.092 ns
+     - 17.99 ns
+   * - 0.3125
+     - 0.058 ns
+     - 10.80 ns
+   * - 0.4375
+     - 0.075 ns
+     - 3.62 ns
+   * - 0.5625
+     - 0.165 ns
+     - -3.55 ns
+   * - 0.6875
+     - 0.179 ns
+     - -10.71 ns
+   * - 0.8125
+     - 0.211 ns
+     - -17.88 ns
+   * - 0.9375
+     - 0.193 ns
+     - -25.06 ns
+
+With the front end the dither removes the bias. The largest mean error over the
+eight offsets is 0.211 ns (0.141 ns rms), well within the bound of 1.562 ns.
+With sharp chips the errors lie close to (0.5 - u) samples, 16.44 ns rms, far
+beyond it. Both columns come from ``make code-bias-figure``, whose runs share
+one PRN, channel and carrier Doppler. The tests ``loop_bias_band_1`` and
+``loop_bias_band_5`` check the bound at u = 3/16 and u = 11/16 in CI.
+
 Correlators and dumps
 ---------------------
 
