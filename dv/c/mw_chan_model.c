@@ -676,9 +676,10 @@ void mw_sig_config(int index, int prn, double chip0, double chip_rate, double ch
 
 /* A Gaussian lowpass of -3 dB bandwidth W/2 about the carrier, W two-sided, acts on the chip
    waveform in continuous time, so each sample sees where the chip edges lie within it. Its sigma
-   is sqrt(ln 2) / (pi W) seconds. The noise stays white. 0 turns the filter off. */
+   is sqrt(ln 2) / (pi W) seconds, kept here in chips. The noise stays white. 0 turns the filter off. */
 void mw_sig_filter(double bandwidth_hz) {
-  front_scale = bandwidth_hz > 0 ? 1.0 / (CHIPS_PER_S * sqrt(log(2.0)) / (M_PI * bandwidth_hz) * sqrt(2.0)) : 0.0;
+  double sigma = bandwidth_hz > 0 ? CHIPS_PER_S * sqrt(log(2.0)) / (M_PI * bandwidth_hz) : 0.0;
+  front_scale = sigma > 0 ? 1.0 / (sigma * sqrt(2.0)) : 0.0;
 }
 
 /* chips k - 1, k and k + 1 weighted by the step response at the two edges of chip k; edges a
