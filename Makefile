@@ -20,9 +20,14 @@ MUTANT_UNITS ?= mw_timebase mw_timebase_count mw_timebase_sched mw_timebase_targ
   mw_acq_ctrl mw_acq_peak mw_acq_search mw_acq_noncoh mw_acq_prop mw_acq_front
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 
-# top-level test and its testbench-only file list for the gate-level run
-GLS_TEST ?=
-GLS_FILELIST ?=
+# top-level test of the synthesized netlist, and its file list without the RTL
+GLS_TEST ?= top_regs_reset
+GLS_LIST ?= dv/tb/top/top.f
+GLS_FILELIST = $(CURDIR)/$(BUILD)/gls/gls.f
+
+# units of the layout, and cores for each
+include syn/units.mk
+PNR_CORES ?= 2
 
 include tools/tools.mk
 .DEFAULT_GOAL := all
@@ -39,7 +44,7 @@ export MW_VLT_BUILD MW_VLT_RUN MW_COV_BUILD MW_COV_RUN
 
 RUN_TESTS = python3 dv/run_tests.py $(if $(T),--only $(T))
 
-.PHONY: all check-tools lint test test-verilator elab formal coverage mutants synth pnr clean
+.PHONY: all check-tools lint test test-verilator elab formal coverage mutants synth pnr pnr-gls pnr-report clean
 all: lint test elab
 
 check-tools:
@@ -105,11 +110,45 @@ synth:
 
 pnr: synth
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@test -n "$(GLS_TEST)" -a -n "$(GLS_FILELIST)" || { echo "pnr: GLS_TEST and GLS_FILELIST are not set"; exit 1; }
-	@mkdir -p $(BUILD)/pnr/eq/in
-	python3 dv/run_tests.py --sim gls --only $(GLS_TEST) --build-dir $(BUILD)/gls
-	$(REF_RECIPE)
-	$(PNR_RECIPE)
+	-$(MAKE) --no-print-directory -k pnr-gls $(addprefix pnr-,$(PNR_UNITS))
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	@$(PNR_SUMMARY)
+
+pnr-gls:
+	@mkdir -p $(BUILD)/gls
+	grep -v '^-f rtl/' $(GLS_LIST) > $(GLS_FILELIST)
+	python3 dv/run_tests.py --sim gls --only $(GLS_TEST) --build-dir $(BUILD)/gls \
+	  && echo pass > $(BUILD)/gls/result.txt || echo fail > $(BUILD)/gls/result.txt
+
+pnr-%:
+	$(PNR_UNIT_RECIPE)
+
+# A unit passes with every net routed, no design rule fault, no negative slack
+# at either corner and the routed netlist proved equal to its RTL.
+define PNR_SUMMARY
+failed=0; \
+echo "gate-level $(GLS_TEST): $$(cat $(BUILD)/gls/result.txt 2>/dev/null || echo no result)"; \
+grep -qx pass $(BUILD)/gls/result.txt 2>/dev/null || failed=1; \
+printf '%-14s %7s %7s %6s %4s %6s %6s %6s %6s %5s %4s %s\n' unit cells placed wiring drc \
+  s_slow h_slow s_fast h_fast equiv min result; \
+for unit in $(PNR_UNITS); do \
+  awk -F= '{ value[$$1] = $$2 } \
+    END { pass = value["stopped"] == "done" && value["wiring_faults"] == 0 && value["drc"] == 0 \
+            && value["setup_slow"] >= 0 && value["hold_slow"] >= 0 && value["setup_fast"] >= 0 \
+            && value["hold_fast"] >= 0 && value["equivalence"] == "0"; \
+          split("wiring_faults drc setup_slow hold_slow setup_fast hold_fast", keys, " "); \
+          for (key in keys) if (!(keys[key] in value)) pass = 0; \
+          printf "%-14s %7s %7s %6s %4s %6s %6s %6s %6s %5s %4s %s\n", value["unit"], value["cells"], \
+            value["placed_cells"], value["wiring_faults"], value["drc"], value["setup_slow"], \
+            value["hold_slow"], value["setup_fast"], value["hold_fast"], value["equivalence"], \
+            value["minutes"], pass ? "pass" : "FAIL at " (value["stopped"] == "" ? "an unfinished step" : value["stopped"]); \
+          exit !pass }' $(BUILD)/pnr/$$unit/result.txt 2>/dev/null \
+    || { test -f $(BUILD)/pnr/$$unit/result.txt || echo "$$unit: no result"; failed=1; }; \
+done; \
+exit $$failed
+endef
 
 clean:
 	rm -rf $(BUILD)

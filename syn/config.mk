@@ -1,28 +1,40 @@
-export DESIGN_NAME = mw_gpsdo_top
-export DESIGN_NICKNAME = mw_gpsdo
+export SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+include $(SYN_DIR)/units.mk
+
+# unit
+ifeq ($($(PNR_UNIT)_TOP),)
+$(error PNR_UNIT must name a unit of units.mk)
+endif
+export DESIGN_NAME = $($(PNR_UNIT)_TOP)
+export DESIGN_NICKNAME = $(PNR_UNIT)
 export PLATFORM = ihp-sg13g2
 
-# design and constraints
-export SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
-export PROJECT_ROOT := $(abspath $(SYN_DIR)/..)
-export SYNTH_NETLIST_FILES ?= $(PROJECT_ROOT)/build/synth/$(DESIGN_NAME).v
+# netlist and constraints
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(SYN_DIR)/mw_gpsdo.sdc
 
 # corners
 export CORNERS = slow fast
 
-# SRAM macros
+# SRAM macros of the unit
 export SRAM_KIT = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-export SRAM_MACROS = RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist
-export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM_KIT)/lef/$(m).lef)
-export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_KIT)/gds/$(m).gds)
-export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_KIT)/lib/$(m)_slow_1p08V_125C.lib)
-export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_KIT)/lib/$(m)_typ_1p20V_25C.lib)
-export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_KIT)/lib/$(m)_fast_1p32V_m55C.lib)
+UNIT_MACROS = $($(PNR_UNIT)_MACROS)
+ifneq ($(UNIT_MACROS),)
+export ADDITIONAL_LEFS = $(foreach m,$(UNIT_MACROS),$(SRAM_KIT)/lef/$(m).lef)
+export ADDITIONAL_GDS = $(foreach m,$(UNIT_MACROS),$(SRAM_KIT)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(UNIT_MACROS),$(SRAM_KIT)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach m,$(UNIT_MACROS),$(SRAM_KIT)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(UNIT_MACROS),$(SRAM_KIT)/lib/$(m)_fast_1p32V_m55C.lib)
+endif
 
 # floorplan
+UNIT_DIE = $($(PNR_UNIT)_DIE)
+ifneq ($(UNIT_DIE),)
+export DIE_AREA = 0 0 $(UNIT_DIE)
+export CORE_AREA = 25 25 $(foreach edge,$(UNIT_DIE),$(shell expr $(edge) - 25))
+else
 export CORE_UTILIZATION ?= 45
+endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO ?= 20 20
 export PDN_TCL = $(SYN_DIR)/pdn.tcl

@@ -25,6 +25,7 @@ add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 define_pdn_grid -name {sram} -voltage_domains {CORE} -macro -cells {RM_IHPSG13_.*} \
   -halo {2.0 2.0 2.0 2.0} -grid_over_boundary
 add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.810} -pitch {20.0} -offset {5.0} -nets {VDD VSS}
+add_pdn_stripe -grid {sram} -layer {TopMetal1} -width {2.200} -pitch {75.6} -offset {13.600}
 add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
 add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
-add_pdn_connect -grid {sram} -layers {Metal5 TopMetal2}
+add_pdn_connect -grid {sram} -layers {TopMetal1 TopMetal2}
