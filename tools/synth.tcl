@@ -1,5 +1,9 @@
-# usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUT_DIR
-lassign $argv top filelist sdc out
+# usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUT_DIR [NAME=VALUE ..]
+set top [lindex $argv 0]
+set filelist [lindex $argv 1]
+set sdc [lindex $argv 2]
+set out [lindex $argv 3]
+set defines [lrange $argv 4 end]
 set kit $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 set macros {RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist}
 file mkdir $out
@@ -32,6 +36,7 @@ foreach line [split [read $handle] "\n"] {
   }
 }
 close $handle
+foreach define $defines { lappend options -define $define }
 
 set_design_rules -same_polarity
 read_rtl -top $top {*}$options $sources

@@ -34,31 +34,10 @@ define SYNTH_RECIPE
 	        if (wns < 0) { print "synth: negative slack"; exit 1 } }' $(BUILD)/synth/synth.log
 endef
 
-# reference of the RTL for equivalence
-define REF_RECIPE
-	$(SYNTH_TOOL) ref --top $(TOP) \
-	  --lib $(KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
-	  $(foreach m,$(SRAM_MACROS),--lib $(KIT)/sg13g2_sram/lib/$(m)_slow_1p08V_125C.lib) \
-	  -o $(BUILD)/pnr/eq/in/ref.v -f $(FILELIST) > $(BUILD)/pnr/eq/ref.log 2>&1 \
-	  || { tail -20 $(BUILD)/pnr/eq/ref.log; exit 1; }
-endef
-
-# place and route through the stock flow, then equivalence of the routed netlist
-PNR_RESULTS = $(CURDIR)/$(BUILD)/pnr/results/ihp-sg13g2/mw_gpsdo/base
-define PNR_RECIPE
-	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/$(TOP).v NUM_CORES=$$(nproc) \
-	  > $(BUILD)/pnr/flow.log 2>&1 || { tail -40 $(BUILD)/pnr/flow.log; exit 1; }
-	cp $(PNR_RESULTS)/6_final.v $(BUILD)/pnr/eq/in/routed.v
-	printf '%s\n' \
-	  "input_paths: [[in/ref.v, in/ref.v.boxes], [in/routed.v, in/ref.v.boxes]]" \
-	  "verilog_design1_top: $(TOP)" "verilog_design2_top: $(TOP)" \
-	  "liberty_files: [$(KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib$(foreach m,$(SRAM_MACROS),, $(KIT)/sg13g2_sram/lib/$(m)_slow_1p08V_125C.lib)]" \
-	  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: [clk]" \
-	  "ignored_cells: [sg13g2_fill_1, sg13g2_fill_2, sg13g2_decap_4, sg13g2_decap_8, sg13g2_antennanp]" \
-	  "budget_wall_s: 1800" > $(BUILD)/pnr/eq/job.yaml
-	cd $(BUILD)/pnr/eq && $(EQUIV_TOOL) --config job.yaml --log eq.log
+# one unit of syn/units.mk through synthesis, the stock flow, its checks and equivalence
+define PNR_UNIT_RECIPE
+	SRAM_MACROS="$(SRAM_MACROS)" tools/pnr_unit.sh $* $($*_TOP) $(BUILD)/pnr/$* $(FILELIST) $(SDC) \
+	  $(PNR_CORES) $($*_DEFINES)
 endef
 
 # gate-level simulation of the synthesized netlist from unknown values
