@@ -44,7 +44,7 @@ Other weaknesses
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. Its effect on the noise targets is known only once the noise runs are made.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
 - Only the C channel-and-signal model and the Python signal model have the front-end filter. The chain and multi-satellite signal models still send chips with sharp edges, so a chain scenario within a few Hz of zero code Doppler would carry a code bias of up to 30.5 ns from the model, not from the design.
-- The code bias is measured with one signal at 65 dB-Hz, where its mean resolves about 0.1 ns. At 50 dB-Hz the mean over 0.8 s has about 1 ns of noise, too much to resolve the bound. Four signals that all sat at zero code Doppler gave mean code errors of up to 14 ns at 65 dB-Hz in the loop model (from -7.4 to +14.4 ns over four offsets), and under 2.5 ns at 50 and 55 dB-Hz, where noise hides a bias of that size. This was not examined further. Satellites seldom share a code Doppler that small. CI checks the bound at two offsets, and the other six run only in ``make code-bias-figure``.
+- The code bias is measured with one signal at 65 dB-Hz, where its mean has about 0.2 ns of noise. At 50 dB-Hz the mean over 0.8 s has about 1 ns of noise, too much to resolve the bound. Four signals that all sat at zero code Doppler gave mean code errors of up to 14 ns at 65 dB-Hz in the loop model (from -7.4 to +14.4 ns over four offsets), and under 2.5 ns at 50 and 55 dB-Hz, where noise hides a bias of that size. This was not examined further. Satellites seldom share a code Doppler that small. CI checks the bound at two offsets, and the other six run only in ``make code-bias-figure``.
 - The front-end model is a Gaussian filter with zero phase. Group-delay ripple, asymmetry about the IF and the filtering of the noise are not modelled, and no bandwidth other than 2.0 MHz has been run in the closed loop.
 - Not exercised in simulation: saturation of ``FIFO_DROPS`` at 2^32 - 1, the 2^48 wrap of T, a W1C write in the clock of its own event at the top level, a host code write and a channel fetch of the same word in one clock, and the worst-case solve of about 1,940 clocks.
 - Under Verilator ``chain_long`` takes about 34 minutes, and ``timing_steps_1s`` and the other chain tests run close to the runner's 600 s limit on a loaded machine.
