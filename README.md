@@ -72,6 +72,18 @@ multiply driven nets, `make formal` runs the SymbiYosys proofs and
 `make pnr` run outside CI. Which tool runs each step is listed in
 `tools/README.rst`, and the tests in `dv/README.rst`.
 
+The whole design is about 343,000 cells, so `make pnr` lays it out unit by
+unit, each under 40,000 cells, from one flow configuration (`syn/config.mk`)
+and one constraint file (`syn/mw_gpsdo.sdc`). The units are listed in
+`syn/units.mk`. The DAC SPI master, dump FIFO, PPS generator, time base,
+registers, loop engine and disciplining loop are taken whole. The time solution
+and the tracking bank are taken by their modules, and the acquisition by its
+modules at the size of its small tests (2 code groups, 3 Doppler bins, 1 ms).
+The tracking bank's own logic, the acquisition's search core and noncoherent
+store and the time solution's own logic are not laid out, as
+`doc/known_issues.rst` explains. `make pnr` also runs `top_regs_reset` on the
+whole synthesized netlist from unknown values.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -80,6 +92,8 @@ multiply driven nets, `make formal` runs the SymbiYosys proofs and
 | Time error after 14,400 epochs of holdover at 5e-10 per day of aging, with the drift learned over 20,000 epochs from a cold pull-in | 300 ns | 26.76 ns | `make holdover-figure` |
 | Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
 | Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.05 ns, 343,616 cells | `make synth` |
+| Layout of the 23 units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 23 of 23 pass: every net routed, no violation, setup +1.05 ns (slow) and +3.17 ns (fast), hold +0.18 ns (slow) and +0.15 ns (fast), all proved | `make pnr` |
+| Top-level test `top_regs_reset` on the whole synthesized netlist, started from unknown values | passes, with every control output known in reset | passes (1,899 checks) | `make pnr` |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 | Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.211 ns (16.44 ns rms with sharp chips) | `make code-bias-figure` |
 | Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.82 to 10.53 mHz here), no lock lost | 2.20 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
@@ -103,5 +117,4 @@ channels track, and compare every dump with the C channel model.
 and `loop_handover_edge` fail and are listed in `doc/known_issues.rst`.
 
 Not measured yet: the PLL jitter and pseudorange noise against the thermal-noise
-formulas, and place and route (`make pnr` has not been run). The open items
-are listed in `doc/known_issues.rst`.
+formulas. The open items are listed in `doc/known_issues.rst`.
