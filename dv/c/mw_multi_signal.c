@@ -44,17 +44,18 @@ typedef struct {
   uint8_t code[MULTI_CHIPS];
   double range0, range1, range2, carrier0, amplitude;
   uint64_t data_seed;
-  double off_tick;
+  double off_tick, on_tick;
 } satellite_t;
 
 static satellite_t sats[MULTI_MAX_SATS];
 static int sat_count;
 static double cable_ticks, sigma, threshold;
 static uint64_t noise_state;
-static double dac_gain, free_freq;
+static double dac_gain, free_freq, aging;
 static int dac_center;
 
-/* bias x(T) = x + y (T - T_seg) on each segment, a new segment at every DAC change */
+/* bias x(T) = x + y (T - T_seg) + a (T - T_seg)^2 / 2 on each segment, with the aging a per tick,
+   and a new segment at every DAC change */
 static double seg_tick[MULTI_MAX_SEGMENTS], seg_bias[MULTI_MAX_SEGMENTS], seg_freq[MULTI_MAX_SEGMENTS];
 static int seg_count;
 static double freq_max;
@@ -98,6 +99,7 @@ int multi_load(const char *path) {
   FILE *file = fopen(path, "r");
   char key[64];
   double value;
+  int found;
   if (!file) return -1;
   key_count = 0;
   while (key_count < MULTI_MAX_KEYS && fscanf(file, "%63s %lf", key, &value) == 2) {
@@ -123,10 +125,12 @@ int multi_load(const char *path) {
     s->amplitude = sqrt(4.0 * sigma * sigma * pow(10.0, sat_real(i, "cn0_dbhz") / 10.0) / MULTI_SAMPLE_RATE);
     s->data_seed = (uint64_t)llround(sat_real(i, "data_seed"));
     s->off_tick = -1.0;
+    s->on_tick = -1.0;
   }
 
   dac_gain = multi_real("dac_gain");
   free_freq = multi_real("freq_offset");
+  aging = lookup("aging", &found) / MULTI_TICK_RATE;
   dac_center = (int)multi_param("osc_center");
   seg_count = 1;
   seg_tick[0] = 0.0;
@@ -147,20 +151,27 @@ static int segment_of(double tick) {
 void multi_dac(long long tick, int word) {
   int last = seg_count - 1;
   double at = (double)tick;
+  double span = at - seg_tick[last];
+  double end_freq = seg_freq[last] + aging * span;
   if (seg_count >= MULTI_MAX_SEGMENTS) return;
+  if (fabs(end_freq) > freq_max) freq_max = fabs(end_freq);
   seg_tick[seg_count] = at;
-  seg_bias[seg_count] = seg_bias[last] + seg_freq[last] * (at - seg_tick[last]);
-  seg_freq[seg_count] = free_freq + dac_gain * (double)(word - dac_center);
+  seg_bias[seg_count] = seg_bias[last] + seg_freq[last] * span + 0.5 * aging * span * span;
+  seg_freq[seg_count] = free_freq + aging * at + dac_gain * (double)(word - dac_center);
   if (fabs(seg_freq[seg_count]) > freq_max) freq_max = fabs(seg_freq[seg_count]);
   seg_count++;
 }
 
 double multi_bias(long long tick) {
   int index = segment_of((double)tick);
-  return seg_bias[index] + seg_freq[index] * ((double)tick - seg_tick[index]);
+  double span = (double)tick - seg_tick[index];
+  return seg_bias[index] + seg_freq[index] * span + 0.5 * aging * span * span;
 }
 
-static double multi_freq(long long tick) { return seg_freq[segment_of((double)tick)]; }
+static double multi_freq(long long tick) {
+  int index = segment_of((double)tick);
+  return seg_freq[index] + aging * ((double)tick - seg_tick[index]);
+}
 
 double multi_freq_max(void) { return freq_max; }
 
@@ -175,7 +186,16 @@ double multi_delay(int sat, long long tick) {
 }
 
 /* the signal of a satellite is absent from this tick on */
-void multi_fade(int sat, long long tick) { sats[sat].off_tick = (double)tick; }
+void multi_fade(int sat, long long tick) {
+  sats[sat].off_tick = (double)tick;
+  sats[sat].on_tick = -1.0;
+}
+
+/* the signal of a satellite is absent from the first tick up to the second */
+void multi_gap(int sat, long long from, long long to) {
+  sats[sat].off_tick = (double)from;
+  sats[sat].on_tick = (double)to;
+}
 
 static double uniform(void) {
   noise_state ^= noise_state << 13;
@@ -209,7 +229,8 @@ int multi_sample(long long tick) {
     const satellite_t *s = &sats[i];
     double delay, transmit, period, within, cycles;
     long chip;
-    if (s->off_tick >= 0.0 && (double)tick >= s->off_tick) continue;
+    if (s->off_tick >= 0.0 && (double)tick >= s->off_tick && (s->on_tick < 0.0 || (double)tick < s->on_tick))
+      continue;
     delay = x + cable_ticks + range_at(s, (double)tick - x - cable_ticks);
     transmit = (double)tick - delay;
     period = floor(transmit / MULTI_TICKS_PER_MS);

@@ -9,5 +9,6 @@ dv/c/mw_chan_model.c
 dv/c/mw_chain_signal.c
 dv/c/mw_chain_target.c
 dv/c/mw_multi_signal.c
+dv/c/mw_disc_model.c
 dv/tb/top/apb_master.sv
 dv/tb/chain/tb_multi.sv
