@@ -52,11 +52,11 @@ def aid_gain(dac_gain):
     return int(round(-CARRIER_FREQ * dac_gain / SAMPLE_RATE * 2 ** 32 * 2 ** 16))
 
 
-def dll_sigma_ns(cn0_dbhz):
+def dll_sigma_ns(cn0_dbhz, bandwidth_hz=DLL_BANDWIDTH_HZ):
     """Thermal-noise code tracking error of a coherent early-minus-late DLL."""
     cn0 = 10.0 ** ((cn0_dbhz - QUANT_LOSS_DB) / 10.0)
     spacing = CORRELATOR_SPACING_CHIPS
-    variance = DLL_BANDWIDTH_HZ * spacing / (2.0 * cn0) * (1.0 + 2.0 / ((2.0 - spacing) * DUMP_S * cn0))
+    variance = bandwidth_hz * spacing / (2.0 * cn0) * (1.0 + 2.0 / ((2.0 - spacing) * DUMP_S * cn0))
     return math.sqrt(variance) * CHIP_NS
 
 

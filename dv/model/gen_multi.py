@@ -3,18 +3,57 @@ import argparse
 import math
 import random
 
-from gen_chain import (BIAS_SIGMAS, LOOP_REGISTERS, NOISE_MARGIN, TICK_RATE, TICKS_PER_MS, WATCHDOG_CLOCKS,
-                       aid_gain, disciplining_gains, dll_sigma_ns, write_scenarios)
+import numpy as np
+
+from gen_chain import (BIAS_SIGMAS, DLL_BANDWIDTH_HZ, DUMP_S, LOOP_REGISTERS, NOISE_MARGIN, QUANT_LOSS_DB, TICK_RATE,
+                       TICKS_PER_MS, WATCHDOG_CLOCKS, aid_gain, disciplining_gains, dll_sigma_ns, write_scenarios)
+from gen_loop import CN0_HIGH_DB, CN0_LOW_DB
 from mwmodel.signal import CARRIER_FREQ
 
 TICK_NS = 1e9 / TICK_RATE
-KINDS = dict(plain=0, late_write=1, single_move=2, single_reuse=3, outage=4)
+KINDS = dict(plain=0, late_write=1, single_move=2, single_reuse=3, outage=4, dac_sat=5, signal_loss=6, cn0=7)
 WEIGHT_MAX = 1000
+DAC_CENTER = 0x80000
+DAC_FULL = 0xFFFFF
+BLOCK_DUMPS = 20
+CN0_TRIALS = 4000
 
 
 def ticks16(ns):
     """ns as unsigned ticks with 16 fractional bits, the format of MEDIAN_THRESH and SLEW_LIMIT."""
     return int(round(ns / TICK_NS * 65536))
+
+
+def dll_register(bandwidth_hz):
+    """DLL_K for another bandwidth: the mantissa scales with it."""
+    word = LOOP_REGISTERS["dll_k"]
+    mantissa = int(round((word & 0xFFFF) * bandwidth_hz / DLL_BANDWIDTH_HZ))
+    if not 0 < mantissa < 1 << 16:
+        raise SystemExit("DLL bandwidth {} Hz is outside the register's mantissa".format(bandwidth_hz))
+    return (word & ~0xFFFF) | mantissa
+
+
+def cn0_spread_db(cn0_dbhz, window_blocks, seed):
+    """Standard deviation of one window's estimate in dB, by the estimator's own formula on
+    simulated prompts with the data wiped by the prompt's sign."""
+    rng = np.random.default_rng(seed)
+    snr = 10.0 ** ((cn0_dbhz - QUANT_LOSS_DB) / 10.0) * DUMP_S
+    dumps = window_blocks * BLOCK_DUMPS
+    i = math.sqrt(2.0 * snr) + rng.standard_normal((CN0_TRIALS, dumps))
+    q = rng.standard_normal((CN0_TRIALS, dumps))
+    sign = np.where(i >= 0, 1.0, -1.0)
+    i *= sign
+    q *= sign
+    shape = (CN0_TRIALS, window_blocks, BLOCK_DUMPS)
+    narrow = (i.reshape(shape).sum(axis=2) ** 2 + q.reshape(shape).sum(axis=2) ** 2).sum(axis=1)
+    wide = (i.reshape(shape) ** 2 + q.reshape(shape) ** 2).sum(axis=(1, 2))
+    num = narrow - wide
+    den = BLOCK_DUMPS * wide - narrow
+    keep = (num > 0) & (den > 0)
+    if keep.sum() < CN0_TRIALS * 0.99:
+        raise SystemExit("C/N0 spread at {} dB-Hz: too many windows without an estimate".format(cn0_dbhz))
+    estimate = 10.0 * np.log10(num[keep] / den[keep] / DUMP_S)
+    return float(np.std(estimate))
 
 
 def scenario(case, seed):
@@ -25,7 +64,8 @@ def scenario(case, seed):
     run = case["run"]
     kp, ki = disciplining_gains(osc["dac_gain"], loop["time_constant_s"], loop["damping"],
                                 timing["period_ms"])
-    sigmas = [dll_sigma_ns(sat["cn0_dbhz"]) for sat in case["sats"]]
+    dll_bandwidth = loop.get("dll_bandwidth_hz", DLL_BANDWIDTH_HZ)
+    sigmas = [dll_sigma_ns(sat["cn0_dbhz"], dll_bandwidth) for sat in case["sats"]]
 
     # inverse-variance weights, the strongest satellite at WEIGHT_MAX
     smallest = min(sigmas)
@@ -72,7 +112,16 @@ def scenario(case, seed):
         watchdog_clocks=run.get("watchdog_ms", 0) * TICKS_PER_MS or WATCHDOG_CLOCKS,
         bias_sigmas=BIAS_SIGMAS,
         noise_margin=NOISE_MARGIN,
+        dac_min=osc.get("dac_min", 0),
+        dac_max=osc.get("dac_max", DAC_FULL),
+        aging=osc.get("aging_per_s", 0.0),
+        preset=int(round(loop.get("preset_lsb", 0.0) * 2 ** 32)),
     )
+
+    # the oscillator's need, -offset / gain, falls back inside DAC_MAX at this tick
+    if values["kind"] == KINDS["dac_sat"]:
+        limit = (values["dac_max"] - osc["dac_center"]) * -osc["dac_gain"]
+        values["need_in_tick"] = int((limit - osc["freq_offset"]) / osc["aging_per_s"] * TICK_RATE)
     for key, value in case.get("events", {}).items():
         values[key] = value
     for index, sat in enumerate(case["sats"]):
@@ -90,6 +139,16 @@ def scenario(case, seed):
         values[prefix + "weight"] = weights[index]
         values[prefix + "sigma_ns"] = sigmas[index]
     values.update(LOOP_REGISTERS)
+    values["dll_k"] = dll_register(dll_bandwidth)
+
+    # C/N0 bound of the loop engine chapter, widened by three spreads of a single window
+    if values["kind"] == KINDS["cn0"]:
+        window_blocks = 1 << (LOOP_REGISTERS["cn0_cfg"] & 7)
+        values["cn0_low_db"] = CN0_LOW_DB
+        values["cn0_high_db"] = CN0_HIGH_DB
+        for index, sat in enumerate(case["sats"]):
+            values["sat{}_cn0_sigma_db".format(index)] = cn0_spread_db(sat["cn0_dbhz"], window_blocks,
+                                                                       seed * 7919 + index)
     return values
 
 

@@ -10,6 +10,18 @@ module tb_multi;
   import "DPI-C" function real multi_bias(input longint tick);
   import "DPI-C" function real multi_freq_max();
   import "DPI-C" function void multi_fade(input int sat, input longint tick);
+  import "DPI-C" function void multi_gap(input int sat, input longint from, input longint to);
+  import "DPI-C" function void disc_model_reset(input int center, input int low, input int high,
+                                                input int hold_n);
+  import "DPI-C" function void disc_model_edge(input int steer, input int kp, input int ki,
+                                               input int filter, input int preset_arm,
+                                               input longint preset);
+  import "DPI-C" function int disc_model_solve(
+    input int valid, input longint bias, input int period, input longint toffs, output int word,
+    output int flags);
+  import "DPI-C" function longint disc_model_integrator();
+  import "DPI-C" function longint disc_model_drift();
+  import "DPI-C" function int disc_model_sat();
   import "DPI-C" function void multi_init(
     input int sat, input longint tick, output int chip, output int fraction,
     output longint transmit_epoch, output int carrier_word, output int code_word);
@@ -60,6 +72,9 @@ module tb_multi;
   localparam int KIND_SINGLE_MOVE = 2;
   localparam int KIND_SINGLE_REUSE = 3;
   localparam int KIND_OUTAGE = 4;
+  localparam int KIND_DAC_SAT = 5;
+  localparam int KIND_SIGNAL_LOSS = 6;
+  localparam int KIND_CN0 = 7;
   localparam int EMPTY_WAIT = 8184;
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
 
@@ -87,13 +102,19 @@ module tb_multi;
   localparam logic [15:0] A_KP = 16'h0204;
   localparam logic [15:0] A_KI = 16'h0208;
   localparam logic [15:0] A_FILTER = 16'h020C;
+  localparam logic [15:0] A_PRESET_LO = 16'h0210;
+  localparam logic [15:0] A_PRESET_HI = 16'h0214;
+  localparam logic [15:0] A_PRESET_CTRL = 16'h0218;
   localparam logic [15:0] A_AID_GAIN = 16'h0228;
   localparam logic [15:0] A_AID_REF = 16'h022C;
+  localparam logic [15:0] A_DAC_MIN = 16'h0220;
+  localparam logic [15:0] A_DAC_MAX = 16'h0224;
   localparam logic [15:0] A_HOLD_N = 16'h0230;
   localparam logic [15:0] A_SPI_CFG = 16'h0234;
   localparam logic [15:0] A_DAC_WORD = 16'h0238;
   localparam logic [15:0] A_DISC_STATUS = 16'h023C;
   localparam logic [15:0] A_INTEG_LO = 16'h0240;
+  localparam logic [15:0] A_DRIFT_LO = 16'h0248;
   localparam logic [15:0] A_RATE_LO = 16'h0258;
   localparam logic [15:0] A_CARR_AID = 16'h0260;
   localparam logic [15:0] A_CODE_AID = 16'h0264;
@@ -331,6 +352,50 @@ module tb_multi;
   int hold_words = 0;
   real outage_err_max = 0.0;
   real relock_ms = 0.0;
+
+  // fixed-point loop model with drift and DAC limits
+  bit full_model = 0;
+  int dac_min = 0;
+  int dac_max = 'hFFFFF;
+  int sat_state[int];
+  int sat_events = 0;
+  int sat_irqs = 0;
+  int frozen_epochs = 0;
+  int last_word = -1;
+  longint model_bias = 0;
+
+  // DAC saturation and recovery
+  longint need_in_tick = NEVER;
+  int need_in_epoch = -1;
+  int sat_first_epoch = -1;
+  int exit_epoch = -1;
+  int exit_bound_epoch = -1;
+  int exit_word = 0;
+  int sat_before_in = 0;
+  real exit_bias_ns = 0.0;
+
+  // signal loss while steering
+  longint loss_from = NEVER;
+  longint loss_return = NEVER;
+  int loss_first = -1;
+  int noise_epochs = 0;
+  bit noise_epoch[int];
+  real noise_err_max = 0.0;
+  int lock_lost_irqs = 0;
+  bit resume_checked = 0;
+  real resume_bias_step = 0.0;
+  int resume_word_step = 0;
+  real resume_pulse_step = 0.0;
+  real offset_of[int];
+  bit posting_hold[int];
+  longint drift_at_entry = 0;
+
+  // C/N0 after the first full window
+  longint lock_cycle[NCH];
+  bit cn0_taken[NCH];
+  real cn0_read[NCH];
+  int cn0_checked = 0;
+  int cn0_relocks = 0;
 
   function automatic longint tick_now();
     return cycle + tick_offset;
@@ -587,7 +652,8 @@ module tb_multi;
     int last;
     last = k - 1;
     while (last >= 0 && !(epoch_valid.exists(last) && epoch_valid[last])) last--;
-    if (last != k - 1 && (kind != KIND_OUTAGE || last < 0)) begin
+    if ((last != k - 1 && !(kind == KIND_OUTAGE || kind == KIND_SIGNAL_LOSS)) || last < 0 ||
+        noise_epoch.exists(last)) begin
       pulses_skipped++;
       return;
     end
@@ -649,6 +715,10 @@ module tb_multi;
     width_expected = width == 0 ? 1 : width;
     hold_n = int'(multi_param("hold_n"));
     drift_rest = 1 << ((int'(multi_param("filter")) >> 16) & 31);
+    full_model = kind == KIND_DAC_SAT || kind == KIND_SIGNAL_LOSS || kind == KIND_CN0;
+    dac_min = int'(multi_param("dac_min"));
+    dac_max = int'(multi_param("dac_max"));
+    if (kind == KIND_DAC_SAT) need_in_tick = multi_param("need_in_tick");
     for (int c = 0; c < NCH; c++) begin
       channel_sat[c] = -1;
       channel_live[c] = 0;
@@ -659,6 +729,8 @@ module tb_multi;
       kept_gen[c] = 0;
       dumps_compared[c] = 0;
       rejected_seen[c] = 0;
+      lock_cycle[c] = -1;
+      cn0_taken[c] = 0;
     end
     for (int s = 0; s < sat_count; s++) begin
       sat_prn[s] = int'(multi_sat_param(s, "prn"));
@@ -702,6 +774,15 @@ module tb_multi;
     reg_write(A_AID_REF, 32'(aid_ref));
     reg_write(A_SPI_CFG, 32'(multi_param("spi_cfg")));
     reg_write(A_HOLD_N, 32'(multi_param("hold_n")));
+    if (full_model) begin
+      reg_write(A_DAC_MIN, 32'(dac_min));
+      reg_write(A_DAC_MAX, 32'(dac_max));
+      if (multi_param("preset") != 0) begin
+        reg_write(A_PRESET_LO, multi_param("preset") & 32'hFFFF_FFFF);
+        reg_write(A_PRESET_HI, multi_param("preset") >> 32);
+        reg_write(A_PRESET_CTRL, 32'd1);
+      end
+    end
     reg_write(A_MEDIAN_THRESH, 32'(median_thresh));
     reg_write(A_SLEW_LIMIT, 32'(slew_limit));
     reg_write(A_IRQ_ENABLE, (32'd1 << IRQ_PPS_POSTED) | (32'd1 << IRQ_EPOCH));
@@ -761,6 +842,7 @@ module tb_multi;
           reg_read(window(c) + W_STATUS, status);
           if (status[1]) begin
             locked[c] = 1;
+            lock_cycle[c] = cycle;
             expect_that(status[0], $sformatf("channel %0d not running at lock", c));
             $display("channel %0d: phase lock after %.1f ms, status 0x%08h", c,
                      real'(cycle - started) / TICKS_PER_MS, status);
@@ -785,6 +867,14 @@ module tb_multi;
     bound[0] = start_tick;
     reg_write(A_CTRL, 32'd1);
     edge_copy(0, write_done_tick);
+
+    // the run write copies the shadow registers as an edge
+    if (full_model) begin
+      disc_model_reset('h80000, dac_min, dac_max, hold_n);
+      disc_model_edge(shadow_mode & 3, int'(multi_param("kp")), int'(multi_param("ki")),
+                      int'(multi_param("filter")), int'(multi_param("preset") != 0),
+                      multi_param("preset"));
+    end
   endtask
 
   // prediction of a channel's satellite, with its deliberate range error, committed at an epoch
@@ -892,7 +982,7 @@ module tb_multi;
         hold_entry_epoch = k;
 
         // the steering model has no drift, which is learned only after the first rest
-        if (steer_valid_epochs > drift_rest)
+        if (!full_model && steer_valid_epochs > drift_rest)
           $fatal(1, "holdover after %0d valid epochs, past the drift rest of %0d", steer_valid_epochs,
                  drift_rest);
       end
@@ -958,6 +1048,7 @@ module tb_multi;
       gen[c] = int'(value[7:4]);
       locked_now[c] = value[1];
       measured[c] = resid_status[c][1];
+      if (kind == KIND_CN0) cn0_track(c, value[1]);
       weights[c] = channel_sat[c] >= 0 ? sat_weight[channel_sat[c]] : 1;
       measured_expected[c] = channel_live[c] && commit_tick[c] >= 0 && commit_tick[c] < sol_tick &&
           locked_now[c] && first_sample(bound[k]) <= bound[k] + EMPTY_WAIT;
@@ -1020,8 +1111,10 @@ module tb_multi;
       $display("epoch %0d: tick %0d not valid, measured 0x%03h eligible 0x%03h%s", k, sol_tick,
                measured, eligible, hold_state[k] ? ", holdover" : "");
 
-      // holdover before the first drift rest has ended holds the integrator and sends its word
-      if (hold_state[k]) begin
+      if (full_model) model_epoch(k, 0, 0, 0, resumed);
+      else if (hold_state[k]) begin
+
+        // holdover before the first drift rest has ended holds the integrator and sends its word
         expected_word.push_back(chain_disc_hold('h80000, 0, 'hFFFFF));
         hold_words++;
         compare_frames();
@@ -1079,18 +1172,27 @@ module tb_multi;
     if (toffs_expected == 0) toffs_drift = 0.0;
     tolerance = bias_sigmas * noise_margin * $sqrt(variance + toffs_var) + toffs_drift;
     epoch_tol[k] = tolerance;
-    if (tolerance > tol_max) tol_max = tolerance;
     error_ns = (real'(bias) / 4294967296.0 - truth) * TICK_NS;
     epochs_checked++;
     if (switch_done) epochs_after_switch++;
-    bias_err_sum2 += error_ns * error_ns;
-    if (abs_real(error_ns) > bias_err_max) bias_err_max = abs_real(error_ns);
     $display("epoch %0d: tick %0d used 0x%03h rejected 0x%03h bias %.4f ticks, true %.4f ticks, offset %.4f ticks, error %.3f ns (tolerance %.3f ns)",
              k, sol_tick, used, rejected, real'(bias) / 4294967296.0, truth,
              real'(toffs) / 4294967296.0, error_ns, tolerance);
-    expect_that(abs_real(error_ns) <= tolerance,
-                $sformatf("epoch %0d bias off truth by %.3f ns, tolerance %.3f ns", k, error_ns,
-                          tolerance));
+
+    // channels that track noise until their lock detectors give up have no true range
+    if (sol_tick >= loss_from && sol_tick < loss_return) begin
+      noise_epoch[k] = 1;
+      noise_epochs++;
+      if (abs_real(error_ns) > noise_err_max) noise_err_max = abs_real(error_ns);
+      $display("epoch %0d: measured on channels without a signal, not checked against truth", k);
+    end else begin
+      if (tolerance > tol_max) tol_max = tolerance;
+      bias_err_sum2 += error_ns * error_ns;
+      if (abs_real(error_ns) > bias_err_max) bias_err_max = abs_real(error_ns);
+      expect_that(abs_real(error_ns) <= tolerance,
+                  $sformatf("epoch %0d bias off truth by %.3f ns, tolerance %.3f ns", k, error_ns,
+                            tolerance));
+    end
 
     // kept values for the next epoch
     for (int c = 0; c < NCH; c++) begin
@@ -1104,7 +1206,8 @@ module tb_multi;
     any_valid = 1;
 
     // DAC word of this epoch from the read-back bias and the reference integrator
-    if (mode == 0) begin
+    if (full_model) model_epoch(k, 1, bias, toffs, resumed);
+    else if (mode == 0) begin
       if (resumed)
         chain_disc_resume(last_valid_bias, int'(multi_param("kp")), 'h80000, 0, 'hFFFFF);
       last_valid_bias = bias;
@@ -1112,6 +1215,151 @@ module tb_multi;
       expected_word.push_back(chain_disc_step(bias, int'(multi_param("kp")),
                                               int'(multi_param("ki")), 'h80000, 0, 'hFFFFF));
       compare_frames();
+    end
+  endtask
+
+  function automatic real gain_value(input int word);
+    int mantissa = int'({{5{word[26]}}, word[26:0]});
+    longint scale = 64'd1 << (int'(word[31:27]) + 8);
+    return real'(mantissa) / real'(scale);
+  endfunction
+
+  // one processing of the fixed-point loop model on the read-back bias and transition offset
+  task automatic model_epoch(input int k, input bit valid, input longint bias, input longint toffs,
+                             input bit resumed);
+    int word;
+    int flags;
+    bit sent;
+    longint integ_before = disc_model_integrator();
+    real kp = gain_value(int'(multi_param("kp")));
+    real ki = gain_value(int'(multi_param("ki")));
+    real bound_lsb;
+    real slew = real'(slew_limit) / 65536.0;
+    sent = disc_model_solve(int'(valid), bias, period_ms, toffs, word, flags) != 0;
+    sat_state[k] = disc_model_sat();
+    expect_that(flags[2] == hold_state[k],
+                $sformatf("epoch %0d: model holdover %0d, miss count gives %0d", k, flags[2],
+                          hold_state[k]));
+    if (flags[1]) drift_at_entry = disc_model_drift();
+    if (flags[0]) sat_events++;
+    if (sent && flags[0] && disc_model_integrator() == integ_before) frozen_epochs++;
+
+    // the first valid epoch after holdover: bias within SLEW_LIMIT of the last valid bias and the
+    // word within Kp SLEW_LIMIT + Ki b of the last holdover word, plus the rounding of three terms
+    if (resumed && valid && last_word >= 0) begin
+      resume_bias_step = real'(bias - model_bias) / 4294967296.0;
+      resume_word_step = word - last_word;
+      bound_lsb = abs_real(kp) * slew + abs_real(ki * real'(bias) / 4294967296.0) + 3.0;
+      resume_checked = 1;
+      expect_that(abs_real(resume_bias_step) <= slew,
+                  $sformatf("epoch %0d: bias steps by %.6f ticks on leaving holdover, SLEW_LIMIT %.6f",
+                            k, resume_bias_step, slew));
+      expect_that(sent && abs_real(real'(resume_word_step)) <= bound_lsb,
+                  $sformatf("epoch %0d: DAC word steps by %0d on leaving holdover, bound %.1f", k,
+                            resume_word_step, bound_lsb));
+      $display("epoch %0d: steering resumes, bias step %.6f ticks (SLEW_LIMIT %.6f), word step %0d (bound %.1f)",
+               k, resume_bias_step, slew, resume_word_step, bound_lsb);
+    end
+    if (valid) model_bias = bias;
+
+    // saturation: once the need is back in range the word leaves DAC_MAX as soon as the
+    // proportional term on the held integrator allows it
+    if (kind == KIND_DAC_SAT && valid) begin
+      if (sent && flags[0] && sat_first_epoch < 0) sat_first_epoch = k;
+      if (need_in_epoch < 0 && bound[k] >= need_in_tick) need_in_epoch = k;
+      if (need_in_epoch < 0 && sent && word == dac_max) sat_before_in++;
+      if (need_in_epoch >= 0 && exit_epoch < 0) begin
+        if (exit_bound_epoch < 0 &&
+            kp * real'(bias) / 4294967296.0 + real'(integ_before) / 4294967296.0 <
+            real'(dac_max - 'h80000) - 1.0)
+          exit_bound_epoch = k;
+        if (sent && word < dac_max) begin
+          exit_epoch = k;
+          exit_word = word;
+          exit_bias_ns = real'(bias) / 4294967296.0 * TICK_NS;
+          switch_done = 1;
+        end
+      end
+    end
+    if (sent) begin
+      if (flags[2]) hold_words++;
+      last_word = word;
+      expected_word.push_back(word);
+      compare_frames();
+    end
+  endtask
+
+  // C/N0 of a channel read once the first window after its latest phase lock has completed
+  task automatic cn0_track(input int c, input bit locked);
+    logic [31:0] value;
+    real truth;
+    real sigma;
+    real low;
+    real high;
+    int sat = channel_sat[c];
+    if (sat < 0 || cn0_taken[c]) return;
+    if (!locked) begin
+      if (lock_cycle[c] >= 0) cn0_relocks++;
+      lock_cycle[c] = -1;
+      return;
+    end
+    if (lock_cycle[c] < 0) lock_cycle[c] = cycle;
+    if (cycle - lock_cycle[c] < multi_param("cn0_wait_ms") * TICKS_PER_MS) return;
+    reg_read(window(c) + W_CN0, value);
+    truth = multi_sat_real(sat, "cn0_dbhz");
+    sigma = multi_sat_real(sat, "cn0_sigma_db");
+    low = truth + multi_real("cn0_low_db") - 3.0 * sigma;
+    high = truth + multi_real("cn0_high_db") + 3.0 * sigma;
+    cn0_read[c] = real'(value[15:0]) / 10.0;
+    cn0_taken[c] = 1;
+    cn0_checked++;
+    $display("channel %0d: PRN %0d at %.1f dB-Hz reads %.1f dB-Hz %.1f ms after lock (%.1f to %.1f dB-Hz allowed)",
+             c, sat_prn[sat], truth, cn0_read[c], real'(cycle - lock_cycle[c]) / TICKS_PER_MS, low,
+             high);
+    expect_that(cn0_read[c] >= low && cn0_read[c] <= high,
+                $sformatf("channel %0d: C/N0 %.1f dB-Hz for a %.1f dB-Hz signal, allowed %.1f to %.1f",
+                          c, cn0_read[c], truth, low, high));
+  endtask
+
+  function automatic bit cn0_done();
+    if (cycle > multi_param("cn0_deadline_ms") * TICKS_PER_MS) return 1;
+    for (int c = 0; c < NCH; c++) if (channel_sat[c] >= 0 && !cn0_taken[c]) return 0;
+    return 1;
+  endfunction
+
+  // every signal goes while the samples go on; the channels restart once holdover has run
+  task automatic loss_step();
+    bit [NCH-1:0] channels = 0;
+    logic [31:0] status;
+    if (loss_first < 0 && epochs_checked >= int'(multi_param("loss_after"))) begin
+      loss_from = first_sample(tick_now() + 10);
+      loss_first = last_epoch_k + 1;
+      for (int s = 0; s < sat_count; s++) multi_gap(s, loss_from, NEVER);
+      $display("every signal removed at tick %0d, before epoch %0d", loss_from, loss_first);
+    end else if (loss_first >= 0 && restart_tick < 0 && hold_entry_epoch >= 0 &&
+                 last_epoch_k >= hold_entry_epoch + int'(multi_param("hold_epochs")) - 1) begin
+      restart_tick = ((tick_now() + 3000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+      loss_return = restart_tick;
+      for (int s = 0; s < sat_count; s++) begin
+        multi_gap(s, loss_from, restart_tick);
+        if (multi_sat_param(s, "start") != 0) begin
+          reg_read(window(sat_channel[s]) + W_STATUS, status);
+          expect_that(status[0] && !status[1],
+                      $sformatf("channel %0d status 0x%08h after the signals went", sat_channel[s],
+                                status));
+          channel_live[sat_channel[s]] = 0;
+          channels[sat_channel[s]] = 1;
+          warm_start_at(s, restart_tick);
+        end
+      end
+      expect_that(restart_tick - write_done_tick >= 64,
+                  $sformatf("last start written at tick %0d, start tick %0d", write_done_tick,
+                            restart_tick));
+      $display("signals return at tick %0d, after epoch %0d", restart_tick, last_epoch_k);
+      switch_done = 1;
+      fork
+        restart_lock(channels);
+      join_none
     end
   endtask
 
@@ -1134,6 +1382,7 @@ module tb_multi;
     longint bias;
     longint rate;
     longint integ;
+    longint drift;
     longint edge_read;
     longint edge_expected;
     longint correction;
@@ -1152,14 +1401,23 @@ module tb_multi;
     reg_read64(A_INTEG_LO, integ);
     postings++;
     k = postings;
-    if (mode == 0)
+    if (full_model) begin
+      reg_read64(A_DRIFT_LO, drift);
+      expect_that(integ == disc_model_integrator() && drift == disc_model_drift(),
+                  $sformatf("posting %0d: integrator 0x%016h drift 0x%016h, expected 0x%016h 0x%016h",
+                            k, integ, drift, disc_model_integrator(), disc_model_drift()));
+    end else if (mode == 0)
       expect_that(integ == chain_disc_integrator(),
                   $sformatf("posting %0d: integrator 0x%016h, expected 0x%016h", k, integ,
                             chain_disc_integrator()));
+    if (full_model && sat_state.exists(k - 1))
+      expect_that(disc_status[2:1] == 2'(sat_state[k-1]) && status[3:2] == 2'(sat_state[k-1]),
+                  $sformatf("posting %0d: DISC_STATUS 0x%02h STATUS 0x%08h, limit flags %0d expected",
+                            k, disc_status, status, sat_state[k-1]));
     expect_that(int'(status[17:8]) == act_period[k-1],
                 $sformatf("posting %0d: active period %0d ms, expected %0d", k, status[17:8],
                           act_period[k-1]));
-    if (kind == KIND_OUTAGE && hold_state.exists(k - 1))
+    if ((kind == KIND_OUTAGE || kind == KIND_SIGNAL_LOSS) && hold_state.exists(k - 1))
       expect_that(disc_status[0] == hold_state[k-1] && disc_status[3] == hold_state[k-1] &&
                   disc_status[4] == 0 && status[1] == hold_state[k-1],
                   $sformatf("posting %0d: DISC_STATUS 0x%02h STATUS 0x%08h, holdover %0d expected",
@@ -1184,6 +1442,20 @@ module tb_multi;
     expect_that(clamped == 0, $sformatf("posting %0d target clamped", k));
     expect_that(edge_read - tick_now() > 0,
                 $sformatf("posting %0d read after its edge %0d", k, edge_read));
+
+    // leaving holdover moves the target by at most SLEW_LIMIT plus the bias rate over a period
+    offset_of[k] = real'(edge_read - bound[k]) + real'(posted_corr_ps[k]) / TICK_PS;
+    posting_hold[k] = disc_status[0];
+    if (kind == KIND_SIGNAL_LOSS && posting_hold.exists(k - 1) && posting_hold[k-1] &&
+        !disc_status[0]) begin
+      resume_pulse_step = offset_of[k] - offset_of[k-1];
+      expect_that(abs_real(resume_pulse_step) <= real'(slew_limit) / 65536.0 +
+                  abs_real(real'(rate)) / 281474976710656.0 * act_period[k-1] + 1e-4,
+                  $sformatf("posting %0d: target moves by %.6f ticks on leaving holdover, rate %.6f ticks/ms",
+                            k, resume_pulse_step, real'(rate) / 281474976710656.0));
+      $display("posting %0d: first after holdover, target moves by %.6f ticks", k,
+               resume_pulse_step);
+    end
   endtask
 
   // every DAC word sent: register read-back and the aid words it gives
@@ -1233,6 +1505,27 @@ module tb_multi;
         expect_that(outage_to != NEVER && tick_now() > outage_to,
                     $sformatf("CADENCE at tick %0d, samples return at %0d", tick_now(), outage_to));
       end
+    end
+    // saturation is counted against the model; loss of the signals takes lock and enters holdover
+    if (kind == KIND_DAC_SAT) begin
+      faults &= ~(32'd1 << IRQ_DAC_SAT);
+      if (irq_status[IRQ_DAC_SAT]) sat_irqs++;
+    end
+    if (kind == KIND_SIGNAL_LOSS) begin
+      faults &= ~((32'd1 << IRQ_HOLDOVER) | (32'd1 << IRQ_LOCK_LOST));
+      if (irq_status[IRQ_HOLDOVER]) begin
+        holdover_irqs++;
+        holdover_irq_epoch = last_epoch_k;
+      end
+      if (irq_status[IRQ_LOCK_LOST]) begin
+        lock_lost_irqs++;
+        expect_that(loss_first >= 0 && last_epoch_k >= loss_first - 1,
+                    $sformatf("LOCK_LOST after epoch %0d with the signals present", last_epoch_k));
+      end
+    end
+    if (kind == KIND_CN0) begin
+      faults &= ~(32'd1 << IRQ_LOCK_LOST);
+      if (irq_status[IRQ_LOCK_LOST]) lock_lost_irqs++;
     end
     checks++;
     if ((irq_status & faults) != 0)
@@ -1396,6 +1689,7 @@ module tb_multi;
       if (irq_status[IRQ_EPOCH]) begin
         handle_epoch();
         if (kind == KIND_OUTAGE) outage_step();
+        if (kind == KIND_SIGNAL_LOSS) loss_step();
         if (last_epoch_k == 0)
           for (int c = 0; c < NCH; c++)
             if (channel_sat[c] >= 0) commit_prediction(c, bound[1]);
@@ -1410,7 +1704,9 @@ module tb_multi;
         if (postings == late_k + 1) edge_writes(late_k + 1);
       end
       if (epochs_checked >= valid_epochs && postings >= last_epoch_k + 1 &&
-          (!switch_done || epochs_after_switch >= int'(multi_param("after_epochs"))))
+          (!switch_done || epochs_after_switch >= int'(multi_param("after_epochs"))) &&
+          (!(kind == KIND_DAC_SAT || kind == KIND_SIGNAL_LOSS) || switch_done) &&
+          (kind != KIND_CN0 || cn0_done()))
         break;
     end
     while (pulses < postings && cycle < watchdog) @(negedge clk);
@@ -1473,6 +1769,40 @@ module tb_multi;
       $display("scenario %s: samples stopped at tick %0d and returned at %0d, %0d no-sample epochs, holdover from epoch %0d with %0d words, lock again after %.1f ms, pulses after epochs without a measurement within %.3f ns of truth",
                scenario_name, outage_from, outage_to, empty_epochs, hold_entry_epoch, hold_words,
                relock_ms, outage_err_max);
+    end
+    if (kind == KIND_DAC_SAT) begin
+      expect_that(sat_events > 0 && sat_irqs == sat_events,
+                  $sformatf("%0d DAC_SAT interrupts for %0d clamped words", sat_irqs, sat_events));
+      expect_that(frozen_epochs > 0 && sat_before_in > 0,
+                  $sformatf("%0d words at DAC_MAX before the need returned, %0d held the integrator",
+                            sat_before_in, frozen_epochs));
+      expect_that(exit_epoch >= 0 && (exit_bound_epoch < 0 || exit_epoch <= exit_bound_epoch),
+                  $sformatf("word left DAC_MAX at epoch %0d, the held integrator allows it from epoch %0d",
+                            exit_epoch, exit_bound_epoch));
+      $display("scenario %s: %0d clamped words from epoch %0d (%0d before the need returned), integrator held at %0d, need in range from epoch %0d, word 0x%05h below DAC_MAX at epoch %0d (allowed from %0d) with the bias at %.3f ns, which a wound-up integrator at DAC_MAX would need below zero",
+               scenario_name, sat_events, sat_first_epoch, sat_before_in, frozen_epochs,
+               need_in_epoch, exit_word, exit_epoch, exit_bound_epoch, exit_bias_ns);
+    end
+    if (kind == KIND_SIGNAL_LOSS) begin
+      expect_that(hold_entries == 1 && holdover_irqs == 1 && holdover_irq_epoch == hold_entry_epoch,
+                  $sformatf("%0d holdover entries at epoch %0d, %0d HOLDOVER interrupts after epoch %0d",
+                            hold_entries, hold_entry_epoch, holdover_irqs, holdover_irq_epoch));
+      expect_that(lock_lost_irqs > 0, "no LOCK_LOST after the signals went");
+      expect_that(hold_words >= int'(multi_param("hold_epochs")) && !auto_hold,
+                  $sformatf("%0d holdover words, holdover at the end %0d", hold_words, auto_hold));
+      expect_that(drift_at_entry != 0, "no drift learned before holdover");
+      expect_that(resume_checked, "no valid epoch after holdover");
+      $display("scenario %s: signals removed at tick %0d, %0d epochs measured without a signal (bias up to %.3f ns off truth), holdover from epoch %0d with %0d words on a drift of %.6f LSB/ms, lock again after %.1f ms, bias step %.6f ticks, word step %0d, target step %.6f ticks on leaving holdover",
+               scenario_name, loss_from, noise_epochs, noise_err_max, hold_entry_epoch, hold_words,
+               real'(drift_at_entry) / 281474976710656.0, relock_ms, resume_bias_step,
+               resume_word_step, resume_pulse_step);
+    end
+    if (kind == KIND_CN0) begin
+      for (int c = 0; c < NCH; c++)
+        if (channel_sat[c] >= 0)
+          expect_that(cn0_taken[c], $sformatf("channel %0d: no full C/N0 window after lock", c));
+      $display("scenario %s: %0d channels checked for C/N0, %0d lock losses before the window, %0d LOCK_LOST interrupts",
+               scenario_name, cn0_checked, cn0_relocks, lock_lost_irqs);
     end
     $display("scenario %s: lock %.1f ms, %0d valid epochs, bias error max %.3f ns rms %.3f ns (largest tolerance %.3f ns)",
              scenario_name, lock_ms, epochs_checked, bias_err_max,
