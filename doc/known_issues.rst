@@ -7,7 +7,8 @@ Failing tests
 -------------
 
 - ``loop_handover_edge``: of four starts 250 Hz off, one at 50 dB-Hz locks to the alias 500 Hz from the signal (phase lock declared, C/N0 about 6 dB low) and one at 38 dB-Hz never locks, because the 1 ms FLL discriminator's range ends at 250 Hz and noise decides the sign there. The loop engine guarantees a pull-in range of 200 Hz, short of the acquisition's half bin, and a false lock is not flagged.
-- ``multi_twelve``: with twelve warm-started channels and the recommended first-order FLL every channel reaches phase lock, but a weak channel raises ``LOCK_LOST`` once early in the run, and the test counts every fault interrupt as a failure. Every other check passes: the range error is rejected at every epoch, the bias is within 0.5 ns of truth and every dump of every channel equals the C bank model. A lock declared early in a pull-in at 35 to 38 dB-Hz can still be lost (see the loop engine's pull-in weakness below).
+- ``multi_twelve``: with twelve warm-started channels and the recommended first-order FLL every channel reaches phase lock, but a weak channel raises ``LOCK_LOST`` once early in the run, and the test counts every fault interrupt as a failure. Every other check passes: the range error is rejected at every epoch, the bias is within 0.5 ns of truth and every dump of every channel equals the C bank model. A lock declared early in a pull-in at 35 to 38 dB-Hz can still be lost (see the loop engine's pull-in weakness below). ``make multi-long`` (the same scenario over 100 valid epochs) fails in the same way: the 35 dB-Hz channel is not locked 250 ms after its start, locks about half a second into the run, loses lock 40 ms later and locks again 230 ms after that, and ``LOCK_LOST`` is raised twice. The other 18,506 checks of that run pass, with the bias within 4.4 ns of truth at every one of the 100 epochs and every dump equal to the model.
+- ``multi_cn0``: the 35 dB-Hz channel is not in phase lock 250 ms after its warm start and has no full C/N0 window after a lock 450 ms after reset, so its C/N0 is never read. It is the weakness behind ``multi_twelve``. On a first version of the scenario, with six channels, it declared lock after 71 ms and lost it before the first epoch. The four other channels (38, 42, 46 and 50 dB-Hz) read 1.1 to 2.2 dB below their signals, inside the loop engine's bound.
 
 Targets not measured
 --------------------
@@ -31,11 +32,13 @@ Other weaknesses
 
 - The acquisition target at 38 dB-Hz is met with little margin. On the model's derivation streams one attempt finds the signal 46% of the time, so four attempts find it with a chance of about 0.91, and ten seeded signals give 9 or more with a chance of about 0.77 (``make acq-thresholds``). ``make acq-figure`` found 9 of 10 on its own seeds.
 - A set change whose step is within ``SLEW_LIMIT`` leaves the transition offset at zero, so the output bias jumps, the loop pulls the jump in and the drift rest is not set for it.
+- When every signal goes while the samples go on, the channels keep their phase lock until the lock detector gives up, and their measurements of noise enter the solution and steer the loop until then. In ``multi_signal_loss`` that lasted seven epochs (70 ms at 10 ms periods), with the bias up to 0.8 ns off truth. The last of these biases is the one that holdover keeps, so the pulses of that holdover are not checked against truth.
+- ``multi_signal_loss`` learns its drift within the run, from a loop with a 1 s time constant that has not settled on the oscillator's ramp and, in its last seven epochs, from measurements of noise. The drift it carries into holdover is -0.6 LSB/ms against a true aging of -10 LSB/ms. The test checks that every holdover word and the ``DRIFT`` register follow the model's drift exactly, not that the drift is accurate. Drift accuracy over a long holdover is measured at the unit level only (``make holdover-figure``).
 - A holdover entered during a pull-in that follows no loop event (for example a phase hit on the oscillator) still carries that pull-in into holdover, because the drift rest is not triggered.
 - After a negative time step at an edge that fired before its boundary, that epoch stays pending and the next pulse follows one period after it, so the gap can be up to one period longer than after a step at an edge that fired after its boundary (at most about two and a half periods).
 - At a change from a long to a short period with large offsets of opposite sign, the next edge can still fall while the pin is high, so the two pulses meet.
 - ``disc_bias`` and ``stat_bavg`` show a time step up to three clocks after ``tstep_stb``, except at ``disc_done``.
-- The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. No test checks the C/N0 at the top level, and ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
+- The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. At the top level ``multi_cn0`` checks it from 38 to 50 dB-Hz but not at 35 dB-Hz, where the channel does not hold lock. ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
 - At 38 dB-Hz a phase lock declared early after a handover can be lost once and regained (2 of the 12 starts at 38 dB-Hz on three seeds of the ``loop_handover`` scenario, all locked again by dump 700), because the FLL's frequency noise leaves the hand-off several Hz off. Lock below 35 dB-Hz has not been measured with the recommended first-order FLL.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.

@@ -80,6 +80,7 @@ multiply driven nets, `make formal` runs the SymbiYosys proofs and
 | Time error after 14,400 epochs of holdover at 5e-10 per day of aging, with the drift learned over 20,000 epochs from a cold pull-in | 300 ns | 26.76 ns | `make holdover-figure` |
 | Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
 | Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.05 ns, 343,616 cells | `make synth` |
+| C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | 1.1 to 2.2 dB below at 38, 42, 46 and 50 dB-Hz; not read at 35 dB-Hz, where the channel does not hold lock | `make test` (`multi_cn0`) |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 
 The warm-start chain tests (`make test`, `chain_steer`, `chain_steer_seed5`,
@@ -96,8 +97,14 @@ tests (`multi_*`) track up to twelve satellites with one range outlier,
 single-satellite takeover on another or the same channel, measure-only mode,
 shadow writes in the last millisecond before an edge, and a sample outage with
 automatic holdover, and compare every dump with the C channel model.
-`cold_wrap` hands over at chip 1,022, across the code wrap. `multi_twelve`
-and `loop_handover_edge` fail and are listed in `doc/known_issues.rst`.
+`multi_dac_sat` and `multi_signal_loss` check every DAC word, the integrator
+and the drift against the fixed-point loop while the DAC is held at its limit
+and recovers, and through a holdover after every signal is lost. `multi_cn0`
+reads each channel's C/N0 after its first full window. `make multi-long` runs
+the twelve-channel scenario over 100 epochs, outside CI.
+`cold_wrap` hands over at chip 1,022, across the code wrap. `multi_twelve`,
+`multi_cn0` and `loop_handover_edge` fail, and `make multi-long` fails as
+`multi_twelve` does. They are listed in `doc/known_issues.rst`.
 
 Not measured yet: the PLL jitter and pseudorange noise against the thermal-noise
 formulas, and place and route (`make pnr` has not been run). The open items
