@@ -11,7 +11,8 @@ from gen_loop import CN0_HIGH_DB, CN0_LOW_DB
 from mwmodel.signal import CARRIER_FREQ
 
 TICK_NS = 1e9 / TICK_RATE
-KINDS = dict(plain=0, late_write=1, single_move=2, single_reuse=3, outage=4, dac_sat=5, signal_loss=6, cn0=7)
+KINDS = dict(plain=0, late_write=1, single_move=2, single_reuse=3, outage=4, steer=5, dac_sat=6, signal_loss=7,
+             cn0=8)
 WEIGHT_MAX = 1000
 DAC_CENTER = 0x80000
 DAC_FULL = 0xFFFFF
@@ -122,6 +123,11 @@ def scenario(case, seed):
     if values["kind"] == KINDS["dac_sat"]:
         limit = (values["dac_max"] - osc["dac_center"]) * -osc["dac_gain"]
         values["need_in_tick"] = int((limit - osc["freq_offset"]) / osc["aging_per_s"] * TICK_RATE)
+
+    values["doppler_max_hz"] = max(abs(sat["doppler_hz"]) for sat in case["sats"])
+    if "switch_time_constant_s" in loop:
+        values["switch_kp"], values["switch_ki"] = disciplining_gains(
+            osc["dac_gain"], loop["switch_time_constant_s"], loop["damping"], timing["period_ms"])
     for key, value in case.get("events", {}).items():
         values[key] = value
     for index, sat in enumerate(case["sats"]):
