@@ -34,6 +34,8 @@ Other weaknesses
 - A set change whose step is within ``SLEW_LIMIT`` leaves the transition offset at zero, so the output bias jumps, the loop pulls the jump in and the drift rest is not set for it.
 - When every signal goes while the samples go on, the channels keep their phase lock until the lock detector gives up, and their measurements of noise enter the solution and steer the loop until then. In ``multi_signal_loss`` that lasted seven epochs (70 ms at 10 ms periods), with the bias up to 0.8 ns off truth. The last of these biases is the one that holdover keeps, so the pulses of that holdover are not checked against truth.
 - ``multi_signal_loss`` learns its drift within the run, from a loop with a 1 s time constant that has not settled on the oscillator's ramp and, in its last seven epochs, from measurements of noise. The drift it carries into holdover is -0.6 LSB/ms against a true aging of -10 LSB/ms. The test checks that every holdover word and the ``DRIFT`` register follow the model's drift exactly, not that the drift is accurate. Drift accuracy over a long holdover is measured at the unit level only (``make holdover-figure``).
+- ``multi_dac_sat`` holds the word only at ``DAC_MAX``. The low limit (``DISC_STATUS`` bit 2, ``STATUS`` bit 3) is compared with the model at every posting but is never reached at the top level. The recovery is checked against the epoch that the held integrator allows, not against an independent settling time, because over a run this short the noise of the bias (about 0.3 ns) is a large part of the fall (about 1 ns) that ends the clamp.
+- ``multi_cn0`` checks one reading per channel against the loop engine's bound widened by three spreads of a single window, while the chapter states the bound for the mean of the estimates.
 - A holdover entered during a pull-in that follows no loop event (for example a phase hit on the oscillator) still carries that pull-in into holdover, because the drift rest is not triggered.
 - After a negative time step at an edge that fired before its boundary, that epoch stays pending and the next pulse follows one period after it, so the gap can be up to one period longer than after a step at an edge that fired after its boundary (at most about two and a half periods).
 - At a change from a long to a short period with large offsets of opposite sign, the next edge can still fall while the pin is high, so the two pulses meet.
