@@ -122,6 +122,9 @@
   int expected_word[$];
   int aid_changes = 0;
 
+  // set by a testbench that checks the integrator against a loop model of its own
+  bit own_loop_model = 0;
+
   function automatic longint tick_now();
     return cycle + tick_offset;
   endfunction
@@ -423,7 +426,7 @@
     reg_read64(`MW_REG_INTEG_LO, integ);
     postings++;
     k = postings;
-    if (mode == 0)
+    if (mode == 0 && !own_loop_model)
       expect_that(integ == chain_disc_integrator(),
                   $sformatf("posting %0d: integrator 0x%016h, expected 0x%016h", k, integ,
                             chain_disc_integrator()));
