@@ -1,8 +1,7 @@
 #!/bin/bash
 # usage: tools/pnr_unit.sh UNIT TOP OUT_DIR FILELIST SDC CORES [NAME=VALUE ..]
-# Takes one unit through gatesyn, laypnr under the stock flow, the sign-off
-# checks and eqcheck. Every figure goes to OUT_DIR/result.txt as NAME=VALUE,
-# and the script ends with 0 once that file is written, whatever it holds.
+# The script exits 0 whatever the unit's figures are, so that make goes on to
+# the next unit. The report judges OUT_DIR/result.txt.
 set -u
 unit=$1
 top=$2

@@ -94,6 +94,7 @@ whole synthesized netlist from unknown values.
 | Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.05 ns, 343,616 cells | `make synth` |
 | Layout of the 23 units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 23 of 23 pass: every net routed, no violation, setup +1.05 ns (slow) and +3.17 ns (fast), hold +0.18 ns (slow) and +0.15 ns (fast), all proved | `make pnr` |
 | Top-level test `top_regs_reset` on the whole synthesized netlist, started from unknown values | passes, with every control output known in reset | passes (1,899 checks) | `make pnr` |
+| C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | 1.1 to 2.2 dB below at 38, 42, 46 and 50 dB-Hz; not read at 35 dB-Hz, where the channel does not hold lock | `make test` (`multi_cn0`) |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 | Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.211 ns (16.44 ns rms with sharp chips) | `make code-bias-figure` |
 | Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.82 to 10.53 mHz here), no lock lost | 2.20 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
@@ -113,8 +114,14 @@ single-satellite takeover on another or the same channel, measure-only mode,
 shadow writes in the last millisecond before an edge, a sample outage with
 automatic holdover, and a 0.2 ppm steer with a time-constant switch while twelve
 channels track, and compare every dump with the C channel model.
-`cold_wrap` hands over at chip 1,022, across the code wrap. `multi_twelve`
-and `loop_handover_edge` fail and are listed in `doc/known_issues.rst`.
+`multi_dac_sat` and `multi_signal_loss` check every DAC word, the integrator
+and the drift against the fixed-point loop while the DAC is held at its limit
+and recovers, and through a holdover after every signal is lost. `multi_cn0`
+reads each channel's C/N0 after its first full window. `make multi-long` runs
+the twelve-channel scenario over 100 epochs, outside CI.
+`cold_wrap` hands over at chip 1,022, across the code wrap. `multi_twelve`,
+`multi_cn0` and `loop_handover_edge` fail, and `make multi-long` fails as
+`multi_twelve` does. They are listed in `doc/known_issues.rst`.
 
 Not measured yet: the PLL jitter and pseudorange noise against the thermal-noise
 formulas. The open items are listed in `doc/known_issues.rst`.
