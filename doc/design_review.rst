@@ -96,7 +96,7 @@ Second review
      - A step of -100 ticks at edge k, while epoch k is being solved on the old time scale, delivers +100 instead of 0 and moves pulse k+1 by 1.2 us. b_avg was also left uncorrected, so a later holdover entry folded a stale bias into I.
      - high
      - A step from an epoch's strobe up to its result is added to that epoch's results and to the values kept for the next epoch. b_avg and the last bias are corrected at the step.
-     - ``sol_step_in_solve``, ``disc_time_step``
+     - ``sol_step_in_solve``, ``disc_time_step``, ``disc_step_view`` (the ports show every step in the clock after it)
    * - S3
      - Holdover entered while the loop is still removing a 300 ns error folds Kp b_avg into I, which makes a deliberate 1 ns/s pull-in permanent (about 14 us after 14,400 epochs).
      - high

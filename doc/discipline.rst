@@ -245,14 +245,17 @@ and added when the processing ends, so the arithmetic of an epoch works on one
 time scale. r, the drift, I, I_ref and b_ss are rates or DAC values and are not
 corrected.
 
-The step is registered before it is added, so ``disc_bias`` and ``stat_bavg``
-show it from the second clock after ``tstep_stb``. To keep ``disc_done`` exact,
-the last step of a processing waits while a step is in its own clock or in one
-of the two clocks before, so ``disc_done`` never comes in the three clocks after
-a step and ``disc_bias`` then includes every step before the ``disc_done``
-clock. A step
-in the ``disc_done`` clock itself is left to the time base, like a step
-after it.
+``disc_bias`` and ``stat_bavg`` show b_last and b_avg as the last processing
+left them, corrected for every step since. They change only in the
+``disc_done`` clock and in the clock after ``tstep_stb``, which adds D to their
+integer part, so a step during a processing is shown at once although the
+processing takes it only at its end. The kept values themselves take a step
+one clock later, because the step is registered before it is added. To keep
+``disc_done`` exact, the last step of a processing waits while a step is in
+its own clock or in one of the two clocks before, so ``disc_done`` never comes
+in the three clocks after a step and ``disc_bias`` then includes every step
+before the ``disc_done`` clock. A step in the ``disc_done`` clock itself is
+left to the time base, like a step after it.
 
 Outputs
 -------
@@ -263,13 +266,15 @@ Outputs
    * - Port
      - Value
    * - ``disc_bias``
-     - b_last, corrected for steps, updated at ``disc_done`` and at every step
+     - b_last, corrected for steps, updated at ``disc_done`` and in the clock after every step
    * - ``disc_rate``
      - r, or 0 while in holdover
    * - ``holdover``
      - h, changes at ``disc_done``
-   * - ``stat_integ``, ``stat_drift``, ``stat_bavg``
-     - I, drift, b_avg
+   * - ``stat_integ``, ``stat_drift``
+     - I, drift
+   * - ``stat_bavg``
+     - b_avg, corrected for steps, updated as ``disc_bias``
    * - ``stat_dac_word``
      - ``spi_frame_word`` of the last frame started
    * - ``sat_hi``, ``sat_lo``

@@ -551,7 +551,7 @@ Disciplining loop
      - ``BAVG_LO``, ``BAVG_HI``
      - RO
      - 0
-     - filtered bias b_avg, 32.32 ticks
+     - filtered bias b_avg, 32.32 ticks. It changes at the end of an epoch processing, and a time step shows in it from the clock after ``tstep_stb``, the first clock in which ``IRQ_STATUS.STEP`` is seen
    * - 0x0258, 0x025C
      - ``RATE_LO``, ``RATE_HI``
      - RO

@@ -60,14 +60,6 @@ module mw_discipline (
 
   localparam W = 96;
 
-
-  localparam OP_ADD = 2'd0;
-  localparam OP_RND = 2'd3;
-
-  // arithmetic request kinds
-  localparam KIND_ALU = 3'd0;
-  localparam KIND_DRIFT = 3'd2;
-
   // sequencer steps
   localparam PC_IDLE = 6'd0;
   localparam PC_DECIDE = 6'd1;
@@ -77,10 +69,6 @@ module mw_discipline (
   localparam PC_LOOP = 6'd20;
   localparam PC_BOOK = 6'd34;
   localparam PC_IREF = 6'd36;
-  localparam PC_IR_RND = 6'd37;
-  localparam PC_IR_ADD = 6'd38;
-  localparam PC_IR_BOUND = 6'd39;
-  localparam PC_IR_DP = 6'd46;
 
   // active copies of the shadow registers
   wire [    `MW_STEER_W-1:0] steer;
@@ -96,22 +84,12 @@ module mw_discipline (
   reg  [     `MW_BIAS_W-1:0] integ_reg;
   reg  [     `MW_RATE_W-1:0] drift_reg;
   reg  [     `MW_RATE_W-1:0] rate_reg;
-  reg  [     `MW_BIAS_W-1:0] bavg_reg;
-  reg  [     `MW_BIAS_W-1:0] blast_reg;
-  reg  [     `MW_BIAS_W-1:0] bin_reg;
-  reg  [              W-1:0] tmp_reg;
-  reg  [     `MW_BIAS_W-1:0] iref_reg;
-  reg                        ref_set_reg;
-  reg  [     `MW_GAIN_W-1:0] kp_ref_reg;
-  reg  [     `MW_GAIN_W-1:0] ki_ref_reg;
-  reg  [`MW_PERIOD_MS_W-1:0] period_ref_reg;
   reg  [     `MW_BIAS_W-1:0] toffs_last_reg;
   reg                        slew_reg;
 
   // control
   reg  [                5:0] pc_reg;
   reg                        early_reg;
-  reg                        issued_reg;
   reg                        valid_reg;
   reg  [`MW_PERIOD_MS_W-1:0] period_reg;
   reg  [`MW_PERIOD_MS_W-1:0] period_prev_reg;
@@ -123,7 +101,13 @@ module mw_discipline (
   reg  [   `MW_HOLD_N_W-1:0] miss_reg;
   reg  [     `MW_GAIN_W-1:0] kpeff_reg;
   reg  [     `MW_GAIN_W-1:0] kpeff_new_reg;
-  reg  [               31:0] quiet_reg;
+
+  // reference values
+  wire                       rested;
+  wire [     `MW_BIAS_W-1:0] iref;
+  wire [     `MW_GAIN_W-1:0] kp_ref;
+  wire [     `MW_GAIN_W-1:0] ki_ref;
+  wire [`MW_PERIOD_MS_W-1:0] period_ref;
 
   // results
   reg                        done_reg;
@@ -156,13 +140,7 @@ module mw_discipline (
       .preset         (preset)
   );
 
-  // shared arithmetic, lent to the loop steps while they run
-  reg          main_start;
-  reg  [  2:0] main_kind;
-  reg  [  1:0] main_op;
-  reg  [W-1:0] main_a;
-  reg  [W-1:0] main_b;
-  reg  [  6:0] main_shift;
+  // shared arithmetic, lent to the steps while they run
   wire         loop_start;
   wire [  2:0] loop_kind;
   wire [  1:0] loop_op;
@@ -186,6 +164,13 @@ module mw_discipline (
   wire [W-1:0] meas_a;
   wire [W-1:0] meas_b;
   wire [  6:0] meas_shift;
+  wire         ref_start;
+  wire [  2:0] ref_kind;
+  wire [  1:0] ref_op;
+  wire [W-1:0] ref_a;
+  wire [W-1:0] ref_b;
+  wire [  6:0] ref_shift;
+  wire [W-1:0] ref_value;
   wire [ 33:0] loop_word;
   wire         math_done;
   wire [W-1:0] math_result;
@@ -193,44 +178,46 @@ module mw_discipline (
   mw_disc_math u_math (
       .clk   (clk),
       .rst_n (rst_n),
-      .start (loop_run ? loop_start : trans_run ? trans_start : meas_run ? meas_start : main_start),
-      .kind  (loop_run ? loop_kind : trans_run ? trans_kind : meas_run ? meas_kind : main_kind),
-      .op    (loop_run ? loop_op : trans_run ? trans_op : meas_run ? meas_op : main_op),
-      .a     (loop_run ? loop_a : trans_run ? trans_a : meas_run ? meas_a : main_a),
-      .b     (loop_run ? loop_b : trans_run ? trans_b : meas_run ? meas_b : main_b),
-      .shift (loop_run ? loop_shift : trans_run ? trans_shift : meas_run ? meas_shift : main_shift),
-      .period(trans_run ? period_ref_reg : period_reg),
+      .start (loop_run ? loop_start : trans_run ? trans_start : meas_run ? meas_start : ref_start),
+      .kind  (loop_run ? loop_kind : trans_run ? trans_kind : meas_run ? meas_kind : ref_kind),
+      .op    (loop_run ? loop_op : trans_run ? trans_op : meas_run ? meas_op : ref_op),
+      .a     (loop_run ? loop_a : trans_run ? trans_a : meas_run ? meas_a : ref_a),
+      .b     (loop_run ? loop_b : trans_run ? trans_b : meas_run ? meas_b : ref_b),
+      .shift (loop_run ? loop_shift : trans_run ? trans_shift : meas_run ? meas_shift : ref_shift),
+      .period(trans_run ? period_ref : period_reg),
       .done  (math_done),
       .result(math_result)
   );
 
-  // time steps are registered first; applied directly up to the decision step, then summed
-  wire                  step_d1;
-  wire [`MW_STEP_W-1:0] blast_step;
-  wire [`MW_STEP_W-1:0] bavg_step;
-  wire [`MW_STEP_W-1:0] bin_step;
+  // kept biases, corrected for time steps
+  wire [`MW_BIAS_W-1:0] bin;
+  wire [`MW_BIAS_W-1:0] blast;
+  wire [`MW_BIAS_W-1:0] bavg;
   wire                  book_ready;
-  wire [`MW_STEP_W-1:0] blast_book;
-  wire [`MW_STEP_W-1:0] bavg_book;
+  wire [`MW_BIAS_W-1:0] bias_shown;
+  wire [`MW_BIAS_W-1:0] bavg_shown;
+  wire                  bavg_write;
+  wire [`MW_BIAS_W-1:0] meas_value;
 
   mw_disc_step u_step (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .tstep_stb   (tstep_stb),
-      .tstep_ticks (tstep_ticks),
-      .early       (early_reg),
-      .book        (pc_reg == PC_BOOK),
-      .valid       (valid_reg),
-      .blast_hi    (blast_reg[63:32]),
-      .bavg_hi     (bavg_reg[63:32]),
-      .bin_hi      (bin_reg[63:32]),
-      .step_pending(step_d1),
-      .blast_step  (blast_step),
-      .bavg_step   (bavg_step),
-      .bin_step    (bin_step),
-      .book_ready  (book_ready),
-      .blast_book  (blast_book),
-      .bavg_book   (bavg_book)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tstep_stb  (tstep_stb),
+      .tstep_ticks(tstep_ticks),
+      .early      (early_reg),
+      .decide     (pc_reg == PC_DECIDE),
+      .book       (pc_reg == PC_BOOK),
+      .valid      (valid_reg),
+      .load       ((pc_reg == PC_IDLE) && sol_done),
+      .sol_bias   (sol_bias),
+      .bavg_write (bavg_write),
+      .bavg_value (meas_value),
+      .bias       (bin),
+      .blast      (blast),
+      .bavg       (bavg),
+      .book_ready (book_ready),
+      .bias_shown (bias_shown),
+      .bavg_shown (bavg_shown)
   );
 
   // aid words
@@ -251,13 +238,6 @@ module mw_discipline (
       .sent_word      (sent_word)
   );
 
-  function [W-1:0] sext;
-    input [`MW_BIAS_W-1:0] value;
-    begin
-      sext = {{(W - `MW_BIAS_W) {value[`MW_BIAS_W-1]}}, value};
-    end
-  endfunction
-
   // limits, integrator bound and drift clamp
   wire [ `MW_DAC_W-1:0] dac_center;
   wire [ `MW_DAC_W-1:0] dac_min;
@@ -276,9 +256,8 @@ module mw_discipline (
       .center(dac_center),
       .dac_min(dac_min),
       .dac_max(dac_max),
-      .bound_in((pc_reg == PC_PRESET) ? sext(
-          preset
-      ) : loop_run ? loop_value : trans_run ? trans_value : tmp_reg),
+      .bound_in((pc_reg == PC_PRESET) ? {{(W - `MW_BIAS_W) {preset[`MW_BIAS_W-1]}}, preset} :
+          loop_run ? loop_value : trans_run ? trans_value : ref_value),
       .bound_out(bound_out),
       .drift_in(loop_value),
       .drift_out(drift_clamped),
@@ -298,16 +277,9 @@ module mw_discipline (
   wire measure_next = steer[1];
   wire same_period = valid_prev_reg && (period_reg == period_prev_reg);
 
-  // drift learning rests for 2^DRIFT_SHIFT steering epochs after a loop event
-  wire [31:0] quiet_start = 32'd1 << drift_shift;
-
-
-
   // measurement filter steps
   wire meas_done;
   wire rate_write;
-  wire bavg_write;
-  wire [`MW_BIAS_W-1:0] meas_value;
 
   mw_disc_meas u_meas (
       .clk        (clk),
@@ -316,10 +288,10 @@ module mw_discipline (
       .done       (meas_done),
       .valid      (valid_reg),
       .same_period(same_period),
-      .bias       (bin_reg),
-      .blast      (blast_reg),
+      .bias       (bin),
+      .blast      (blast),
       .rate       (rate_reg),
-      .bavg       (bavg_reg),
+      .bavg       (bavg),
       .rate_shift (rate_shift),
       .avg_shift  (avg_shift),
       .math_start (meas_start),
@@ -348,12 +320,12 @@ module mw_discipline (
       .hold_new   (hold_new_reg),
       .kpeff      (kpeff_reg),
       .kpeff_new  (kpeff_new_reg),
-      .kp_ref     (kp_ref_reg),
-      .ki_ref     (ki_ref_reg),
+      .kp_ref     (kp_ref),
+      .ki_ref     (ki_ref),
       .drift      (drift_reg),
-      .blast      (blast_reg),
+      .blast      (blast),
       .integ      (integ_reg),
-      .iref       (iref_reg),
+      .iref       (iref),
       .math_start (trans_start),
       .math_kind  (trans_kind),
       .math_op    (trans_op),
@@ -389,8 +361,8 @@ module mw_discipline (
       .hold       (hold_new_reg),
       .measure    (measure_reg),
       .valid      (valid_reg),
-      .drift_learn(!hold_new_reg && same_period && (quiet_reg == 32'd0)),
-      .bias       (bin_reg),
+      .drift_learn(!hold_new_reg && same_period && rested),
+      .bias       (bin),
       .kp         (kp),
       .ki         (ki),
       .integ      (integ_reg),
@@ -423,52 +395,53 @@ module mw_discipline (
       .clamped    (clamped)
   );
 
-  // arithmetic requests of each step
-  always @* begin
-    main_start = !issued_reg;
-    main_kind  = KIND_ALU;
-    main_op    = OP_ADD;
-    main_a     = tmp_reg;
-    main_b     = {W{1'b0}};
-    main_shift = 7'd0;
-    case (pc_reg)
-      PC_IR_DP: begin
-        main_kind = KIND_DRIFT;
-        main_a    = sext(drift_reg);
-      end
-      PC_IR_RND: begin
-        main_op    = OP_RND;
-        main_shift = 7'd16;
-      end
-      PC_IR_ADD: begin
-        main_a = sext(iref_reg);
-        main_b = tmp_reg;
-      end
-      default: begin
-        main_start = 1'b0;
-      end
-    endcase
-  end
+  // reference integrator and drift rest; a gain change, a preset and a moving
+  // transition offset rest the drift
+  wire rest_start = (trans_run && trans_done && (kpeff_new_reg != kpeff_reg)) ||
+      ((pc_reg == PC_PRESET) && (preset_armed || slew_reg));
+  wire ref_done;
+
+  mw_disc_ref u_ref (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (pc_reg == PC_IREF),
+      .done       (ref_done),
+      .learn      (word_run && !hold_new_reg),
+      .preset_take((pc_reg == PC_PRESET) && preset_armed),
+      .rest_start (rest_start),
+      .rest_count (book_ready && word_run && !hold_new_reg),
+      .drift_shift(drift_shift),
+      .rested     (rested),
+      .integ      (integ_reg),
+      .drift      (drift_reg),
+      .kp         (kp),
+      .ki         (ki),
+      .period     (period_reg),
+      .math_start (ref_start),
+      .math_kind  (ref_kind),
+      .math_op    (ref_op),
+      .math_a     (ref_a),
+      .math_b     (ref_b),
+      .math_shift (ref_shift),
+      .math_done  (math_done),
+      .math_result(math_result),
+      .value      (ref_value),
+      .bound_out  (bound_out),
+      .iref       (iref),
+      .kp_ref     (kp_ref),
+      .ki_ref     (ki_ref),
+      .period_ref (period_ref)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
       integ_reg       <= {`MW_BIAS_W{1'b0}};
       drift_reg       <= {`MW_RATE_W{1'b0}};
       rate_reg        <= {`MW_RATE_W{1'b0}};
-      bavg_reg        <= {`MW_BIAS_W{1'b0}};
-      blast_reg       <= {`MW_BIAS_W{1'b0}};
-      bin_reg         <= {`MW_BIAS_W{1'b0}};
-      tmp_reg         <= {W{1'b0}};
-      iref_reg        <= {`MW_BIAS_W{1'b0}};
-      ref_set_reg     <= 1'b0;
-      kp_ref_reg      <= {`MW_GAIN_W{1'b0}};
-      ki_ref_reg      <= {`MW_GAIN_W{1'b0}};
-      period_ref_reg  <= {`MW_PERIOD_MS_W{1'b0}};
       toffs_last_reg  <= {`MW_BIAS_W{1'b0}};
       slew_reg        <= 1'b0;
       pc_reg          <= PC_IDLE;
       early_reg       <= 1'b1;
-      issued_reg      <= 1'b0;
       valid_reg       <= 1'b0;
       period_reg      <= {`MW_PERIOD_MS_W{1'b0}};
       period_prev_reg <= {`MW_PERIOD_MS_W{1'b0}};
@@ -480,7 +453,6 @@ module mw_discipline (
       miss_reg        <= {`MW_HOLD_N_W{1'b0}};
       kpeff_reg       <= {`MW_GAIN_W{1'b0}};
       kpeff_new_reg   <= {`MW_GAIN_W{1'b0}};
-      quiet_reg       <= 32'd0;
       done_reg        <= 1'b0;
       dac_valid_reg   <= 1'b0;
       sat_evt_reg     <= 1'b0;
@@ -491,18 +463,6 @@ module mw_discipline (
       dac_valid_reg <= 1'b0;
       sat_evt_reg   <= 1'b0;
       hold_evt_reg  <= 1'b0;
-
-      // steps before the decision step move the kept biases at once
-      if (early_reg && step_d1) begin
-        blast_reg[63:32] <= blast_step;
-        bavg_reg[63:32]  <= bavg_step;
-      end
-
-      if (math_done && !loop_run && !trans_run && !meas_run) begin
-        issued_reg <= 1'b0;
-      end else if (main_start) begin
-        issued_reg <= 1'b1;
-      end
 
       // integrator and drift written by the loop steps
       if (integ_write) begin
@@ -517,15 +477,11 @@ module mw_discipline (
       if (rate_write) begin
         rate_reg <= meas_value;
       end
-      if (bavg_write) begin
-        bavg_reg <= meas_value;
-      end
 
       case (pc_reg)
         PC_IDLE: begin
           if (sol_done) begin
             valid_reg  <= sol_valid;
-            bin_reg    <= sol_bias;
             period_reg <= act_period_ms;
             slew_reg   <= sol_valid && (sol_toffs != toffs_last_reg);
             if (sol_valid) begin
@@ -536,10 +492,6 @@ module mw_discipline (
         end
 
         PC_DECIDE: begin
-          // a step in the sol_done clock moves the new bias as well
-          if (step_d1) begin
-            bin_reg[63:32] <= bin_step;
-          end
           if (!steering || valid_reg) begin
             miss_reg <= {`MW_HOLD_N_W{1'b0}};
           end else begin
@@ -557,25 +509,13 @@ module mw_discipline (
         // gain transition
         PC_TRANS: begin
           if (trans_done) begin
-            if (kpeff_new_reg != kpeff_reg) begin
-              quiet_reg <= quiet_start;
-            end
             pc_reg <= PC_PRESET;
           end
         end
 
         PC_PRESET: begin
           if (preset_armed) begin
-            integ_reg      <= bound_out;
-            iref_reg       <= bound_out;
-            ref_set_reg    <= 1'b1;
-            kp_ref_reg     <= kp;
-            ki_ref_reg     <= ki;
-            period_ref_reg <= period_reg;
-          end
-          // a moving transition offset is a loop event as well
-          if (preset_armed || slew_reg) begin
-            quiet_reg <= quiet_start;
+            integ_reg <= bound_out;
           end
           pc_reg <= PC_MEAS;
         end
@@ -594,64 +534,26 @@ module mw_discipline (
           end
         end
 
-        // reference integrator: follows I while the drift is learned or before it ever was,
-        // else runs on the drift
+        // reference integrator
         PC_IREF: begin
-          if (word_run && !hold_new_reg && (quiet_reg == 32'd0)) begin
-            iref_reg       <= integ_reg;
-            ref_set_reg    <= 1'b1;
-            kp_ref_reg     <= kp;
-            ki_ref_reg     <= ki;
-            period_ref_reg <= period_reg;
-            pc_reg         <= PC_BOOK;
-          end else if (!ref_set_reg) begin
-            iref_reg <= integ_reg;
-            pc_reg   <= PC_BOOK;
-          end else begin
-            pc_reg <= PC_IR_DP;
+          if (ref_done) begin
+            pc_reg <= PC_BOOK;
           end
-        end
-
-        PC_IR_DP, PC_IR_RND: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= (pc_reg == PC_IR_DP) ? PC_IR_RND : PC_IR_ADD;
-          end
-        end
-
-        PC_IR_ADD: begin
-          if (math_done) begin
-            tmp_reg <= math_result;
-            pc_reg  <= PC_IR_BOUND;
-          end
-        end
-
-        PC_IR_BOUND: begin
-          iref_reg <= bound_out;
-          pc_reg   <= PC_BOOK;
         end
 
         // book only once the sum of the steps has settled
         PC_BOOK: begin
           if (book_ready) begin
-            if (valid_reg) begin
-              blast_reg[31:0] <= bin_reg[31:0];
-            end
-            blast_reg[63:32] <= blast_book;
-            bavg_reg[63:32]  <= bavg_book;
-            valid_prev_reg   <= valid_reg;
-            period_prev_reg  <= period_reg;
-            hold_reg         <= hold_new_reg;
-            kpeff_reg        <= kpeff_new_reg;
-            if ((quiet_reg != 32'd0) && word_run && !hold_new_reg) begin
-              quiet_reg <= quiet_reg - 32'd1;
-            end
-            done_reg      <= 1'b1;
-            dac_valid_reg <= word_run;
-            hold_evt_reg  <= auto_evt_reg;
-            sat_evt_reg   <= word_run && clamped;
-            early_reg     <= 1'b1;
-            pc_reg        <= PC_IDLE;
+            valid_prev_reg  <= valid_reg;
+            period_prev_reg <= period_reg;
+            hold_reg        <= hold_new_reg;
+            kpeff_reg       <= kpeff_new_reg;
+            done_reg        <= 1'b1;
+            dac_valid_reg   <= word_run;
+            hold_evt_reg    <= auto_evt_reg;
+            sat_evt_reg     <= word_run && clamped;
+            early_reg       <= 1'b1;
+            pc_reg          <= PC_IDLE;
           end
         end
 
@@ -667,12 +569,12 @@ module mw_discipline (
   assign m_dac_valid   = dac_valid_reg;
   assign m_dac_word    = dac_word;
   assign disc_done     = done_reg;
-  assign disc_bias     = blast_reg;
+  assign disc_bias     = bias_shown;
   assign disc_rate     = hold_reg ? {`MW_RATE_W{1'b0}} : rate_reg;
   assign holdover      = hold_reg;
   assign stat_integ    = integ_reg;
   assign stat_drift    = drift_reg;
-  assign stat_bavg     = bavg_reg;
+  assign stat_bavg     = bavg_shown;
   assign stat_dac_word = sent_word;
   assign sat_hi        = loop_sat_hi;
   assign sat_lo        = loop_sat_lo;

@@ -22,6 +22,7 @@ rtl/mw_disc_limits.v
 rtl/mw_disc_loop.v
 rtl/mw_disc_math.v
 rtl/mw_disc_meas.v
+rtl/mw_disc_ref.v
 rtl/mw_disc_shadow.v
 rtl/mw_disc_step.v
 rtl/mw_disc_trans.v

@@ -645,6 +645,56 @@ def scenario_time_step(out, seed):
     bench.close()
 
 
+# delays of a step after sol_done that still meet the processing; its shortest took 346 clocks
+# in steering, 226 in holdover, 183 in measure-only and 39 on an invalid epoch
+STEP_VIEW_DELAYS = dict(steer=range(1, 344), holdover=range(1, 224), measure=range(1, 181),
+                        invalid=range(1, 37))
+
+
+def scenario_step_view(out, seed):
+    """A step at an edge, in the sol_done clock, in every clock of a processing and in the
+    disc_done clock, in steering, holdover and measure-only mode and on an invalid epoch.
+    The testbench checks that the ports show each step in the clock after it, and the model
+    the values at the end of every processing."""
+    rng = random.Random(seed)
+    bench = Bench(os.path.join(out, "disc_step_view.vec"))
+    bench.reset()
+    bench.set_config(dac_center=0x80000, dac_min=0, dac_max=0xFFFFF, aid_gain=0x1_0000,
+                     aid_ref=0x7FF00, hold_n=0)
+    kp, ki = loop_gains(-1e-12, 300.0, 0.707, 1000)
+    bench.set_shadow(steer=0, kp=kp, ki=ki, avg_shift=4, rate_shift=3, drift_shift=2)
+    bench.edge(1000)
+    truth = 100 << 32
+
+    def measure():
+        return truth + rng.randint(-(1 << 31), 1 << 31)
+
+    def step():
+        return rng.choice([-1, 1]) * rng.randint(1, 4096)
+
+    for kind, steer, valid in (("steer", 0, 1), ("holdover", 1, 1), ("measure", 2, 1),
+                               ("invalid", 0, 0)):
+        bench.set_shadow(steer=steer)
+        for _ in range(4):
+            bench.edge()
+            bench.solve(valid, measure())
+        d = step()
+        bench.edge(step=d)
+        truth += d << 32
+        bench.solve(valid, measure())
+        d = step()
+        bench.edge_and_solve(valid, measure(), step=d)
+        truth += d << 32
+        d = step()
+        bench.solve_then_step(valid, measure(), d)
+        truth += d << 32
+        for delay in STEP_VIEW_DELAYS[kind]:
+            d = step()
+            bench.solve(valid, measure(), edge_delay=delay, step=d)
+            truth += d << 32
+    bench.close()
+
+
 def scenario_random(out, seed, name="disc_random"):
     rng = random.Random(seed * 1_000_003 + 17)
     bench = Bench(os.path.join(out, name + ".vec"))
@@ -742,7 +792,7 @@ SCENARIOS = dict(disc_loop=scenario_loop, disc_holdover=scenario_holdover,
                  disc_holdover_steer_gain=scenario_holdover_steer_gain,
                  disc_measure_only=scenario_measure_only,
                  disc_period_change=scenario_period_change, disc_time_step=scenario_time_step,
-                 disc_random=scenario_random)
+                 disc_step_view=scenario_step_view, disc_random=scenario_random)
 
 
 def main():

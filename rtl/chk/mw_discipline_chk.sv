@@ -171,7 +171,7 @@ bind mw_discipline mw_discipline_chk u_mw_discipline_chk (
     .sat_evt       (sat_evt),
     .integ_reg     (integ_reg),
     .integ_new_reg (integ_new),
-    .iref_reg      (iref_reg),
+    .iref_reg      (u_ref.iref_reg),
     .drift_reg     (drift_reg),
     .lim_hi_reg    (u_limits.lim_hi_reg),
     .lim_lo_reg    (u_limits.lim_lo_reg),

@@ -106,8 +106,8 @@ module no_windup_tb (
     if (!init_reg) begin
       assert ($signed(stat_integ) <= $signed(INTEG_MAX));
       assert ($signed(stat_integ) >= $signed(INTEG_MIN));
-      assert ($signed(dut.iref_reg) <= $signed(INTEG_MAX));
-      assert ($signed(dut.iref_reg) >= $signed(INTEG_MIN));
+      assert ($signed(dut.u_ref.iref_reg) <= $signed(INTEG_MAX));
+      assert ($signed(dut.u_ref.iref_reg) >= $signed(INTEG_MIN));
       assert ($signed(dut.integ_new) <= $signed(INTEG_MAX));
       assert ($signed(dut.integ_new) >= $signed(INTEG_MIN));
       assert ($signed(stat_drift) <= $signed(DRIFT_MAX));

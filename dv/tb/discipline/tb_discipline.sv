@@ -197,6 +197,43 @@ module tb_discipline;
     end
   end
 
+  // disc_bias and stat_bavg change only with disc_done, or by exactly the step in the clock
+  // after tstep_stb
+  logic [`MW_BIAS_W-1:0] shown_bias_prev;
+  logic [`MW_BIAS_W-1:0] shown_bavg_prev;
+  logic shown_step_prev = 1'b0;
+  logic [`MW_STEP_W-1:0] shown_ticks_prev;
+  logic shown_run_prev = 1'b0;
+  int shown_steps = 0;
+
+  logic [`MW_BIAS_W-1:0] shown_bias_expected;
+  logic [`MW_BIAS_W-1:0] shown_bavg_expected;
+
+  always @(posedge clk) begin
+    shown_bias_expected = {shown_bias_prev[63:32] + shown_ticks_prev, shown_bias_prev[31:0]};
+    shown_bavg_expected = {shown_bavg_prev[63:32] + shown_ticks_prev, shown_bavg_prev[31:0]};
+    if (rst_n && shown_run_prev && !disc_done) begin
+      if (shown_step_prev) begin
+        shown_steps++;
+        if (disc_bias !== shown_bias_expected || stat_bavg !== shown_bavg_expected) begin
+          errors++;
+          $display("MISMATCH epoch %0d clock after a step of %0d: got %h %h, expected %h %h",
+                   epoch, $signed(shown_ticks_prev), disc_bias, stat_bavg, shown_bias_expected,
+                   shown_bavg_expected);
+        end
+      end else if (disc_bias !== shown_bias_prev || stat_bavg !== shown_bavg_prev) begin
+        errors++;
+        $display("MISMATCH epoch %0d disc_bias or stat_bavg changed without a step or disc_done",
+                 epoch);
+      end
+    end
+    shown_bias_prev  <= disc_bias;
+    shown_bavg_prev  <= stat_bavg;
+    shown_step_prev  <= rst_n && tstep_stb;
+    shown_ticks_prev <= tstep_ticks;
+    shown_run_prev   <= rst_n;
+  end
+
   // events seen since the last solution
   int dac_events;
   logic [`MW_DAC_W-1:0] dac_event_word;
@@ -640,7 +677,9 @@ module tb_discipline;
     if ($test$plusargs("limit")) void'($value$plusargs("limit=%d", clock_limit));
     run_vectors({out, "/", scenario, ".vec"});
     idle(EVENT_WINDOW);
-    $display("%0d epochs, %0d checks, %0d mismatches", epoch, checks, errors);
+    checks += shown_steps;
+    $display("%0d epochs, %0d checks, %0d mismatches, %0d steps seen at the ports", epoch, checks,
+             errors, shown_steps);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
     $finish;
