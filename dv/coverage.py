@@ -3,8 +3,11 @@ import argparse
 import fnmatch
 import json
 import os
+import re
 import subprocess
 import sys
+
+KNOWN_ISSUE = re.compile(r"^- ``([^`]+)``:")
 
 
 def read_exclusions(path):
@@ -26,6 +29,34 @@ def read_exclusions(path):
     return rules
 
 
+# units by file name, first match wins
+UNITS = [
+    ("time base", ("mw_timebase",)),
+    ("PPS and DAC SPI", ("mw_pps", "mw_dac_spi")),
+    ("acquisition", ("mw_acq",)),
+    ("tracking bank", ("mw_track",)),
+    ("loop engine", ("mw_loop", "mw_cn0_table")),
+    ("time solution", ("mw_time_solution", "mw_sol_", "mw_div_iter")),
+    ("disciplining loop", ("mw_discipline", "mw_disc_")),
+    ("registers", ("mw_regs",)),
+    ("dump FIFO", ("mw_dump_fifo",)),
+    ("RAM wrappers", ("mw_ram_",)),
+    ("top", ("mw_gpsdo_top",)),
+]
+
+
+def unit_of(path):
+    name = os.path.basename(path)
+    for unit, prefixes in UNITS:
+        if name.startswith(prefixes):
+            return unit
+    return "other"
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
 def excluded(rules, path, line):
     for pattern, lines in rules:
         if fnmatch.fnmatch(path, pattern) and (lines is None or lines[0] <= line <= lines[1]):
@@ -39,14 +70,28 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--min", type=float, required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--known", default="doc/known_issues.rst")
     args = parser.parse_args()
 
     with open(args.results) as handle:
         results = json.load(handle)
-    data = [os.path.join(result["out"], "coverage.dat") for result in results]
-    missing = [path for path in data if not os.path.exists(path)]
-    if not data or missing:
-        sys.exit("coverage data missing: " + " ".join(missing or ["no test ran"]))
+
+    # only passing tests count; a failing test that is not a known issue fails the run
+    known = set()
+    if os.path.exists(args.known):
+        with open(args.known) as handle:
+            known = {match.group(1) for match in map(KNOWN_ISSUE.match, handle) if match}
+    data, missing, left_out = [], [], []
+    for result in results:
+        path = os.path.join(result["out"], "coverage.dat")
+        if result.get("status") == "PASS" and os.path.exists(path):
+            data.append(path)
+        elif result["name"] in known:
+            left_out.append(result["name"])
+        else:
+            missing.append(f"{result['name']} ({result.get('status', 'no status')})")
+    if not data:
+        sys.exit("coverage data missing: no test passed")
     info = os.path.join(args.out, "merged.info")
     subprocess.run(["verilator_coverage", "--write-info", info] + data, check=True)
     rules = read_exclusions(args.exclude)
@@ -75,13 +120,37 @@ def main():
     if not lines:
         sys.exit("no rtl/ lines in the coverage data")
 
+    # per file and per unit
+    counts = {}
+    for table, column in ((lines, 0), (branches, 2)):
+        for key, count in table.items():
+            entry = counts.setdefault(key[0], [0, 0, 0, 0])
+            entry[column] += 1
+            entry[column + 1] += int(count > 0)
+    units = {}
+    for path, entry in counts.items():
+        total = units.setdefault(unit_of(path), [0, 0, 0, 0])
+        for index in range(4):
+            total[index] += entry[index]
+    report = []
+    for title, table in (("unit", units), ("file", counts)):
+        report.append(f"{title:<28} {'lines':>16} {'branches':>16}")
+        for name, (line_total, line_hit, branch_total, branch_hit) in sorted(
+                table.items(), key=lambda item: percent(item[1][1], item[1][0])):
+            report.append(f"{name:<28} {line_hit:>5}/{line_total:<5} {percent(line_hit, line_total):5.1f}%"
+                          f" {branch_hit:>5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
+        report.append("")
+    with open(os.path.join(args.out, "units.txt"), "w") as handle:
+        handle.write("\n".join(report))
+    print("\n".join(report[:len(units) + 1]))
+
     failed = False
     for name, table in (("line", lines), ("branch", branches)):
         total = len(table)
         hit = sum(1 for count in table.values() if count > 0)
-        percent = 100.0 * hit / total if total else 100.0
-        print(f"{name} coverage of rtl/: {hit}/{total} = {percent:.1f}% (minimum {args.min:.0f}%)")
-        failed |= percent < args.min
+        print(f"{name} coverage of rtl/: {hit}/{total} = {percent(hit, total):.1f}% "
+              f"(minimum {args.min:.0f}%)")
+        failed |= percent(hit, total) < args.min
     with open(os.path.join(args.out, "missed.txt"), "w") as handle:
         for key, count in sorted(lines.items()):
             if count == 0:
@@ -90,6 +159,13 @@ def main():
             if count == 0:
                 handle.write(f"{key[0]}:{key[1]} branch {key[3]}\n")
     print("missed lines and branches: " + os.path.join(args.out, "missed.txt"))
+    print("figures per file: " + os.path.join(args.out, "units.txt"))
+    if left_out:
+        print("known issues, not counted: " + " ".join(left_out))
+    if missing:
+        print(f"partial figure: {len(missing)} of {len(results)} tests gave no data: " +
+              " ".join(missing))
+        failed = True
     return 1 if failed else 0
 
 

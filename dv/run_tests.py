@@ -9,6 +9,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 KNOWN_ISSUE = re.compile(r"^- ``([^`]+)``:\s*(\S.*)$")
@@ -74,10 +75,38 @@ def run_step(command, log_path, cwd, deadline, env=None):
     return code
 
 
-def run_test(test, args, root):
+class SharedBuilds:
+
+    def __init__(self, build_dir, timeout):
+        self.build_dir = build_dir
+        self.timeout = timeout
+        self.lock = threading.Lock()
+        self.entries = {}
+
+    def get(self, test, template, root):
+        key = (test["top"], test["filelist"])
+        with self.lock:
+            entry = self.entries.setdefault(key, dict(lock=threading.Lock(), code=None))
+        with entry["lock"]:
+            if entry["code"] is None:
+                stem = os.path.splitext(test["filelist"])[0].replace("/", "_")
+                obj = os.path.join(self.build_dir, "_obj", f"{test['top']}-{stem}")
+                os.makedirs(obj, exist_ok=True)
+                entry["obj"] = obj
+                entry["log"] = os.path.join(obj, "build.log")
+                fields = dict(top=test["top"], filelist=test["filelist"], obj=obj, root=root)
+                start = time.monotonic()
+                entry["code"] = run_step(template.format(**fields), entry["log"], root,
+                                         start + self.timeout)
+                entry["seconds"] = time.monotonic() - start
+        return entry
+
+
+def run_test(test, args, root, shared):
     out = os.path.join(os.path.abspath(args.build_dir), test["name"])
     os.makedirs(out, exist_ok=True)
-    deadline = time.monotonic() + args.timeout
+    start = time.monotonic()
+    deadline = start + args.timeout
     fields = dict(top=test["top"], filelist=test["filelist"], seed=test["seed"], out=out,
                   root=root, plusargs=" ".join(shlex.quote(p) for p in test["plusargs"]))
     result = dict(name=test["name"], out=out)
@@ -94,15 +123,28 @@ def run_test(test, args, root):
             result["log"] = os.path.join(out, "generate.log")
             return result
 
-    # build, then run
-    code = run_step(args.build.format(**fields), os.path.join(out, "build.log"), root, deadline)
+    # build, shared between the tests of one top and file list when the templates allow it
+    if "{obj}" in args.build:
+        generated = time.monotonic() - start
+        entry = shared.get(test, args.build, root)
+        code = entry["code"]
+        fields["obj"] = entry["obj"]
+        build_log = entry["log"]
+        result["build_seconds"] = round(entry["seconds"], 1)
+        # the shared build is not charged to the test's own limit
+        start = time.monotonic() - generated
+        deadline = start + args.timeout
+    else:
+        build_log = os.path.join(out, "build.log")
+        code = run_step(args.build.format(**fields), build_log, root, deadline)
     if code != 0:
         result["status"] = "TIMEOUT" if code == "timeout" else "BUILD"
-        result["log"] = os.path.join(out, "build.log")
+        result["log"] = build_log
         return result
     run_log = os.path.join(out, "run.log")
     code = run_step(args.run.format(**fields), run_log, root, deadline)
     result["log"] = run_log
+    result["seconds"] = round(time.monotonic() - start, 1)
     if code == "timeout":
         result["status"] = "TIMEOUT"
         return result
@@ -124,8 +166,10 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--build-dir")
     parser.add_argument("--only", action="append", default=[])
+    parser.add_argument("--skip", action="append", default=[])
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=600)
+    parser.add_argument("--build-timeout", type=float, default=1800)
     parser.add_argument("--results")
     args = parser.parse_args()
 
@@ -141,18 +185,34 @@ def main():
         if missing:
             sys.exit("no such test: " + " ".join(sorted(missing)))
         tests = [test for test in tests if test["name"] in args.only]
+    if args.skip:
+        missing = set(args.skip) - {test["name"] for test in tests}
+        if missing:
+            sys.exit("no such test to skip: " + " ".join(sorted(missing)))
+        tests = [test for test in tests if test["name"] not in args.skip]
     if not tests:
         sys.exit("the test lists name no test")
     known = read_known_issues(root)
 
+    # with shared builds, start every build early: first tests of each top and file list first
+    if "{obj}" in args.build:
+        seen = {}
+        for test in tests:
+            key = (test["top"], test["filelist"])
+            test["round"] = seen.get(key, 0)
+            seen[key] = test["round"] + 1
+        tests.sort(key=lambda test: test["round"])
+
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_test, test, args, root) for test in tests]
+        shared = SharedBuilds(os.path.abspath(args.build_dir), args.build_timeout)
+        futures = [pool.submit(run_test, test, args, root, shared) for test in tests]
         results = []
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             results.append(result)
-            print(f"{result['status']:8} {result['name']}  ({os.path.relpath(result['log'], root)})",
-                  flush=True)
+            seconds = f"  {result['seconds']:.0f} s" if "seconds" in result else ""
+            print(f"{result['status']:8} {result['name']}{seconds}  "
+                  f"({os.path.relpath(result['log'], root)})", flush=True)
 
     results.sort(key=lambda result: result["name"])
     passed = [r for r in results if r["status"] == "PASS"]
