@@ -11,11 +11,11 @@ SRAM_MACROS = RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist R
 MACRO_MODELS = $(addprefix dv/macros/,$(addsuffix .v,$(SRAM_MACROS))) dv/macros/mw_sram_2p_model.v
 COVERAGE_MIN ?= 90
 COVERAGE_JOBS ?= 2
-# left out of coverage: the whole-block chain tests, which run for many minutes each under
-# Verilator; the known failing loop_handover_edge; and unit tests of 20 s or more under Verilator
-# that hit no line or branch beyond the other tests (make coverage COVERAGE_SKIP= runs them all)
+# tests left out of coverage, all run by make test (COVERAGE_SKIP= runs them all): the chain
+# tests, which take many minutes each under Verilator, the known failing loop_handover_edge,
+# and unit tests of 20 s or more that hit no line or branch the other tests miss
 COVERAGE_SKIP ?= chain_steer chain_measure chain_steer_seed5 chain_long chain_fifo_full \
-  multi_twelve multi_late_write multi_measure multi_single_move multi_single_reuse multi_outage \
+  multi_twelve multi_late_write multi_measure multi_single_move multi_single_reuse multi_outage multi_steer \
   cold_basic cold_wrap loop_handover_edge \
   timing_steps_1s timing_periods timing_width_period timing_negative_steps timing_offsets \
   timing_offsets_seed5 timing_half_ticks timing_no_samples timing_early_edge_step timing_cable_sign \

@@ -96,7 +96,7 @@ def main():
     subprocess.run(["verilator_coverage", "--write-info", info] + data, check=True)
     rules = read_exclusions(args.exclude)
 
-    # line and branch counts of rtl/
+    # line counts of rtl/ from the merged data
     lines, branches = {}, {}
     source = None
     with open(info) as handle:
@@ -111,12 +111,22 @@ def main():
                 if not excluded(rules, source, int(number)):
                     key = (source, int(number))
                     lines[key] = lines.get(key, 0) + int(count)
-            elif record.startswith("BRDA:"):
-                number, block, branch, count = record[5:].split(",")
-                if not excluded(rules, source, int(number)):
-                    key = (source, int(number), block, branch)
-                    hits = 0 if count == "-" else int(count)
-                    branches[key] = branches.get(key, 0) + hits
+
+    # branch arms from the raw data, one per file, line, column and kind over every instance,
+    # because the merged listing counts each instance of a statement as a branch of its line
+    for path in data:
+        with open(path, errors="replace") as handle:
+            for record in handle:
+                if not record.startswith("C '"):
+                    continue
+                text, _, count = record.rstrip("\n").rpartition("' ")
+                fields = dict(item.split("\x02", 1) for item in text[3:].split("\x01") if item)
+                source = os.path.relpath(fields.get("f", ""))
+                if fields.get("t") != "branch" or not source.startswith("rtl/"):
+                    continue
+                if not excluded(rules, source, int(fields["l"])):
+                    key = (source, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+                    branches[key] = branches.get(key, 0) + int(count)
     if not lines:
         sys.exit("no rtl/ lines in the coverage data")
 
