@@ -14,7 +14,8 @@ Targets not measured
 
 - PLL jitter and pseudorange noise against the thermal-noise formulas have not been measured. The harness exists (the loop engine closed around the C channel-and-signal model), but no run of 100 s of receiver time per C/N0 point has been made. Review finding V14 predicts that the residual carrier-table error left by the dither puts the PLL jitter about 33% above the formula at 38 dB-Hz near zero Doppler, against the 20% limit.
 - Place and route, equivalence of the routed netlist and the gate-level run (``make pnr``) have not been run. ``make synth`` meets the clock at the slow corner.
-- Line and branch coverage (``make coverage``) gives no figure yet and is not part of CI: under Verilator on 8 shared cores the five chain tests run past the runner's 600 s limit, and the report refuses to merge without their data. The other 81 tests pass under Verilator.
+- ``make coverage`` fails although its figure is above 90% (99.3% of lines, 98.6% of branches), because every ``track_*`` test stops under Verilator at the bound checker's ``a_start_sample`` assertion while the simulator passes them. In ``track_basic`` channel 1 starts about 184 ticks before the start tick that the checker took from its host record (0x41835F0192C2), also with every variable started at zero. The cause has not been found, and the figure holds only the four tracking tests that pass under Verilator. The run took 29 minutes with two jobs on a machine loaded about three times over, 14 of them in the build of ``tb_top_regs``, and coverage is not part of CI.
+- The test plan has no cover points, so ``make coverage`` reports line and branch coverage only.
 
 Open review findings
 --------------------

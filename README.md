@@ -81,6 +81,7 @@ multiply driven nets, `make formal` runs the SymbiYosys proofs and
 | Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
 | Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.05 ns, 343,616 cells | `make synth` |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
+| Line and branch coverage of `rtl/`, from the unit and register tests without the chain tests; the run fails because the tracking tests stop under Verilator (see Known issues) | 90% of lines and branches | 99.3% of lines, 98.6% of branches | `make coverage` |
 | Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.82 to 10.53 mHz here), no lock lost | 2.20 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
 
 The warm-start chain tests (`make test`, `chain_steer`, `chain_steer_seed5`,
