@@ -395,8 +395,8 @@ module mw_discipline (
       .clamped    (clamped)
   );
 
-  // reference integrator and drift rest; a gain change, a preset and a moving
-  // transition offset rest the drift
+  // reference integrator and drift rest, restarted by a gain change, a preset or a
+  // moving transition offset
   wire rest_start = (trans_run && trans_done && (kpeff_new_reg != kpeff_reg)) ||
       ((pc_reg == PC_PRESET) && (preset_armed || slew_reg));
   wire ref_done;
