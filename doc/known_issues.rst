@@ -16,7 +16,8 @@ Targets not measured
 - PLL jitter and pseudorange noise against the thermal-noise formulas have not been measured. The harness exists (the loop engine closed around the C channel-and-signal model), but no run of 100 s of receiver time per C/N0 point has been made. Review finding V14 predicts that the residual carrier-table error left by the dither puts the PLL jitter about 33% above the formula at 38 dB-Hz near zero Doppler, against the 20% limit.
 - ``make pnr`` does not lay out the tracking bank's own logic and code RAM, the acquisition's search core, noncoherent store, capture RAM and own logic, or the time solution's own logic. The tracking bank is 85,419 cells with twelve channels, and its channel count (``MW_NCH``) is defined without a guard, so it cannot be set smaller from outside. It is laid out as one channel, the arbiter and the lead-time counter. The search core (41,071 cells) and the noncoherent store (45,650 cells) stay over 40,000 cells even at the smallest acquisition size, because the number of correlators (``MW_ACQ_TAPS``, 128) is fixed in the same way. The time solution (57,398 cells) is laid out as its seven modules. With both defines guarded as the acquisition sizes are, the bank and the search could be taken at reduced sizes.
 - The layout stops at the routed netlist. The GDS is not merged, and no DRC or LVS run of the kit's own decks has been made. The design rule count is the router's own check of the final layout.
-- Line and branch coverage (``make coverage``) gives no figure yet and is not part of CI: under Verilator on 8 shared cores the five chain tests run past the runner's 600 s limit, and the report refuses to merge without their data. The other 81 tests pass under Verilator.
+- ``make coverage`` fails although its figure is above 90% (99.3% of lines, 98.6% of branches), because every ``track_*`` test stops under Verilator at the bound checker's ``a_start_sample`` assertion while the simulator passes them. In ``track_basic`` channel 1 starts about 184 ticks before the start tick that the checker took from its host record (0x41835F0192C2), also with every variable started at zero. The cause has not been found, and the figure holds only the four tracking tests that pass under Verilator. The run took 29 minutes with two jobs on a machine loaded about three times over, 14 of them in the build of ``tb_top_regs``, and coverage is not part of CI.
+- The test plan has no cover points, so ``make coverage`` reports line and branch coverage only.
 
 Open review findings
 --------------------
@@ -39,13 +40,12 @@ Other weaknesses
 - A holdover entered during a pull-in that follows no loop event (for example a phase hit on the oscillator) still carries that pull-in into holdover, because the drift rest is not triggered.
 - After a negative time step at an edge that fired before its boundary, that epoch stays pending and the next pulse follows one period after it, so the gap can be up to one period longer than after a step at an edge that fired after its boundary (at most about two and a half periods).
 - At a change from a long to a short period with large offsets of opposite sign, the next edge can still fall while the pin is high, so the two pulses meet.
-- ``disc_bias`` and ``stat_bavg`` show a time step up to three clocks after ``tstep_stb``, except at ``disc_done``.
-- The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. At the top level ``multi_cn0`` checks it from 38 to 50 dB-Hz but not at 35 dB-Hz, where the channel does not hold lock. ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
+- The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. No test checks the C/N0 at the top level, and ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
 - At 38 dB-Hz a phase lock declared early after a handover can be lost once and regained (2 of the 12 starts at 38 dB-Hz on three seeds of the ``loop_handover`` scenario, all locked again by dump 700), because the FLL's frequency noise leaves the hand-off several Hz off. Lock below 35 dB-Hz has not been measured with the recommended first-order FLL.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
 - Synthesized alone, the tracking bank misses the clock by 1.31 ns at the slow corner on the path from ``step_ticks_d2_reg`` through the 48-bit add into a channel's ``start_tick_reg``, while the whole design meets it with 2.05 ns to spare. The path has not been given a register stage, and the bank is not laid out (see above).
-- ``mw_time_solution.v`` and ``mw_discipline.v`` are about 680 lines, over the house guide of 600.
+- ``mw_time_solution.v`` is about 670 lines, over the house guide of 600.
 - The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample, and an epoch strobe on such a sample marks every channel's latch invalid. The interface specification says such a sample is still used.
 - A transmit-epoch correction applies at a code epoch only if it was pending two clocks before that sample.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. Its effect on the noise targets is known only once the noise runs are made.
