@@ -962,12 +962,14 @@ review, finding V14). The 35 dB-Hz channel at 0.5 Hz declared lock only after
 
 At 0.5 Hz the code Doppler is 0.0003 chip/s, so the signal's chip edges stay
 at one position within a sample for tens of seconds. With edges sharper than a
-sample, the signal carries no information on that position, the DLL settles on
+sample (review finding V15), the signal carries no information on that position, the DLL settles on
 the middle of the sample and its error against the truth holds a bias of up to
 1/32 chip that jumps when an edge crosses a sample. The check also prints the
 code noise against this sample grid (0.74 to 1.62 times the formula at 0.5
-Hz). A signal model with the front end's band limit is needed before the code
-noise at low Doppler can be measured against the truth.
+Hz). The noise run uses the signal model without its front-end filter (Tracking
+bank, section Code bias at zero code Doppler) and has not been repeated with the
+filter, so the code noise at low Doppler has not been measured against the truth
+through the band limit.
 
 The dither register shifts one bit a sample, so successive carrier dither
 values share seven bits. The replica phase of each dump, computed from the

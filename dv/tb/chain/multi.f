@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/tb/chain
 -f rtl/mw_gpsdo.f
 -f rtl/chk/mw_chk.f
 dv/macros/RM_IHPSG13_1P_1024x64_c2_bm_bist.v
@@ -9,5 +10,6 @@ dv/c/mw_chan_model.c
 dv/c/mw_chain_signal.c
 dv/c/mw_chain_target.c
 dv/c/mw_multi_signal.c
+dv/c/mw_disc_model.c
 dv/tb/top/apb_master.sv
 dv/tb/chain/tb_multi.sv
