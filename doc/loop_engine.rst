@@ -957,19 +957,24 @@ the prediction. At lower C/N0 the jitter exceeds the root sum of squares of
 the two terms (7.98 degrees against 5.3 at 38 dB-Hz). The bias also varies the
 slope of the replica phase against the NCO phase by up to 27%, which that
 estimate leaves out. The bias is an open finding (Design review, section Third
-review, finding V14). The 35 dB-Hz channel at 0.5 Hz declared lock only after
-1.26 s and was unlocked for 241 dumps after the first 2 s.
+review, finding V14). In a closed-loop run over the first 10 s of the 38, 44
+and 50 dB-Hz scenario, with a copy of the C channel model only, offsetting the
+table index by the inverse of the mean bias lowered the jitter at 0.5 Hz from
+4.24 to 1.24 degrees at 50 dB-Hz, from 5.30 to 3.34 at 44 dB-Hz and from 7.87
+to 7.39 at 38 dB-Hz. A second effect near zero Doppler therefore remains, and
+its cause has not been found. The 35 dB-Hz channel at 0.5 Hz declared lock
+only after 1.26 s and was unlocked for 241 dumps after the first 2 s.
 
 At 0.5 Hz the code Doppler is 0.0003 chip/s, so the signal's chip edges stay
 at one position within a sample for tens of seconds. With edges sharper than a
-sample (review finding V15), the signal carries no information on that position, the DLL settles on
-the middle of the sample and its error against the truth holds a bias of up to
-1/32 chip that jumps when an edge crosses a sample. The check also prints the
-code noise against this sample grid (0.74 to 1.62 times the formula at 0.5
-Hz). The noise run uses the signal model without its front-end filter (Tracking
-bank, section Code bias at zero code Doppler) and has not been repeated with the
-filter, so the code noise at low Doppler has not been measured against the truth
-through the band limit.
+sample (review finding V15), the signal carries no information on that
+position, the DLL settles on the middle of the sample and its error against
+the truth holds a bias of up to 1/32 chip that jumps when an edge crosses a
+sample. The check also prints the code noise against this sample grid (0.74 to
+1.62 times the formula at 0.5 Hz). The noise run uses the signal model without
+its front-end filter (Tracking bank, section Code bias at zero code Doppler)
+and has not been repeated with the filter, so the code noise at low Doppler
+has not been measured against the truth through the band limit.
 
 The dither register shifts one bit a sample, so successive carrier dither
 values share seven bits. The replica phase of each dump, computed from the
@@ -978,8 +983,12 @@ from dump to dump by 0.21 degrees at 1,500 Hz and 0.18 degrees at 0.5 Hz,
 against 0.15 and 0.13 degrees with independent uniform dither values, with the
 same mean. A dump's own thermal phase error is 4.3 degrees at 50 dB-Hz, and
 after the loop the difference is below 0.04 degrees, so the correlation does
-not matter for these targets. No closed-loop run with decorrelated dither
-values was made.
+not matter for these targets. A closed-loop run of the 38, 44 and 50 dB-Hz
+scenario over its first 10 s, with the C model's dither register stepped 24
+times a sample instead, changed the jitter by 5% or less and the code noise by
+14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees),
+within the scatter of 8 s of data. That C model was a copy for the experiment
+only.
 
 Implementation
 --------------

@@ -12,7 +12,7 @@ noise-figure:
 	@rm -rf $(NOISE_DIR) && mkdir -p $(NOISE_DIR)
 	@start=$$(date +%s); \
 	PYTHONPATH=dv/model python3 dv/model/gen_noise.py stimulus --out $(NOISE_DIR) --seconds $(NOISE_SECONDS) || exit 1; \
-	verilator --binary $(subst {top},tb_loop_noise,$(subst {filelist},dv/tb/loop/loop_noise.f,$(subst {out},$(NOISE_DIR),$(VERILATOR_FLAGS)))) \
+	verilator --binary $(subst {top},tb_loop_noise,$(subst {filelist},dv/tb/loop/loop_noise.f,$(subst {obj},$(NOISE_DIR)/obj,$(subst {out},$(NOISE_DIR),$(VERILATOR_FLAGS))))) \
 	  -CFLAGS -O2 > $(NOISE_DIR)/build.log 2>&1 || { tail -20 $(NOISE_DIR)/build.log; exit 1; }; \
 	xargs -P $(NOISE_JOBS) -I RUN sh -c '$(NOISE_RUN) +out=$(NOISE_DIR)/RUN > $(NOISE_DIR)/RUN/run.log 2>&1' \
 	  < $(NOISE_DIR)/runs.txt || true; \
