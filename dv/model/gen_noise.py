@@ -187,8 +187,10 @@ def measure(directory, ch, skip_dumps):
     data = LOADED[path]
     data = data[data[:, 0] == ch]
     dumps, values = read_run(directory, ch)
-    if data.shape[0] != dumps or dumps <= skip_dumps + 1000:
+    if data.shape[0] != dumps:
         raise ValueError(f"{data.shape[0]} dumps of {dumps}")
+    if dumps <= skip_dumps + 1000:
+        raise ValueError(f"{dumps} dumps, too few after the pull-in")
     kept = data[skip_dumps:]
     unlocked = int(np.sum(kept[:, 3] == 0))
     lost = int(np.sum(kept[:, 4] != 0))
