@@ -238,6 +238,7 @@
 `define MW_CMD_START 0
 `define MW_CMD_COMMIT 1
 `define MW_CMD_TXCORR 2
+`define MW_CMD_GEN_LSB 4
 
 // channel status bits
 `define MW_CHS_RUNNING 0
@@ -250,6 +251,7 @@
 `define MW_CHS_OVERRUN 10
 `define MW_CHS_HO_DROP 11
 `define MW_CHS_PRED 12
+`define MW_CHS_TXC_REFUSED 13
 
 `define MW_REG_CODE_BASE 16'h4000
 `define MW_REG_CODE_LAST 16'h45fc

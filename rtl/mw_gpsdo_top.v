@@ -225,6 +225,7 @@ module mw_gpsdo_top (
   wire [             `MW_NCH-1:0] deadline_evt;
   wire [             `MW_NCH-1:0] overrun_evt;
   wire [             `MW_NCH-1:0] ho_drop_evt;
+  wire [             `MW_NCH-1:0] txc_refuse_evt;
 
   // acquisition
   wire                            acq_start;
@@ -375,6 +376,7 @@ module mw_gpsdo_top (
       .s_txc_ch         (txc_ch),
       .s_txc_gen        (txc_gen),
       .s_txc_ticks      (txc_ticks),
+      .txc_refuse_evt   (txc_refuse_evt),
       .aid_valid        (aid_valid),
       .carr_aid         (carr_aid),
       .code_aid         (code_aid),
@@ -786,6 +788,7 @@ module mw_gpsdo_top (
       .deadline_evt       (deadline_evt),
       .overrun_evt        (overrun_evt),
       .ho_drop_evt        (ho_drop_evt),
+      .txc_refuse_evt     (txc_refuse_evt),
       .acq_start          (acq_start),
       .acq_abort          (acq_abort),
       .cfg_acq_ch         (cfg_acq_ch),

@@ -157,6 +157,7 @@ module mw_regs (
     input wire [          `MW_NCH-1:0] deadline_evt,
     input wire [          `MW_NCH-1:0] overrun_evt,
     input wire [          `MW_NCH-1:0] ho_drop_evt,
+    input wire [          `MW_NCH-1:0] txc_refuse_evt,
 
     output wire                         acq_start,
     output wire                         acq_abort,
@@ -553,7 +554,8 @@ module mw_regs (
       .start_err_evt   (start_err_evt),
       .deadline_evt    (deadline_evt),
       .overrun_evt     (overrun_evt),
-      .ho_drop_evt     (ho_drop_any)
+      .ho_drop_evt     (ho_drop_any),
+      .txc_refuse_evt  (txc_refuse_evt)
   );
 
   // transfer decode

@@ -24,6 +24,7 @@ module mw_regs_channel (
     input wire                 deadline_evt,
     input wire                 overrun_evt,
     input wire                 ho_drop_evt,
+    input wire                 txc_refuse_evt,
     input wire                 pred_committed,
 
     output wire                    enable,
@@ -50,6 +51,7 @@ module mw_regs_channel (
   reg deadline_reg;
   reg overrun_reg;
   reg ho_drop_reg;
+  reg txc_refuse_reg;
   reg [31:0] resid_hi_reg;
 
   wire start_cmd = write_en & (write_offset == `MW_CH_CMD) & write_data[`MW_CMD_START];
@@ -88,14 +90,16 @@ module mw_regs_channel (
   always @(posedge clk) begin
     if (!rst_n) begin
       start_err_reg <= 1'b0;
-      deadline_reg  <= 1'b0;
-      overrun_reg   <= 1'b0;
-      ho_drop_reg   <= 1'b0;
+      deadline_reg <= 1'b0;
+      overrun_reg <= 1'b0;
+      ho_drop_reg <= 1'b0;
+      txc_refuse_reg <= 1'b0;
     end else begin
       start_err_reg <= start_err_evt | (start_err_reg & ~start_cmd);
-      deadline_reg  <= deadline_evt | (deadline_reg & ~start_cmd);
-      overrun_reg   <= overrun_evt | (overrun_reg & ~start_cmd);
-      ho_drop_reg   <= ho_drop_evt | (ho_drop_reg & ~start_cmd);
+      deadline_reg <= deadline_evt | (deadline_reg & ~start_cmd);
+      overrun_reg <= overrun_evt | (overrun_reg & ~start_cmd);
+      ho_drop_reg <= ho_drop_evt | (ho_drop_reg & ~start_cmd);
+      txc_refuse_reg <= txc_refuse_evt | (txc_refuse_reg & ~start_cmd);
     end
   end
 
@@ -120,7 +124,8 @@ module mw_regs_channel (
   assign status_word[`MW_CHS_OVERRUN] = overrun_reg;
   assign status_word[`MW_CHS_HO_DROP] = ho_drop_reg;
   assign status_word[`MW_CHS_PRED] = pred_committed;
-  assign status_word[31:`MW_CHS_PRED+1] = {(31 - `MW_CHS_PRED) {1'b0}};
+  assign status_word[`MW_CHS_TXC_REFUSED] = txc_refuse_reg;
+  assign status_word[31:`MW_CHS_TXC_REFUSED+1] = {(31 - `MW_CHS_TXC_REFUSED) {1'b0}};
 
   // read mux of the words held here
   always @(*) begin

@@ -57,7 +57,8 @@ module mw_regs_windows (
     input wire [          `MW_NCH-1:0] start_err_evt,
     input wire [          `MW_NCH-1:0] deadline_evt,
     input wire [          `MW_NCH-1:0] overrun_evt,
-    input wire [          `MW_NCH-1:0] ho_drop_evt
+    input wire [          `MW_NCH-1:0] ho_drop_evt,
+    input wire [          `MW_NCH-1:0] txc_refuse_evt
 );
 
   localparam CH_SLOTS = 1 << `MW_CH_W;
@@ -75,7 +76,6 @@ module mw_regs_windows (
   wire [CH_SLOTS*`MW_TICK_W-1:0] ch_init_tx_tick;
   wire [CH_SLOTS*`MW_TICK_W-1:0] ch_init_start_tick;
   wire [CH_SLOTS*`MW_STEP_W-1:0] ch_txcorr;
-  wire [CH_SLOTS*`MW_GEN_W-1:0] ch_gen_slots;
 
   assign ch_read_data[CH_SLOTS*32-1:`MW_NCH*32] = {(CH_SPARE * 32) {1'b0}};
   assign ch_init_carr[CH_SLOTS*`MW_NCO_W-1:`MW_NCH*`MW_NCO_W] = {(CH_SPARE * `MW_NCO_W) {1'b0}};
@@ -85,7 +85,6 @@ module mw_regs_windows (
   assign ch_init_tx_tick[CH_SLOTS*`MW_TICK_W-1:`MW_NCH*`MW_TICK_W] = {(CH_SPARE * `MW_TICK_W) {1'b0}};
   assign ch_init_start_tick[CH_SLOTS*`MW_TICK_W-1:`MW_NCH*`MW_TICK_W] = {(CH_SPARE * `MW_TICK_W) {1'b0}};
   assign ch_txcorr[CH_SLOTS*`MW_STEP_W-1:`MW_NCH*`MW_STEP_W] = {(CH_SPARE * `MW_STEP_W) {1'b0}};
-  assign ch_gen_slots = {{(CH_SPARE * `MW_GEN_W) {1'b0}}, ch_gen};
 
   genvar ch;
   generate
@@ -110,6 +109,7 @@ module mw_regs_windows (
           .deadline_evt(deadline_evt[ch]),
           .overrun_evt(overrun_evt[ch]),
           .ho_drop_evt(ho_drop_evt[ch]),
+          .txc_refuse_evt(txc_refuse_evt[ch]),
           .pred_committed(pred_committed[ch]),
           .enable(ch_enable[ch]),
           .init_carr(ch_init_carr[ch*`MW_NCO_W+:`MW_NCO_W]),
@@ -188,7 +188,7 @@ module mw_regs_windows (
 
   assign m_txc_valid      = cmd_write & write_data[`MW_CMD_TXCORR];
   assign m_txc_ch         = write_ch;
-  assign m_txc_gen        = ch_gen_slots[write_ch*`MW_GEN_W+:`MW_GEN_W];
+  assign m_txc_gen        = write_data[`MW_CMD_GEN_LSB+:`MW_GEN_W];
   assign m_txc_ticks      = ch_txcorr[write_ch*`MW_STEP_W+:`MW_STEP_W];
 
   // prediction staging writes

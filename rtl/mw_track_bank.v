@@ -32,10 +32,11 @@ module mw_track_bank (
     input  wire [`MW_TICK_W-1:0] s_ho_tick,
     output wire [   `MW_NCH-1:0] ho_drop_evt,
 
-    input wire                  s_txc_valid,
-    input wire [  `MW_CH_W-1:0] s_txc_ch,
-    input wire [ `MW_GEN_W-1:0] s_txc_gen,
-    input wire [`MW_STEP_W-1:0] s_txc_ticks,
+    input  wire                  s_txc_valid,
+    input  wire [  `MW_CH_W-1:0] s_txc_ch,
+    input  wire [ `MW_GEN_W-1:0] s_txc_gen,
+    input  wire [`MW_STEP_W-1:0] s_txc_ticks,
+    output wire [   `MW_NCH-1:0] txc_refuse_evt,
 
     input wire                     aid_valid,
     input wire [    `MW_NCO_W-1:0] carr_aid,
@@ -283,15 +284,19 @@ module mw_track_bank (
 
   assign ho_replaced = load_host & ho_waiting_reg & ~ch_running;
 
-  reg [NCH-1:0] start_err_reg;
-  reg [NCH-1:0] ho_drop_reg;
+  reg  [NCH-1:0] start_err_reg;
+  reg  [NCH-1:0] ho_drop_reg;
+  reg  [NCH-1:0] txc_refuse_reg;
+  wire [NCH-1:0] txc_refuse;
   always @(posedge clk) begin
     if (!rst_n) begin
-      start_err_reg <= {NCH{1'b0}};
-      ho_drop_reg   <= {NCH{1'b0}};
+      start_err_reg  <= {NCH{1'b0}};
+      ho_drop_reg    <= {NCH{1'b0}};
+      txc_refuse_reg <= {NCH{1'b0}};
     end else begin
-      start_err_reg <= start_err;
-      ho_drop_reg   <= ho_drop_hit | ho_replaced;
+      start_err_reg  <= start_err;
+      ho_drop_reg    <= ho_drop_hit | ho_replaced;
+      txc_refuse_reg <= txc_refuse;
     end
   end
 
@@ -447,6 +452,7 @@ module mw_track_bank (
       wire [GEN_W-1:0] channel_gen = gen[c*GEN_W+:GEN_W];
       wire upd_we = s_upd_valid && (s_upd_ch == c) && (s_upd_gen == channel_gen);
       wire txc_we = s_txc_valid && (s_txc_ch == c) && (s_txc_gen == channel_gen);
+      assign txc_refuse[c] = s_txc_valid && (s_txc_ch == c) && (s_txc_gen != channel_gen);
       wire [START_W-1:0] start_rec = load_host[c] ? host_rec2_reg : ho_rec2_reg;
       localparam integer CH_VALUE = c;
       localparam [`MW_CH_W-1:0] CH_INDEX = CH_VALUE[`MW_CH_W-1:0];
@@ -595,6 +601,7 @@ module mw_track_bank (
   // outputs
   assign ho_drop_evt = ho_drop_reg;
   assign start_err_evt = start_err_reg;
+  assign txc_refuse_evt = txc_refuse_reg;
   assign ch_gen = gen;
 
   assign {s_dump_ie, s_dump_qe, s_dump_ip, s_dump_qp, s_dump_il, s_dump_ql, s_dump_tx_tick, s_dump_gen,

@@ -105,7 +105,6 @@ module mw_track_channel #(
   reg first_reg;
   reg pend_valid_reg;
   reg txc_valid_reg;
-  reg txc_tag_reg;
   reg dump_pending_reg;
   reg deadline_evt_reg;
   reg overrun_evt_reg;
@@ -133,16 +132,8 @@ module mw_track_channel #(
   reg [NCO_W-1:0] pend_code_reg;
   reg [TXC_W-1:0] txc_reg;
 
-  // transmit-epoch tick pipeline
-  reg [TICK_W-1:0] tx_corr_reg;
-  reg tx_corr_incl_reg;
-  reg tx_corr_tag_reg;
-  reg [TICK_W-1:0] tx_add_reg;
-  reg tx_add_incl_reg;
-  reg tx_add_tag_reg;
-  reg [TICK_W-1:0] tx_next_reg;
-  reg tx_next_incl_reg;
-  reg tx_next_tag_reg;
+  // transmit-epoch tick of the next period, before any correction
+  reg [TICK_W-1:0] tx_base_reg;
 
   // start tick comparison pipeline
   reg [CMP_W-1:0] tick_lo_d2_reg;
@@ -328,13 +319,9 @@ module mw_track_channel #(
       first_reg <= 1'b0;
       pend_valid_reg <= 1'b0;
       txc_valid_reg <= 1'b0;
-      txc_tag_reg <= 1'b0;
       deadline_evt_reg <= 1'b0;
     end else begin
       deadline_evt_reg <= code_epoch && (epochs_reg != 2'd0) && !pend_valid_reg;
-      if (txc_we) begin
-        txc_tag_reg <= !txc_tag_reg;
-      end
       if (!enable || start_load) begin
         epochs_reg <= 2'd0;
         first_reg <= start_load;
@@ -354,7 +341,7 @@ module mw_track_channel #(
         end
         if (txc_we) begin
           txc_valid_reg <= 1'b1;
-        end else if (code_epoch && tx_next_incl_reg && (tx_next_tag_reg == txc_tag_reg)) begin
+        end else if (code_epoch) begin
           txc_valid_reg <= 1'b0;
         end
       end
@@ -371,19 +358,13 @@ module mw_track_channel #(
     end
   end
 
-  // next transmit-epoch tick, three clocks from the correction to the sum
+  // the correction is added in the code epoch clock itself, so a command up to
+  // the sample's own clock counts, as loop words do
   wire [TICK_W-1:0] txc_ext = {{(TICK_W - TXC_W) {txc_reg[TXC_W-1]}}, txc_reg};
+  wire [TICK_W-1:0] tx_corr = txc_valid_reg ? txc_ext : {TICK_W{1'b0}};
 
   always @(posedge clk) begin
-    tx_corr_reg <= txc_valid_reg ? txc_ext : {TICK_W{1'b0}};
-    tx_corr_incl_reg <= txc_valid_reg;
-    tx_corr_tag_reg <= txc_tag_reg;
-    tx_add_reg <= CODE_TICKS_W + tx_corr_reg;
-    tx_add_incl_reg <= tx_corr_incl_reg;
-    tx_add_tag_reg <= tx_corr_tag_reg;
-    tx_next_reg <= tx_tick_reg + tx_add_reg;
-    tx_next_incl_reg <= tx_add_incl_reg;
-    tx_next_tag_reg <= tx_add_tag_reg;
+    tx_base_reg <= tx_tick_reg + CODE_TICKS_W;
   end
 
   // steps for the second clock
@@ -434,7 +415,7 @@ module mw_track_channel #(
         start_tick_reg <= start_tick_reg + shift_ticks;
       end
       if (code_epoch) begin
-        tx_tick_reg <= tx_next_reg;
+        tx_tick_reg <= tx_base_reg + tx_corr;
         if (pend_valid_reg) begin
           carr_word_reg <= pend_carr_reg;
           code_word_reg <= pend_code_reg;
@@ -468,7 +449,7 @@ module mw_track_channel #(
 
   // epoch latch; a correction taken at a code epoch in the latch clock
   // belongs to the next latch, as the tick it moves does
-  wire txc_taken = code_epoch && tx_next_incl_reg;
+  wire txc_taken = code_epoch && txc_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

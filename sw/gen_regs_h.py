@@ -21,6 +21,7 @@ FIELDS = {
     "SPI_CFG_CMD": ("SPI_CFG_CMD_LSB", "SPI_CMD_W"),
     "SOLS_USED": ("SOLS_USED_LSB", "NCH"),
     "SOLS_COUNT": ("SOLS_COUNT_LSB", "CH_W"),
+    "CMD_GEN": ("CMD_GEN_LSB", "GEN_W"),
     "CHS_GEN": ("CHS_GEN_LSB", "GEN_W"),
     "CHS_STICKY": ("CHS_STICKY_LSB", "CHS_STICKY_W"),
     "CN0_WIN": ("CN0_WIN_LSB", "CN0_WIN_W"),

@@ -211,6 +211,8 @@
 #define MW_CHS_HO_DROP (1u << 11u)
 #define MW_CHS_PRED_BIT 12u
 #define MW_CHS_PRED (1u << 12u)
+#define MW_CHS_TXC_REFUSED_BIT 13u
+#define MW_CHS_TXC_REFUSED (1u << 13u)
 #define MW_CTRL_RUN_BIT 0u
 #define MW_CTRL_RUN (1u << 0u)
 #define MW_STS_RUNNING_BIT 0u
@@ -297,6 +299,8 @@
 #define MW_SOLS_USED_MASK (0xfffu << 0u)
 #define MW_SOLS_COUNT_SHIFT 16u
 #define MW_SOLS_COUNT_MASK (0xfu << 16u)
+#define MW_CMD_GEN_SHIFT 4u
+#define MW_CMD_GEN_MASK (0xfu << 4u)
 #define MW_CHS_GEN_SHIFT 4u
 #define MW_CHS_GEN_MASK (0xfu << 4u)
 #define MW_CHS_STICKY_SHIFT 8u

@@ -14,7 +14,7 @@ extern "C" {
 #define MAX_EVENTS 64
 
 enum { IDLE, WAITING, RUNNING };
-enum { OUT_DUMP, OUT_START_ERR, OUT_DEADLINE, OUT_OVERRUN, OUT_HO_DROP, OUT_LATCH, OUT_GEN, OUT_RUNNING };
+enum { OUT_DUMP, OUT_START_ERR, OUT_DEADLINE, OUT_OVERRUN, OUT_HO_DROP, OUT_LATCH, OUT_GEN, OUT_RUNNING, OUT_TXC_REFUSE };
 
 static const int carrier_cos[8] = {2, 1, -1, -2, -2, -1, 1, 2};
 static const int carrier_sin[8] = {1, 2, 2, 1, -1, -2, -2, -1};
@@ -29,9 +29,8 @@ typedef struct {
   int32_t sums[6];
   int pend_words_valid;
   uint32_t pend_carr, pend_code;
-  int corr_count;
-  int64_t corr_clock[8];
-  int32_t corr_value[8];
+  int corr_valid;
+  int32_t corr_value;
   int txc_taken;
   int G;
   int epochs;
@@ -262,26 +261,15 @@ static void code_epoch(int ch) {
   emit(OUT_DUMP, ch, none, 0);
   memset(c->sums, 0, sizeof(c->sums));
   c->first = 0;
-  /* the correction pending in clock s - 2 applies; a newer one stays pending */
+  /* the correction pending after the sample's own clock applies */
   {
     int64_t correction = 0;
-    int keep = 0;
-    int32_t kept_value = 0;
-    int64_t kept_clock = 0;
-    for (int i = 0; i < c->corr_count; i++) {
-      if (c->corr_clock[i] <= clock_count - 3) {
-        correction = c->corr_value[i];
-        c->txc_taken = 1;
-      } else {
-        keep = 1;
-        kept_value = c->corr_value[i];
-        kept_clock = c->corr_clock[i];
-      }
+    if (c->corr_valid) {
+      correction = c->corr_value;
+      c->corr_valid = 0;
+      c->txc_taken = 1;
     }
     c->X = (c->X + TICKS_PER_MS + (uint64_t)correction) & M48;
-    c->corr_count = keep;
-    c->corr_value[0] = kept_value;
-    c->corr_clock[0] = kept_clock;
   }
   if (c->pend_words_valid) {
     c->WC = c->pend_carr;
@@ -383,7 +371,7 @@ static int start_channel(int ch, const uint32_t *words, uint64_t tx, uint64_t st
   c->R = 0x4d570000u + 0x1111u * (uint32_t)(ch + 1);
   memset(c->sums, 0, sizeof(c->sums));
   c->pend_words_valid = 0;
-  c->corr_count = 0;
+  c->corr_valid = 0;
   c->txc_taken = 0;
   c->epochs = 0;
   c->first = 1;
@@ -427,29 +415,10 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
     channels[staged_upd_ch].pend_code = staged_upd_code;
   }
   if (staged_txc_valid && staged_txc_ch < NCH && channels[staged_txc_ch].G == staged_txc_gen) {
-    channel_t *c = &channels[staged_txc_ch];
-    int kept = 0;
-    /* drop commands that a newer one, already three clocks old, replaces for every later epoch */
-    for (int i = 0; i < c->corr_count; i++) {
-      int superseded = 0;
-      for (int j = i + 1; j < c->corr_count; j++)
-        if (c->corr_clock[j] <= clock_count - 3) superseded = 1;
-      if (!superseded) {
-        c->corr_clock[kept] = c->corr_clock[i];
-        c->corr_value[kept] = c->corr_value[i];
-        kept++;
-      }
-    }
-    if (kept == 8) {
-      for (int i = 1; i < 8; i++) {
-        c->corr_clock[i - 1] = c->corr_clock[i];
-        c->corr_value[i - 1] = c->corr_value[i];
-      }
-      kept = 7;
-    }
-    c->corr_value[kept] = staged_txc_ticks;
-    c->corr_clock[kept] = clock_count;
-    c->corr_count = kept + 1;
+    channels[staged_txc_ch].corr_valid = 1;
+    channels[staged_txc_ch].corr_value = staged_txc_ticks;
+  } else if (staged_txc_valid && staged_txc_ch < NCH) {
+    emit(OUT_TXC_REFUSE, staged_txc_ch, none, 0);
   }
 
   /* records of clock c - 2 */
@@ -482,7 +451,7 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
       c->G = (c->G + 1) & 15;
       c->mode = IDLE;
       c->pend_words_valid = 0;
-      c->corr_count = 0;
+      c->corr_valid = 0;
       c->txc_taken = 0;
       c->waiting_host = 0;
     }

@@ -404,6 +404,45 @@ def live(script, rng):
     script.samples(False)
 
 
+def transmit_correction(script, rng):
+    """CH_CMD.TXCORR with the generation it was made for: another generation is refused and
+    sets CH_STATUS bit 13, which stays set until a START write."""
+    script.reset(2)
+    gen_mask = 0xF << 4
+    refused = 1 << 13
+    start_err = 1 << 8
+    for channel in rng.sample(range(regs.NCH), 4):
+        ctrl = regs.channel_address(channel, 0x00)
+        command = regs.channel_address(channel, 0x04)
+        status = regs.channel_address(channel, 0x28)
+        script.write(regs.channel_address(channel, 0x58), rng.getrandbits(32))
+        script.write(ctrl, 1)
+        clears = rng.randint(1, 20)
+        for _ in range(clears):
+            script.write(ctrl, 0)
+            script.write(ctrl, 1)
+        gen = clears & 15
+        stale = (clears - rng.randint(1, min(clears, 15))) & 15
+        script.idle(3)
+        script.read_expect(status, gen << 4, gen_mask | refused)
+
+        # the current generation is taken without a flag, a stale one is refused
+        script.write(command, 4 | gen << 4)
+        script.idle(2)
+        script.read_expect(status, gen << 4, gen_mask | refused)
+        script.write(command, 4 | stale << 4)
+        script.idle(2)
+        script.read_expect(status, gen << 4 | refused, gen_mask | refused)
+        script.write(command, 4 | gen << 4)
+        script.idle(2)
+        script.read_expect(status, gen << 4 | refused, gen_mask | refused)
+
+        # a start, here refused for its start tick, clears the flag
+        script.write(command, 1)
+        script.idle(4)
+        script.read_expect(status, gen << 4 | start_err, gen_mask | refused | start_err)
+
+
 def reset_traffic(script, rng):
     script.reset(2)
     targets = traffic_targets(script.model)
@@ -435,6 +474,7 @@ SCRIPTS = {
     "code": code_window,
     "reset_traffic": reset_traffic,
     "live": live,
+    "txcorr": transmit_correction,
 }
 
 

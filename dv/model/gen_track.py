@@ -20,7 +20,8 @@ EV_CODE_WR, EV_CODE_RD, EV_UPD, EV_RESET, EV_HOLD, EV_ACQ_RD, EV_TICK_STEP = 7, 
 EV_EXTRA = 14
 EV_FORCE_ACK = 15
 
-OUT_KIND = dict(dump=0, start_err=1, deadline=2, overrun=3, ho_drop=4, latch=5, gen=6, running=7)
+OUT_KIND = dict(dump=0, start_err=1, deadline=2, overrun=3, ho_drop=4, latch=5, gen=6, running=7,
+                txc_refuse=8)
 M32 = (1 << 32) - 1
 M48 = (1 << 48) - 1
 
@@ -153,7 +154,8 @@ class Run:
                     if kind == EV_UPD:
                         bank.update(args[0], args[1], args[2], args[3])
                     elif kind == EV_TXC:
-                        bank.txc(args[0], args[1], args[2])
+                        if not bank.txc(args[0], args[1], args[2]):
+                            out.append(("txc_refuse", args[0], following))
 
                 # records of clock c - 2 are checked and take effect now; no sample for the channel
                 hosts = {record["ch"] for record in starts_now if record["source"] == "host"}
@@ -505,12 +507,12 @@ def scenario_txc_latch(run):
                 dumps.setdefault(item[1], []).append(item[2][0])
         windows.clear()
 
-        # channel 1: taken at the code epoch of a strobe, from a command three clocks before it;
-        # a command two clocks before waits for the next code epoch, which a strobe also meets
+        # channel 1: taken at the code epoch of a strobe, from a command in the strobe's own
+        # clock; a command in the code epoch's clock waits for the next one, which a strobe also meets
         d = dumps[1]
         run.add(d[0] - 30, 3, EV_TXC, 1, 1, 12345)
-        run.add(d[1] - 1, 2, EV_TXC, 1, 1, (-3) & M32)
-        run.add(d[2] - 1, 3, EV_TXC, 1, 1, 77)
+        run.add(d[1], 0, EV_TXC, 1, 1, (-3) & M32)
+        run.add(d[2], 1, EV_TXC, 1, 1, 77)
         fixed = [d[0], d[1], d[2], d[3]]
         for n in fixed:
             strobe(n)
@@ -745,12 +747,14 @@ def scenario_meet(run):
         run.add(s, 0, EV_UPD, 0, 1, 0x40001234, 0x10000123)
         s = dumps[0][2]
         run.add(s, 1, EV_UPD, 0, 1, 0x40001434, 0x10000133)
-        # channel 1: a correction three clocks before a code epoch applies at it, two clocks before waits
+        # channel 1: a correction in the clock of a code epoch's sample applies at it, and replaces
+        # one of the clock before; one in the code epoch's own clock waits for the next
         s = dumps[1][0]
-        run.add(s - 1, 2, EV_TXC, 1, 1, 4321)
+        run.add(s, 0, EV_TXC, 1, 1, 4321)
         s = dumps[1][1]
-        run.add(s - 1, 3, EV_TXC, 1, 1, 98765)
+        run.add(s - 1, 4, EV_TXC, 1, 1, 98765)
         run.add(s, 0, EV_TXC, 1, 1, (-55) & M32)
+        run.add(s, 1, EV_TXC, 1, 1, 321)
         # channel 2: an epoch strobe at its code epoch sample sees the state before the sample
         run.add(dumps[2][1], 0, EV_EPOCH)
         # channel 3: updates from the record's clock to the one where the new generation shows;

@@ -90,13 +90,7 @@ module mw_track_channel_chk #(
   logic [       NCO_W-1:0] pend_code;
   logic                    txc_valid;
   logic [       TXC_W-1:0] txc_value;
-  logic                    txc_tag;
-  logic [             1:0] txc_valid_hist;
-  logic [       TXC_W-1:0] txc_value_hist  [2];
-  logic [             1:0] txc_tag_hist;
   logic                    wrap_reg;
-  logic                    consume_reg;
-  logic                    consume_tag_reg;
 
   logic [  CHIP_W+NCO_W:0] code_period;
   logic [       NCO_W-1:0] carr_step;
@@ -110,13 +104,15 @@ module mw_track_channel_chk #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign code_period = CHIPS << NCO_W;
-  assign carr_step = carr_word + carr_aid;
-  assign code_step = code_word + code_aid + {{(NCO_W - 1) {1'b0}}, code_carry};
-  assign code_total = {1'b0, code_integral} + {{(CHIP_W + 1) {1'b0}}, code_step};
-  assign code_wrap = advance && (code_total >= code_period);
-  assign code_next = code_wrap ? code_total - code_period : code_total;
-  assign txc_signed = txc_valid_hist[1] ?
-      {{(TICK_W - TXC_W) {txc_value_hist[1][TXC_W-1]}}, txc_value_hist[1]} : '0;
+  assign carr_step   = carr_word + carr_aid;
+  assign code_step   = code_word + code_aid + {{(NCO_W - 1) {1'b0}}, code_carry};
+  assign code_total  = {1'b0, code_integral} + {{(CHIP_W + 1) {1'b0}}, code_step};
+  assign code_wrap   = advance && (code_total >= code_period);
+  assign code_next   = code_wrap ? code_total - code_period : code_total;
+  // a correction accepted up to the sample's own clock counts at its code epoch
+  logic [TXC_W-1:0] txc_now;
+  assign txc_now = txc_we ? txc_ticks : txc_value;
+  assign txc_signed = (txc_we || txc_valid) ? {{(TICK_W - TXC_W) {txc_now[TXC_W-1]}}, txc_now} : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -125,12 +121,6 @@ module mw_track_channel_chk #(
       shadow_valid <= 1'b1;
     end
     wrap_reg <= code_wrap && !start_load;
-    consume_reg <= code_wrap && !start_load && txc_valid_hist[1];
-    consume_tag_reg <= txc_tag_hist[1];
-    txc_valid_hist <= {txc_valid_hist[0], txc_valid};
-    txc_value_hist[1] <= txc_value_hist[0];
-    txc_value_hist[0] <= txc_value;
-    txc_tag_hist <= {txc_tag_hist[0], txc_tag};
   end
 
   always_ff @(posedge clk) begin
@@ -156,17 +146,12 @@ module mw_track_channel_chk #(
     end
   end
 
-  // pending words count up to the epoch sample's own clock, a correction when
-  // it was pending two clocks before that sample
+  // pending words and corrections count up to the epoch sample's own clock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pend_valid <= 1'b0;
-      txc_valid <= 1'b0;
-      txc_tag <= 1'b0;
+      txc_valid  <= 1'b0;
     end else begin
-      if (txc_we) begin
-        txc_tag <= !txc_tag;
-      end
       if (!enable || start_load) begin
         pend_valid <= 1'b0;
         txc_valid  <= 1'b0;
@@ -178,7 +163,7 @@ module mw_track_channel_chk #(
         end
         if (txc_we) begin
           txc_valid <= 1'b1;
-        end else if (consume_reg && consume_tag_reg == txc_tag) begin
+        end else if (wrap_reg) begin
           txc_valid <= 1'b0;
         end
       end

@@ -150,13 +150,8 @@ module nco_integral_tb (
   reg [NCO_W-1:0] pend_code;
   reg txc_valid;
   reg [TXC_W-1:0] txc_value;
-  reg txc_tag;
-  reg [1:0] txc_valid_hist;
-  reg [2*TXC_W-1:0] txc_value_hist;
-  reg [1:0] txc_tag_hist;
   reg wrap_reg = 1'b0;
-  reg consume_reg = 1'b0;
-  reg consume_tag_reg;
+  reg moved_reg = 1'b1;
 
   wire advance = dut.advance;
   wire settled = !dut.stage2_reg;
@@ -164,9 +159,8 @@ module nco_integral_tb (
   wire [31:0] code_step = (code_word + code_aid + code_carry) % (1 << NCO_W);
   wire [31:0] code_total = code_integral + code_step;
   wire code_wrap = advance && (code_total >= PERIOD);
-  wire old_valid = txc_valid_hist[1];
-  wire [TXC_W-1:0] old_value = txc_value_hist[2*TXC_W-1:TXC_W];
-  wire [31:0] txc_signed = old_valid ? {{(32 - TXC_W) {old_value[TXC_W-1]}}, old_value} : 32'd0;
+  wire [TXC_W-1:0] txc_now = txc_we ? txc_ticks : txc_value;
+  wire [31:0] txc_signed = (txc_we || txc_valid) ? {{(32 - TXC_W) {txc_now[TXC_W-1]}}, txc_now} : 32'd0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -174,12 +168,8 @@ module nco_integral_tb (
     end else if (start_load) begin
       shadow_valid <= 1'b1;
     end
-    wrap_reg <= code_wrap && !start_load;
-    consume_reg <= code_wrap && !start_load && old_valid;
-    consume_tag_reg <= txc_tag_hist[1];
-    txc_valid_hist <= {txc_valid_hist[0], txc_valid};
-    txc_value_hist <= {txc_value_hist[TXC_W-1:0], txc_value};
-    txc_tag_hist <= {txc_tag_hist[0], txc_tag};
+    wrap_reg  <= code_wrap && !start_load;
+    moved_reg <= !rst_n || start_load || dut.code_epoch;
   end
 
   always @(posedge clk) begin
@@ -205,17 +195,12 @@ module nco_integral_tb (
     end
   end
 
-  // pending words count up to the epoch sample's own clock, and a correction
-  // counts when it was pending two clocks before that sample
+  // pending words and corrections count up to the epoch sample's own clock
   always @(posedge clk) begin
     if (!rst_n) begin
       pend_valid <= 1'b0;
       txc_valid  <= 1'b0;
-      txc_tag    <= 1'b0;
     end else begin
-      if (txc_we) begin
-        txc_tag <= !txc_tag;
-      end
       if (!enable || start_load) begin
         pend_valid <= 1'b0;
         txc_valid  <= 1'b0;
@@ -227,7 +212,7 @@ module nco_integral_tb (
         end
         if (txc_we) begin
           txc_valid <= 1'b1;
-        end else if (consume_reg && consume_tag_reg == txc_tag) begin
+        end else if (wrap_reg) begin
           txc_valid <= 1'b0;
         end
       end
@@ -256,7 +241,8 @@ module nco_integral_tb (
     dump_check <= rst_n && dut.code_epoch && shadow_valid && !start_load;
   end
 
-  wire [CYC_W-1:0] cycles_now = dut.carr_cyc_reg + dut.carr_cyc_carry_reg;
+  wire [ CYC_W-1:0] cycles_now = dut.carr_cyc_reg + dut.carr_cyc_carry_reg;
+  wire [TICK_W-1:0] tx_base_expect = dut.tx_tick_reg + CODE_TICKS;
 
   always @(posedge clk) begin
     if (rst_n && shadow_valid && settled) begin
@@ -276,6 +262,7 @@ module nco_integral_tb (
       assert (dut.txc_valid_reg == txc_valid);
       assert (!txc_valid || dut.txc_reg == txc_value);
       assert (dut.code_epoch == wrap_reg);
+      assert (moved_reg || dut.tx_base_reg == tx_base_expect);
     end
 
     // the same seen at the ports

@@ -51,7 +51,7 @@ class Channel:
         self.R = 0
         self.sums = [0] * 6
         self.pend_words = None
-        self.pend_corr = []
+        self.pend_corr = None
         self.txc_taken = False
         self.G = 0
         self.epochs = 0
@@ -221,15 +221,12 @@ class TrackBank:
         out.append(("dump", c, position, channel.dump_reg))
         channel.sums = [0] * 6
         channel.first = False
-        # the correction pending in clock s - 2 applies; a newer one stays pending
+        # the correction pending after the sample's own clock applies
         correction = 0
-        if channel.pend_corr:
-            older = [item for item in channel.pend_corr if item[0] <= self.clock - 3]
-            newer = [item for item in channel.pend_corr if item[0] > self.clock - 3]
-            if older:
-                correction = older[-1][1]
-                channel.txc_taken = True
-            channel.pend_corr = newer[-1:] if newer else []
+        if channel.pend_corr is not None:
+            correction = channel.pend_corr
+            channel.pend_corr = None
+            channel.txc_taken = True
         channel.X = (channel.X + TICKS_PER_MS + correction) & M48
         armed = channel.epochs >= 1
         if channel.pend_words is not None:
@@ -244,12 +241,17 @@ class TrackBank:
         if ch < NCH and self.channels[ch].G == gen:
             self.channels[ch].pend_words = (carr & M32, code & M32)
 
+    # returns False for a command refused for its generation
     def txc(self, ch, gen, ticks):
-        if ch < NCH and self.channels[ch].G == gen:
-            ticks &= M32
-            if ticks >= 1 << 31:
-                ticks -= 1 << 32
-            self.channels[ch].pend_corr.append((self.clock, ticks))
+        if ch >= NCH:
+            return True
+        if self.channels[ch].G != gen:
+            return False
+        ticks &= M32
+        if ticks >= 1 << 31:
+            ticks -= 1 << 32
+        self.channels[ch].pend_corr = ticks
+        return True
 
     def start(self, ch, record, tick, out, position, source="host"):
         if ch >= NCH or not (self.enable >> ch) & 1:
@@ -273,7 +275,7 @@ class TrackBank:
         channel.R = lfsr_seed(ch)
         channel.sums = [0] * 6
         channel.pend_words = None
-        channel.pend_corr = []
+        channel.pend_corr = None
         channel.txc_taken = False
         channel.epochs = 0
         channel.first = True
@@ -295,7 +297,7 @@ class TrackBank:
                 channel.G = (channel.G + 1) & 15
                 channel.mode = IDLE
                 channel.pend_words = None
-                channel.pend_corr = []
+                channel.pend_corr = None
                 channel.txc_taken = False
                 channel.waiting_source = None
 

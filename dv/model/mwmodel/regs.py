@@ -149,7 +149,7 @@ def _global_registers():
 
 CHANNEL_OFFSETS = [
     ("CH_CTRL", 0x00, RW, 0, 0x1),
-    ("CH_CMD", 0x04, WO, 0, 0x7),
+    ("CH_CMD", 0x04, WO, 0, 0xF7),
     ("INIT_CARR", 0x08, RW, 0, 0xFFFF_FFFF),
     ("INIT_CODE", 0x0C, RW, 0, 0xFFFF_FFFF),
     ("INIT_CHIP", 0x10, RW, 0, 0x3FF),
@@ -158,7 +158,7 @@ CHANNEL_OFFSETS = [
     ("INIT_TX_HI", 0x1C, RW, 0, 0xFFFF),
     ("INIT_START_LO", 0x20, RW, 0, 0xFFFF_FFFF),
     ("INIT_START_HI", 0x24, RW, 0, 0xFFFF),
-    ("CH_STATUS", 0x28, RO, 0, 0x1FFF),
+    ("CH_STATUS", 0x28, RO, 0, 0x3FFF),
     ("CH_CN0", 0x2C, RO, 0, 0xFFFF),
     ("PRED_C0_LO", 0x30, RW, 0, 0xFFFF_FFFF),
     ("PRED_C0_HI", 0x34, RW, 0, 0xFFFF_FFFF),

@@ -1146,6 +1146,7 @@ module tb_chain;
   // host correction of the transmit epoch: the true transmit time of chip 0 of the handover's
   // code period, from the true transmit time at the start tick
   task automatic apply_txcorr();
+    logic [31:0] status;
     real phase;
     real truth;
     real epoch;
@@ -1161,7 +1162,11 @@ module tb_chain;
     expect_that(correction >= -64'sh8000_0000 && correction <= 64'sh7FFF_FFFF,
                 $sformatf("transmit-epoch correction %0d does not fit TXCORR", correction));
     reg_write(window + W_TXCORR, 32'(correction));
-    reg_write(window + W_CMD, 32'd4);
+    reg_read(window + W_STATUS, status);
+    reg_write(window + W_CMD, 32'd4 | (status & 32'hF0));
+    repeat (4) @(posedge clk);
+    reg_read(window + W_STATUS, status);
+    expect_that(status[13] == 0, "transmit-epoch correction refused for its generation");
   endtask
 
   task automatic channel_status(output logic [31:0] status);

@@ -30,6 +30,7 @@ module tb_track;
   localparam OUT_LATCH = 5;
   localparam OUT_GEN = 6;
   localparam OUT_RUNNING = 7;
+  localparam OUT_TXC_REFUSE = 8;
 
   logic clk = 0;
   always #5 clk = ~clk;
@@ -185,6 +186,7 @@ module tb_track;
   logic [`MW_TICK_W-1:0] s_ho_tx_tick = 0;
   logic [`MW_TICK_W-1:0] s_ho_tick = 0;
   wire [NCH-1:0] ho_drop_evt;
+  wire [NCH-1:0] txc_refuse_evt;
   logic s_txc_valid = 0;
   logic [`MW_CH_W-1:0] s_txc_ch = 0;
   logic [`MW_GEN_W-1:0] s_txc_gen = 0;
@@ -270,6 +272,7 @@ module tb_track;
       .s_txc_ch         (s_txc_ch),
       .s_txc_gen        (s_txc_gen),
       .s_txc_ticks      (s_txc_ticks),
+      .txc_refuse_evt   (txc_refuse_evt),
       .aid_valid        (aid_valid),
       .carr_aid         (carr_aid),
       .code_aid         (code_aid),
@@ -792,6 +795,10 @@ module tb_track;
           entry.kind = OUT_HO_DROP;
           observed.push_back(entry);
         end
+        if (txc_refuse_evt[c]) begin
+          entry.kind = OUT_TXC_REFUSE;
+          observed.push_back(entry);
+        end
       end
     end
   end
@@ -953,7 +960,7 @@ module tb_track;
   task automatic compare_all();
     record_t want_list[$];
     record_t got_list [$];
-    for (int kind = 0; kind <= OUT_RUNNING; kind++) begin
+    for (int kind = 0; kind <= OUT_TXC_REFUSE; kind++) begin
       for (int c = 0; c < NCH; c++) begin
         want_list = expected.find(x) with (x.kind == kind && x.ch == c);
         got_list  = observed.find(x) with (x.kind == kind && x.ch == c);
