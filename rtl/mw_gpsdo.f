@@ -46,6 +46,7 @@ rtl/mw_regs_config.v
 rtl/mw_regs_status.v
 rtl/mw_regs_windows.v
 rtl/mw_sol_alu.v
+rtl/mw_sol_keep.v
 rtl/mw_sol_math.v
 rtl/mw_sol_median.v
 rtl/mw_sol_offset.v

@@ -17,6 +17,7 @@ module mw_sol_pred (
 
     input wire                         apply,
     input wire [`MW_NCH*`MW_GEN_W-1:0] ch_gen,
+    input wire [          `MW_NCH-1:0] gen_wrap,
 
     input  wire [     `MW_CH_W-1:0] sel_ch,
     output wire                     sel_valid,
@@ -41,8 +42,10 @@ module mw_sol_pred (
   reg [`MW_GEN_W-1:0] act_gen_reg[0:`MW_NCH-1];
   reg [`MW_NCH-1:0] act_valid_reg;
 
-  // commits: those of the clock before apply wait for the next epoch
+  // commits of the two clocks before apply wait for the next epoch, so a start
+  // written with the commit has advanced the generation before the copy
   reg [`MW_NCH-1:0] recent_reg;
+  reg [`MW_NCH-1:0] recent2_reg;
   reg [`MW_NCH-1:0] older_reg;
 
   wire [`MW_NCH-1:0] commit_now = s_pred_commit ? ({{(`MW_NCH - 1) {1'b0}}, 1'b1} << s_pred_commit_ch) :
@@ -63,11 +66,14 @@ module mw_sol_pred (
       end
       act_valid_reg <= {`MW_NCH{1'b0}};
       recent_reg    <= {`MW_NCH{1'b0}};
+      recent2_reg   <= {`MW_NCH{1'b0}};
       older_reg     <= {`MW_NCH{1'b0}};
     end else begin
       recent_reg <= commit_now;
+      recent2_reg <= recent_reg;
+      act_valid_reg <= act_valid_reg & ~gen_wrap;
       if (apply) begin
-        older_reg <= recent_reg;
+        older_reg <= recent_reg | recent2_reg;
         for (i = 0; i < `MW_NCH; i = i + 1) begin
           if (older_reg[i]) begin
             act_c0_reg[i]    <= stage_c0_reg[i];
@@ -79,7 +85,7 @@ module mw_sol_pred (
           end
         end
       end else begin
-        older_reg <= older_reg | recent_reg;
+        older_reg <= older_reg | recent2_reg;
       end
 
       if (s_pred_wr && (s_pred_ch < `MW_NCH)) begin

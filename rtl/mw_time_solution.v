@@ -82,31 +82,13 @@ module mw_time_solution (
   localparam PC_FINAL = 6'd37;
   localparam PC_WM = 6'd40;
 
-
   // per-channel results of the epoch
   reg  [          NCH-1:0] meas_reg;
   reg  [          NCH-1:0] elig_reg;
   reg  [          NCH-1:0] rej_reg;
   reg  [          NCH-1:0] used_reg;
 
-  // kept from the last valid epoch
-  reg  [          NCH-1:0] prev_used_reg;
-  reg  [          NCH-1:0] corr_reg;
   reg                      reweight_reg;
-  reg  [   `MW_BIAS_W-1:0] prev_raw_reg;
-  reg                      any_valid_reg;
-
-
-  // holdover mark
-  reg                      hold_d1_reg;
-  reg                      mark_reg;
-  reg                      mark_used_reg;
-
-  // active mode copies
-  reg                      single_reg;
-  reg  [     `MW_CH_W-1:0] single_ch_reg;
-  reg                      solve_single_reg;
-  reg  [     `MW_CH_W-1:0] solve_single_ch_reg;
 
   // sequencer and work registers
   reg  [              5:0] pc_reg;
@@ -127,16 +109,6 @@ module mw_time_solution (
   reg  [   `MW_BIAS_W-1:0] praw_reg;
   reg  [          NCH-1:0] common_reg;
 
-  // outputs
-  reg                      done_reg;
-  reg                      valid_out_reg;
-  reg  [   `MW_BIAS_W-1:0] bias_out_reg;
-  reg  [   `MW_BIAS_W-1:0] raw_out_reg;
-  reg  [   `MW_BIAS_W-1:0] toffs_reg;
-  reg  [          NCH-1:0] used_out_reg;
-  reg  [     `MW_CH_W-1:0] count_out_reg;
-  reg  [   `MW_TICK_W-1:0] tick_out_reg;
-
   // prediction sets
   wire                     sel_valid;
   wire [    `MW_GEN_W-1:0] sel_gen;
@@ -145,6 +117,69 @@ module mw_time_solution (
   wire [`MW_PRED_C2_W-1:0] sel_c2;
   wire [   `MW_TICK_W-1:0] sel_tref;
   wire                     start = latch_done && (pc_reg == PC_IDLE);
+
+  // kept from the last valid epoch, mode copies, holdover mark and results
+  wire [    `MW_GEN_W-1:0] cur_gen;
+  wire [ `MW_WEIGHT_W-1:0] cur_weight;
+  wire                     cur_enable;
+  wire                     cur_lock;
+  wire                     solve_single_reg;
+  wire [     `MW_CH_W-1:0] solve_single_ch_reg;
+  wire                     mark_used_reg;
+  wire [          NCH-1:0] gen_wrap;
+  wire [          NCH-1:0] stale;
+  wire [          NCH-1:0] prev_used_reg;
+  wire [   `MW_BIAS_W-1:0] prev_raw_reg;
+  wire                     any_valid_reg;
+  wire [   `MW_BIAS_W-1:0] toffs_reg;
+  wire                     final_now;
+  wire [   `MW_STEP_W-1:0] raw_fix;
+  wire [   `MW_STEP_W-1:0] bias_fix;
+  wire [   `MW_BIAS_W-1:0] toffs_new;
+  wire [   `MW_BIAS_W-1:0] bias_new;
+
+  mw_sol_keep u_keep (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .edge_stb       (edge_stb),
+      .shd_single     (shd_single),
+      .shd_single_ch  (shd_single_ch),
+      .holdover       (holdover),
+      .ch_gen         (ch_gen),
+      .ch_weight      (ch_weight),
+      .ch_enable      (ch_enable),
+      .ch_lock        (ch_lock),
+      .ch             (ch_reg),
+      .cur_gen        (cur_gen),
+      .cur_weight     (cur_weight),
+      .cur_enable     (cur_enable),
+      .cur_lock       (cur_lock),
+      .start          (start),
+      .txc_seen       ((pc_reg == PC_RD_LATCH) && m_meas_txc),
+      .solve_single   (solve_single_reg),
+      .solve_single_ch(solve_single_ch_reg),
+      .mark_used      (mark_used_reg),
+      .gen_wrap       (gen_wrap),
+      .stale          (stale),
+      .prev_used      (prev_used_reg),
+      .prev_raw       (prev_raw_reg),
+      .any_valid      (any_valid_reg),
+      .finish         (final_now),
+      .used           (used_reg),
+      .tick           (ts_reg),
+      .raw            (raw_reg),
+      .raw_out        ({raw_fix, raw_reg[31:0]}),
+      .bias_out       ({bias_fix, bias_new[31:0]}),
+      .toffs_new      (toffs_new),
+      .sol_done       (sol_done),
+      .sol_valid      (sol_valid),
+      .sol_bias       (sol_bias),
+      .sol_raw_bias   (sol_raw_bias),
+      .sol_toffs      (toffs_reg),
+      .sol_used       (sol_used),
+      .sol_count      (sol_count),
+      .sol_tick       (sol_tick)
+  );
 
   mw_sol_pred u_pred (
       .clk             (clk),
@@ -161,6 +196,7 @@ module mw_time_solution (
       .pred_committed  (pred_committed),
       .apply           (start),
       .ch_gen          (ch_gen),
+      .gen_wrap        (gen_wrap),
       .sel_ch          (ch_reg),
       .sel_valid       (sel_valid),
       .sel_gen         (sel_gen),
@@ -203,16 +239,10 @@ module mw_time_solution (
   wire [1:0] offs_op;
   wire [W-1:0] offs_a;
   wire [W-1:0] offs_b;
-  wire [`MW_BIAS_W-1:0] toffs_new;
-  wire [`MW_BIAS_W-1:0] bias_new;
 
-  // shared arithmetic
-  reg math_start;
-  reg [1:0] math_kind;
-  reg [1:0] math_op;
-  reg [W-1:0] math_a;
-  reg [W-1:0] math_b;
-  reg [6:0] math_shift;
+  // shared arithmetic; the sequencer itself asks only for residuals
+  wire math_start = (pc_reg == PC_RS) && !issued_reg;
+  wire [1:0] math_kind = (pc_reg == PC_RS) ? KIND_RESID : KIND_ALU;
   wire math_done;
   wire [W-1:0] math_result;
 
@@ -221,10 +251,10 @@ module mw_time_solution (
       .rst_n (rst_n),
       .start (med_run ? med_start : wm_run ? wm_start : offs_run ? offs_start : math_start),
       .kind  (med_run ? KIND_ALU : wm_run ? wm_kind : math_kind),
-      .op    (med_run ? med_op : wm_run ? OP_ADD : offs_run ? offs_op : math_op),
-      .a     (med_run ? med_a : wm_run ? wm_a : offs_run ? offs_a : math_a),
-      .b     (med_run ? med_b : wm_run ? wm_b : offs_run ? offs_b : math_b),
-      .shift (med_run ? med_shift : wm_run ? 7'd0 : math_shift),
+      .op    (med_run ? med_op : wm_run ? OP_ADD : offs_run ? offs_op : OP_ADD),
+      .a     (med_run ? med_a : wm_run ? wm_a : offs_run ? offs_a : tmp_reg),
+      .b     (med_run ? med_b : wm_run ? wm_b : offs_run ? offs_b : {W{1'b0}}),
+      .shift (med_run ? med_shift : 7'd0),
       .done  (math_done),
       .result(math_result),
       .ts    (ts_reg[31:0]),
@@ -238,54 +268,19 @@ module mw_time_solution (
       .tref  (sel_tref)
   );
 
-  function [3:0] popcount;
-    input [NCH-1:0] bits;
-    integer k;
-    begin
-      popcount = 4'd0;
-      for (k = 0; k < NCH; k = k + 1) popcount = popcount + {3'd0, bits[k]};
-    end
-  endfunction
-
   // measurement flags of the channel being read
-  reg [`MW_GEN_W-1:0] cur_gen;
-  reg [`MW_WEIGHT_W-1:0] cur_weight;
-  reg cur_enable;
-  reg cur_lock;
-  integer read_index;
-  always @(*) begin
-    cur_gen = {`MW_GEN_W{1'b0}};
-    cur_weight = {`MW_WEIGHT_W{1'b0}};
-    cur_enable = 1'b0;
-    cur_lock = 1'b0;
-    for (read_index = 0; read_index < NCH; read_index = read_index + 1) begin
-      if (ch_reg == read_index[`MW_CH_W-1:0]) begin
-        cur_gen = ch_gen[read_index*`MW_GEN_W+:`MW_GEN_W];
-        cur_weight = ch_weight[read_index*`MW_WEIGHT_W+:`MW_WEIGHT_W];
-        cur_enable = ch_enable[read_index];
-        cur_lock = ch_lock[read_index];
-      end
-    end
-  end
-
   wire cur_measured = cur_enable && cur_lock && m_meas_valid &&
       (m_meas_gen == cur_gen) && sel_valid && (sel_gen == m_meas_gen);
   wire cur_eligible = cur_measured && (cur_weight != {`MW_WEIGHT_W{1'b0}}) &&
       (!solve_single_reg || (solve_single_ch_reg == ch_reg));
 
-  wire [3:0] used_count = popcount(elig_reg & ~rej_reg);
-
-  // limits with 16 fractional bits
-
   // steps are registered first and summed over the epoch solved
   wire step_d1;
   wire [`MW_STEP_W-1:0] win;
   wire fix_ok;
-  wire [`MW_STEP_W-1:0] raw_fix;
-  wire [`MW_STEP_W-1:0] bias_fix;
   wire [`MW_STEP_W-1:0] praw_hi;
   wire [`MW_STEP_W-1:0] val_fix;
-  wire final_now = (pc_reg == PC_FINAL) && fix_ok && !tstep_stb && !step_d1;
+  assign final_now = (pc_reg == PC_FINAL) && fix_ok && !tstep_stb && !step_d1;
 
   mw_sol_step u_step (
       .clk         (clk),
@@ -410,80 +405,31 @@ module mw_time_solution (
       .bias_new   (bias_new)
   );
 
-  // arithmetic requests of each step
-  always @* begin
-    math_start = !issued_reg;
-    math_kind  = KIND_ALU;
-    math_op    = OP_ADD;
-    math_a     = tmp_reg;
-    math_b     = {W{1'b0}};
-    math_shift = 7'd0;
-    case (pc_reg)
-      PC_RS: begin
-        math_kind = KIND_RESID;
-      end
-      default: begin
-        math_start = 1'b0;
-      end
-    endcase
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      meas_reg            <= {NCH{1'b0}};
-      elig_reg            <= {NCH{1'b0}};
-      rej_reg             <= {NCH{1'b0}};
-      used_reg            <= {NCH{1'b0}};
-      prev_used_reg       <= {NCH{1'b0}};
-      corr_reg            <= {NCH{1'b0}};
-      reweight_reg        <= 1'b0;
-      prev_raw_reg        <= {`MW_BIAS_W{1'b0}};
-      any_valid_reg       <= 1'b0;
-      hold_d1_reg         <= 1'b0;
-      mark_reg            <= 1'b0;
-      mark_used_reg       <= 1'b0;
-      single_reg          <= 1'b0;
-      single_ch_reg       <= {`MW_CH_W{1'b0}};
-      solve_single_reg    <= 1'b0;
-      solve_single_ch_reg <= {`MW_CH_W{1'b0}};
-      pc_reg              <= PC_IDLE;
-      ret_reg             <= PC_IDLE;
-      issued_reg          <= 1'b0;
-      ch_reg              <= {`MW_CH_W{1'b0}};
-      ts_reg              <= {`MW_TICK_W{1'b0}};
-      tpred_reg           <= {`MW_TICK_W{1'b0}};
-      chip_reg            <= {`MW_CHIP_W{1'b0}};
-      frac_reg            <= {`MW_NCO_W{1'b0}};
-      tx_reg              <= {`MW_TICK_W{1'b0}};
-      tmp_reg             <= {W{1'b0}};
-      wm_mask_reg         <= {NCH{1'b0}};
-      wm_prev_reg         <= 1'b0;
-      raw_reg             <= {`MW_BIAS_W{1'b0}};
-      mean_cur_reg        <= {`MW_BIAS_W{1'b0}};
-      mean_prev_reg       <= {`MW_BIAS_W{1'b0}};
-      praw_reg            <= {`MW_BIAS_W{1'b0}};
-      common_reg          <= {NCH{1'b0}};
-      done_reg            <= 1'b0;
-      valid_out_reg       <= 1'b0;
-      bias_out_reg        <= {`MW_BIAS_W{1'b0}};
-      raw_out_reg         <= {`MW_BIAS_W{1'b0}};
-      toffs_reg           <= {`MW_BIAS_W{1'b0}};
-      used_out_reg        <= {NCH{1'b0}};
-      count_out_reg       <= {`MW_CH_W{1'b0}};
-      tick_out_reg        <= {`MW_TICK_W{1'b0}};
+      meas_reg      <= {NCH{1'b0}};
+      elig_reg      <= {NCH{1'b0}};
+      rej_reg       <= {NCH{1'b0}};
+      used_reg      <= {NCH{1'b0}};
+      reweight_reg  <= 1'b0;
+      pc_reg        <= PC_IDLE;
+      ret_reg       <= PC_IDLE;
+      issued_reg    <= 1'b0;
+      ch_reg        <= {`MW_CH_W{1'b0}};
+      ts_reg        <= {`MW_TICK_W{1'b0}};
+      tpred_reg     <= {`MW_TICK_W{1'b0}};
+      chip_reg      <= {`MW_CHIP_W{1'b0}};
+      frac_reg      <= {`MW_NCO_W{1'b0}};
+      tx_reg        <= {`MW_TICK_W{1'b0}};
+      tmp_reg       <= {W{1'b0}};
+      wm_mask_reg   <= {NCH{1'b0}};
+      wm_prev_reg   <= 1'b0;
+      raw_reg       <= {`MW_BIAS_W{1'b0}};
+      mean_cur_reg  <= {`MW_BIAS_W{1'b0}};
+      mean_prev_reg <= {`MW_BIAS_W{1'b0}};
+      praw_reg      <= {`MW_BIAS_W{1'b0}};
+      common_reg    <= {NCH{1'b0}};
     end else begin
-      done_reg    <= 1'b0;
-      hold_d1_reg <= holdover;
-
-      if (edge_stb) begin
-        single_reg    <= shd_single;
-        single_ch_reg <= shd_single_ch;
-      end
-
-      if (holdover && !hold_d1_reg) begin
-        mark_reg <= 1'b1;
-      end
-
       if (math_done && !med_run && !wm_run && !offs_run) begin
         issued_reg <= 1'b0;
       end else if (math_start) begin
@@ -493,15 +439,12 @@ module mw_time_solution (
       case (pc_reg)
         PC_IDLE: begin
           if (latch_done) begin
-            ts_reg              <= meas_tick;
-            mark_used_reg       <= mark_reg;
-            solve_single_reg    <= single_reg;
-            solve_single_ch_reg <= single_ch_reg;
-            ch_reg              <= {`MW_CH_W{1'b0}};
-            meas_reg            <= {NCH{1'b0}};
-            elig_reg            <= {NCH{1'b0}};
-            rej_reg             <= {NCH{1'b0}};
-            pc_reg              <= PC_RD_SEL;
+            ts_reg   <= meas_tick;
+            ch_reg   <= {`MW_CH_W{1'b0}};
+            meas_reg <= {NCH{1'b0}};
+            elig_reg <= {NCH{1'b0}};
+            rej_reg  <= {NCH{1'b0}};
+            pc_reg   <= PC_RD_SEL;
           end
         end
 
@@ -514,9 +457,6 @@ module mw_time_solution (
         end
 
         PC_RD_LATCH: begin
-          if (m_meas_txc) begin
-            corr_reg[ch_reg] <= 1'b1;
-          end
           chip_reg         <= m_meas_chip;
           frac_reg         <= m_meas_frac;
           tx_reg           <= m_meas_tx_tick;
@@ -555,7 +495,7 @@ module mw_time_solution (
         // weighted bias
         PC_USED: begin
           used_reg <= elig_reg & ~rej_reg;
-          if (used_count == 4'd0) begin
+          if ((elig_reg & ~rej_reg) == {NCH{1'b0}}) begin
             pc_reg <= PC_FINAL;
           end else begin
             wm_mask_reg <= elig_reg & ~rej_reg;
@@ -568,13 +508,14 @@ module mw_time_solution (
         PC_RAW: begin
           raw_reg  <= tmp_reg[63:0];
           praw_reg <= {praw_hi, prev_raw_reg[31:0]};
-          // a corrected transmit-epoch tick counts as newly added, a new weight as a set change
+          // a corrected transmit-epoch tick or a wrapped generation counts as newly added, a new
+          // weight as a set change
           if (mark_used_reg) begin
             common_reg <= {NCH{1'b0}};
           end else begin
-            common_reg <= common_now & ~corr_reg;
+            common_reg <= common_now & ~stale;
           end
-          reweight_reg <= |(common_now & ~corr_reg & weight_moved);
+          reweight_reg <= |(common_now & ~stale & weight_moved);
           pc_reg <= PC_CONT;
         end
 
@@ -613,27 +554,6 @@ module mw_time_solution (
         // results and kept values, in a clock without a step in it or pending
         PC_FINAL: begin
           if (final_now) begin
-            done_reg     <= 1'b1;
-            tick_out_reg <= ts_reg;
-            if (used_reg != {NCH{1'b0}}) begin
-              valid_out_reg <= 1'b1;
-              raw_out_reg   <= {raw_fix, raw_reg[31:0]};
-              bias_out_reg  <= {bias_fix, bias_new[31:0]};
-              toffs_reg     <= toffs_new;
-              used_out_reg  <= used_reg;
-              count_out_reg <= used_count;
-              prev_used_reg <= used_reg;
-              prev_raw_reg  <= raw_reg;
-              corr_reg      <= {NCH{1'b0}};
-              any_valid_reg <= 1'b1;
-              if (mark_used_reg && !(holdover && !hold_d1_reg)) begin
-                mark_reg <= 1'b0;
-              end
-            end else begin
-              valid_out_reg <= 1'b0;
-              used_out_reg  <= {NCH{1'b0}};
-              count_out_reg <= {`MW_CH_W{1'b0}};
-            end
             pc_reg <= PC_IDLE;
           end
         end
@@ -659,14 +579,7 @@ module mw_time_solution (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign m_meas_sel = ch_reg;
-  assign sol_done = done_reg;
-  assign sol_valid = valid_out_reg;
-  assign sol_bias = bias_out_reg;
-  assign sol_raw_bias = raw_out_reg;
   assign sol_toffs = toffs_reg;
-  assign sol_used = used_out_reg;
-  assign sol_count = count_out_reg;
-  assign sol_tick = tick_out_reg;
 
   assign res_rd_status = (res_rd_ch < NCH) ? {rej_reg[res_rd_ch], meas_reg[res_rd_ch],
       used_reg[res_rd_ch]} : 3'd0;

@@ -38,14 +38,20 @@ class Bench:
         self.tick = 0x100000000
         self.preds = [None] * NCH
         self.recent = []
+        self.wrapped_now = set()
         self.pending_step = None
 
     def line(self, *words):
         if words[0] in ("P", "C", "D", "W", "R", "E", "y", "Y"):
-            # a commit meets the epoch only when no clock lies between them
-            for ch in self.recent:
-                self.model.commit(ch)
-            self.recent = []
+            # a commit is copied at an epoch only when two clocks or more lie between them
+            clocks = int(words[1], 16) if words[0] == "W" else (1 << 20 if words[0] in "yY" else 1)
+            for item in self.recent:
+                item[1] += clocks
+            for ch, age in self.recent:
+                if age >= 2:
+                    self.model.commit(ch)
+            self.recent = [item for item in self.recent if item[1] < 2]
+            self.wrapped_now = set()
             if self.pending_step is not None:
                 self.model.time_step(self.pending_step)
                 self.pending_step = None
@@ -61,6 +67,10 @@ class Bench:
         if lock is not None:
             self.lock = lock
         if gens is not None:
+            for c in range(NCH):
+                if gens[c] < self.gens[c]:
+                    self.model.generation_wrap(c)
+                    self.wrapped_now.add(c)
             self.gens = list(gens)
         packed = sum((g & 15) << (4 * c) for c, g in enumerate(self.gens))
         self.line("K", hex_word(self.enable, 12), hex_word(self.lock, 12), hex_word(packed, 48))
@@ -103,10 +113,10 @@ class Bench:
                             (4, tref & mask(32)), (5, (tref >> 32) & mask(16))):
             self.write(ch, field, data)
 
-    def commit(self, ch, gap=1):
-        """A commit; in the epoch_stb clock it waits one more epoch."""
+    def commit(self, ch, gap=2):
+        """A commit; in the epoch_stb clock or the one before it waits one more epoch."""
         self.line("C", hex_word(ch, 4))
-        self.recent = [ch]
+        self.recent.append([ch, 0])
         if gap:
             self.line("W", hex_word(gap, 8))
 
@@ -127,19 +137,23 @@ class Bench:
         self.model.reset()
         self.deferred = []
         self.recent = []
+        self.wrapped_now = set()
 
     def epoch(self, tick=None, commit_ch=None, edge=False, step=None, stb_step=None, mid_step=None,
-              done_step=None, reset_after=None):
+              done_step=None, reset_after=None, gens_after=None):
         """One epoch. stb_step is a step in the epoch_stb clock, step one in the
         latch_done clock, mid_step (delay, D) one during the solve and done_step
-        one in the sol_done clock."""
+        one in the sol_done clock. gens_after are generations that change in the clock
+        after latch_done, before any channel is read."""
         if tick is not None:
             self.tick = tick
         step_sum = 0
         if stb_step is not None:
             self.edge(step=stb_step)
-        self.deferred = self.recent
+        self.deferred = [ch for ch, _ in self.recent]
         self.recent = []
+        wraps_at_start = set(self.wrapped_now)
+        copy_gens = list(self.gens)
         if self.pending_step is not None:
             step_sum += self.pending_step
             self.pending_step = None
@@ -148,6 +162,8 @@ class Bench:
                   int(step is not None), hex_word(step or 0, 32))
         if step is not None:
             step_sum += step
+        if gens_after is not None:
+            self.channels(gens=gens_after)
         if reset_after is not None:
             self.idle(reset_after)
             self.reset()
@@ -158,8 +174,9 @@ class Bench:
             self.idle(mid_step[0])
             self.line("D", 1, hex_word(mid_step[1], 32))
             step_sum += mid_step[1]
-        out = self.model.epoch(self.tick, self.latches, self.enable, self.lock, self.gens,
-                               self.weights, self.thresh, self.slew, step_sum)
+        out = self.model.epoch(self.tick, self.latches, self.enable, self.lock, copy_gens,
+                               self.weights, self.thresh, self.slew, step_sum, read_gens=self.gens,
+                               wraps_at_start=wraps_at_start)
         # an edge in the latch_done clock or during the solve counts for the next epoch
         if edge or step is not None or mid_step is not None:
             self.model.edge(self.single, self.single_ch)
@@ -324,7 +341,7 @@ class Sky:
         self.bench = bench
         self.c0 = {}
 
-    def predict(self, ch, commit=True, gap=1):
+    def predict(self, ch, commit=True, gap=2):
         c0 = (self.bench.rng.randint(67_000_000, 86_000_000) * 82) << 16
         self.c0[ch] = c0
         self.bench.predict(ch, c0, 0, 0, wrap(self.bench.tick, 48))
@@ -684,14 +701,15 @@ def scenario_step_in_solve(out, seed):
 
 
 def scenario_commit_epoch(out, seed):
-    """Commits in the epoch_stb and latch_done clocks belong to the next epoch."""
+    """Commits in the clock before epoch_stb, in epoch_stb and in latch_done belong to the
+    next epoch, a commit three clocks before latch_done to this one."""
     bench = open_bench(out, "sol_commit_epoch", seed)
     sky = Sky(bench)
     start(bench, 0)
     bench.channels(enable=0b11, lock=0b11)
     for ch in range(2):
         sky.predict(ch)
-    for gap in (None, 0, 1, 2):
+    for gap in (None, 0, 1, 2, 3):
         for _ in range(2):
             advance(bench)
             sky.measure({0: 1000, 1: 2000})
@@ -782,7 +800,105 @@ def scenario_extremes(out, seed):
     bench.close()
 
 
-SCENARIOS = dict(sol_weight_change=scenario_weight_change,
+def scenario_gen_wrap(out, seed):
+    """Sixteen restarts bring a channel back to the generation its prediction and its kept
+    residual were tagged with; the wrap retires both."""
+    bench = open_bench(out, "sol_gen_wrap", seed)
+    sky = Sky(bench)
+    start(bench, 0)
+    bench.config(thresh=0, slew=ns16(0.5))
+    bench.channels(enable=0b111, lock=0b111)
+    for ch in range(3):
+        sky.predict(ch)
+    errors = {0: ns16(3.0), 1: ns16(-4.0), 2: ns16(8.0)}
+    bias = ns16(25.0)
+
+    def run(epochs):
+        for _ in range(epochs):
+            advance(bench)
+            sky.measure({ch: bias + error for ch, error in errors.items()})
+            bench.epoch()
+
+    def restarts(ch, count, idle=3):
+        gens = list(bench.gens)
+        for _ in range(count):
+            gens[ch] = (gens[ch] + 1) & 15
+            bench.channels(gens=gens)
+            bench.idle(idle)
+
+    run(4)
+    # channel 1: its old prediction no longer applies, so it drops out until a new commit
+    restarts(1, 16)
+    errors[1] = ns16(40.0)
+    run(3)
+    sky.predict(1)
+    run(4)
+    # channel 2: a new prediction committed after the wrap; the kept residual belongs to the
+    # old satellite, so the channel counts as newly added
+    restarts(2, 16)
+    errors[2] = ns16(-30.0)
+    sky.predict(2)
+    run(4)
+    # channel 0: the last of the sixteen restarts in the latch_done clock itself
+    restarts(0, 15)
+    errors[0] = ns16(17.0)
+    sky.predict(0)
+    advance(bench)
+    sky.measure({ch: bias + error for ch, error in errors.items()})
+    gens = list(bench.gens)
+    gens[0] = (gens[0] + 1) & 15
+    bench.channels(gens=gens)
+    sky.measure({0: bias + errors[0]})
+    bench.epoch()
+    sky.predict(0)
+    run(4)
+    bench.close()
+
+
+def scenario_commit_start(out, seed):
+    """A prediction committed with a restart, in the clock before an epoch strobe: the copy
+    waits for the new generation, which shows three clocks after the commit."""
+    bench = open_bench(out, "sol_commit_start", seed)
+    sky = Sky(bench)
+    start(bench, 0)
+    bench.config(thresh=0, slew=ns16(1.0))
+    bench.channels(enable=0b11, lock=0b11)
+    for ch in range(2):
+        sky.predict(ch)
+    errors = {0: ns16(5.0), 1: ns16(-5.0)}
+    bias = ns16(-12.0)
+
+    def run(epochs):
+        for _ in range(epochs):
+            advance(bench)
+            sky.measure({ch: bias + error for ch, error in errors.items()})
+            bench.epoch()
+
+    run(3)
+    for gap in (0, 1, 2, 3):
+        # channel 1 restarted on another satellite; the latch of this epoch is the old one
+        old = sky.c0[1]
+        sky.predict(1, commit=False)
+        new = sky.c0[1]
+        advance(bench)
+        sky.c0[1] = old
+        sky.measure({ch: bias + error for ch, error in errors.items()})
+        sky.c0[1] = new
+        gens = list(bench.gens)
+        gens[1] = (gens[1] + 1) & 15
+        bench.commit(1, gap=gap)
+        if gap >= 2:
+            bench.channels(gens=gens)
+            bench.epoch()
+        else:
+            bench.epoch(gens_after=gens)
+        errors[1] = ns16(9.0 * (gap + 1))
+        run(3)
+    bench.close()
+
+
+SCENARIOS = dict(sol_gen_wrap=scenario_gen_wrap, sol_commit_start=scenario_commit_start,
+                 sol_weight_change=scenario_weight_change,
                  sol_tx_correction=scenario_tx_correction,
                  sol_prediction_tick=scenario_prediction_tick,
                  sol_random=scenario_random, sol_outliers=scenario_outliers,

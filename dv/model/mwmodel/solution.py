@@ -108,6 +108,7 @@ class Solution:
         self.kept_gen = [0] * NCH
         self.kept_weight = [0] * NCH
         self.corrected = [False] * NCH
+        self.wrapped = [False] * NCH
         self.kept_raw = 0
         self.any_valid = False
         self.holdover_mark = False
@@ -127,6 +128,11 @@ class Solution:
         return sum(1 << c for c in range(NCH)
                    if self.active_valid[c] and self.active_gen[c] == gens[c])
 
+    # a generation that wraps retires the active set and the kept residual of its channel
+    def generation_wrap(self, ch):
+        self.active_valid[ch] = False
+        self.wrapped[ch] = True
+
     def edge(self, single, single_ch):
         self.single = single
         self.single_ch = single_ch
@@ -138,13 +144,18 @@ class Solution:
         self.kept = [wrap_signed(p + (step << 32), BIAS_W) for p in self.kept]
         self.kept_raw = wrap_signed(self.kept_raw + (step << 32), BIAS_W)
 
-    def epoch(self, tick, latches, enable, lock, gens, weights, thresh, slew, step_sum=0):
-        """Solve one epoch; step_sum is the sum of steps during the solve."""
+    def epoch(self, tick, latches, enable, lock, gens, weights, thresh, slew, step_sum=0,
+              read_gens=None, wraps_at_start=()):
+        """Solve one epoch; step_sum is the sum of steps during the solve, read_gens the
+        generations when the latches are read if they changed after the copy, and
+        wraps_at_start the channels whose generation wrapped in the clock the solve began."""
+        copy_gens = gens
+        gens = copy_gens if read_gens is None else read_gens
         # waiting commits
         for c in range(NCH):
             if self.commit_mark[c]:
                 self.active[c] = self.staging[c].copy()
-                self.active_gen[c] = gens[c]
+                self.active_gen[c] = copy_gens[c]
                 self.active_valid[c] = True
                 self.commit_mark[c] = False
 
@@ -187,7 +198,7 @@ class Solution:
             members = [c for c in range(NCH) if used[c]]
             raw = weighted_mean([weights[c] for c in members], [residual[c] for c in members])
             common = [c for c in members if self.kept_used[c] and self.kept_gen[c] == gens[c]
-                      and not self.corrected[c]]
+                      and not self.corrected[c] and not self.wrapped[c]]
             if mark:
                 common = []
             old = [c for c in range(NCH) if self.kept_used[c]]
@@ -218,6 +229,7 @@ class Solution:
             self.kept_gen = [latches[c].gen for c in range(NCH)]
             self.kept_weight = list(weights)
             self.corrected = [False] * NCH
+            self.wrapped = [c in wraps_at_start for c in range(NCH)]
             self.kept_raw = raw
             self.any_valid = True
             if mark:

@@ -7,6 +7,7 @@ dv/macros/RM_IHPSG13_2P_256x32_c2_bm_bist.v
 dv/macros/mw_sram_2p_model.v
 rtl/mw_div_iter.v
 rtl/mw_sol_alu.v
+rtl/mw_sol_keep.v
 rtl/mw_sol_math.v
 rtl/mw_sol_median.v
 rtl/mw_sol_offset.v
