@@ -61,7 +61,10 @@ class Bench:
         self.handle.close()
 
     # inputs
-    def channels(self, enable=None, lock=None, gens=None):
+    def channels(self, enable=None, lock=None, gens=None, in_solve=False):
+        """in_solve: the change falls after the latch_done clock of the epoch being set up,
+        so its wraps act after that epoch's copies; they are returned."""
+        wraps = set()
         if enable is not None:
             self.enable = enable
         if lock is not None:
@@ -69,11 +72,14 @@ class Bench:
         if gens is not None:
             for c in range(NCH):
                 if gens[c] < self.gens[c]:
-                    self.model.generation_wrap(c)
-                    self.wrapped_now.add(c)
+                    wraps.add(c)
+                    if not in_solve:
+                        self.model.generation_wrap(c)
+                        self.wrapped_now.add(c)
             self.gens = list(gens)
         packed = sum((g & 15) << (4 * c) for c, g in enumerate(self.gens))
         self.line("K", hex_word(self.enable, 12), hex_word(self.lock, 12), hex_word(packed, 48))
+        return wraps
 
     def weight(self, ch, value):
         self.weights[ch] = value
@@ -162,8 +168,9 @@ class Bench:
                   int(step is not None), hex_word(step or 0, 32))
         if step is not None:
             step_sum += step
+        wraps_after = set()
         if gens_after is not None:
-            self.channels(gens=gens_after)
+            wraps_after = self.channels(gens=gens_after, in_solve=True)
         if reset_after is not None:
             self.idle(reset_after)
             self.reset()
@@ -176,7 +183,7 @@ class Bench:
             step_sum += mid_step[1]
         out = self.model.epoch(self.tick, self.latches, self.enable, self.lock, copy_gens,
                                self.weights, self.thresh, self.slew, step_sum, read_gens=self.gens,
-                               wraps_at_start=wraps_at_start)
+                               wraps_at_start=wraps_at_start, wraps_after_copy=wraps_after)
         # an edge in the latch_done clock or during the solve counts for the next epoch
         if edge or step is not None or mid_step is not None:
             self.model.edge(self.single, self.single_ch)
@@ -852,6 +859,18 @@ def scenario_gen_wrap(out, seed):
     bench.epoch()
     sky.predict(0)
     run(4)
+    # channel 2: a set copied in the latch_done clock and a wrap in the clock after it
+    restarts(2, 15)
+    errors[2] = ns16(6.0)
+    sky.predict(2)
+    advance(bench)
+    sky.measure({ch: bias + error for ch, error in errors.items()})
+    gens = list(bench.gens)
+    gens[2] = (gens[2] + 1) & 15
+    bench.epoch(gens_after=gens)
+    run(2)
+    sky.predict(2)
+    run(3)
     bench.close()
 
 

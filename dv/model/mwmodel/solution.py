@@ -145,10 +145,11 @@ class Solution:
         self.kept_raw = wrap_signed(self.kept_raw + (step << 32), BIAS_W)
 
     def epoch(self, tick, latches, enable, lock, gens, weights, thresh, slew, step_sum=0,
-              read_gens=None, wraps_at_start=()):
+              read_gens=None, wraps_at_start=(), wraps_after_copy=()):
         """Solve one epoch; step_sum is the sum of steps during the solve, read_gens the
-        generations when the latches are read if they changed after the copy, and
-        wraps_at_start the channels whose generation wrapped in the clock the solve began."""
+        generations when the latches are read if they changed after the copy,
+        wraps_at_start the channels whose generation wrapped in the clock the solve began
+        and wraps_after_copy those that wrapped later in the solve."""
         copy_gens = gens
         gens = copy_gens if read_gens is None else read_gens
         # waiting commits
@@ -158,6 +159,9 @@ class Solution:
                 self.active_gen[c] = copy_gens[c]
                 self.active_valid[c] = True
                 self.commit_mark[c] = False
+        for c in wraps_after_copy:
+            self.generation_wrap(c)
+        wraps_at_start = set(wraps_at_start) | set(wraps_after_copy)
 
         # residuals, with the prediction at the tick less the kept raw bias
         measured = [False] * NCH
