@@ -185,18 +185,18 @@ no fix yet unless stated, and each open one is in the known-issues list.
    * - V10
      - ``CH_CMD.TXCORR`` is stamped with the generation current at the write, so a correction computed for satellite A lands on satellite B after a restart.
      - medium
-     - none yet; let the host give the generation in the command
-     - none
+     - The host gives the generation in ``CH_CMD`` bits 7:4, read from ``CH_STATUS`` when it computed the correction. A command with another generation is refused and sets the sticky ``CH_STATUS`` bit 13.
+     - ``top_regs_txcorr`` (stale generations refused and flagged through APB); ``track_txc``, ``track_meet`` and ``track_cmodel_meet`` (refusal events against both models); ``cold_basic`` (the host's correction with its generation)
    * - V11
      - The 4-bit generation wraps after 16 advances, so an old prediction tag matches a new satellite.
      - medium
-     - none yet; widen the generation or clear tags at the wrap
-     - none
+     - The time solution takes a generation lower than in the clock before as a wrap. The wrap retires the channel's active prediction set and marks its kept residual stale, so the channel counts as newly added at the next valid epoch. The other tags live for less than 16 advances (see the known issues for the loop engine's).
+     - ``sol_gen_wrap``, ``sol_channel_reuse``
    * - V12
      - ``START`` and ``COMMIT`` in one write with an epoch strobe in the next clock tag the prediction with the old generation.
      - low
-     - none yet
-     - none
+     - A commit is copied only at an epoch strobe two clocks or more after it. The new generation shows three clocks after the write, which is no later than the copy in the ``latch_done`` clock.
+     - ``sol_commit_start``, ``sol_commit_epoch`` (commits zero to three clocks before the strobe)
    * - V13
      - The prediction is evaluated at the receiver's tick, so the residual is b (1 - range rate): 25 ns after ten days of uncorrected bias in measure-only mode.
      - low

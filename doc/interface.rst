@@ -100,9 +100,14 @@ Samples
 
 A sample is taken in every clock where ``s_sample_valid`` is high. Samples
 are expected exactly five clocks apart. A sample that arrives any other number
-of clocks after the previous one is still used, and it sets the sticky
-``CADENCE`` interrupt status bit. The first sample after reset or after
-``CTRL.RUN`` is never a cadence error.
+of clocks after the previous one sets the sticky ``CADENCE`` interrupt status
+bit. It is still used, except that the tracking bank ignores a sample that
+arrives in the clock right after a sample it used. No channel correlates or
+advances on such a sample, so every running channel's phases fall one sample
+behind the signal, and an epoch strobed with it latches no channel, so the
+time solution finds that epoch without a usable measurement. The first sample
+after reset or after ``CTRL.RUN`` is never a cadence error, even when the
+tracking bank ignores it.
 
 APB
 ~~~
@@ -859,7 +864,7 @@ Channel c (0 to 11) has a window at 0x1000 + 0x100 c. Offsets:
      - ``CH_CMD``
      - WO
      - 
-     - bit 0 ``START`` from the init record, bit 1 ``COMMIT`` the prediction staging set, bit 2 ``TXCORR`` apply ``TXCORR``; the commands of one write are issued together, in the clock where the write completes
+     - bit 0 ``START`` from the init record, bit 1 ``COMMIT`` the prediction staging set, bit 2 ``TXCORR`` apply ``TXCORR``, bits 7:4 ``GEN`` the generation a ``TXCORR`` command is meant for; the commands of one write are issued together, in the clock where the write completes
    * - 0x08
      - ``INIT_CARR``
      - RW
@@ -894,7 +899,7 @@ Channel c (0 to 11) has a window at 0x1000 + 0x100 c. Offsets:
      - ``CH_STATUS``
      - RO
      - 0
-     - bit 0 running, bit 1 phase lock, bit 2 FLL active, bit 3 bit sync, bits 7:4 generation, bit 8 start rejected, bit 9 deadline missed, bit 10 dump overrun, bit 11 handover dropped, bit 12 prediction committed; bits 11:8 are sticky and clear in the clock where a ``CH_CMD.START`` write completes, and an event in that clock leaves its bit set
+     - bit 0 running, bit 1 phase lock, bit 2 FLL active, bit 3 bit sync, bits 7:4 generation, bit 8 start rejected, bit 9 deadline missed, bit 10 dump overrun, bit 11 handover dropped, bit 12 prediction committed, bit 13 correction refused; bits 11:8 and 13 are sticky and clear in the clock where a ``CH_CMD.START`` write completes, and an event in that clock leaves its bit set
    * - 0x2C
      - ``CH_CN0``
      - RO
@@ -939,7 +944,7 @@ Channel c (0 to 11) has a window at 0x1000 + 0x100 c. Offsets:
      - ``TXCORR``
      - RW
      - 0
-     - signed ticks added to the channel's transmit-epoch tick by ``CH_CMD.TXCORR``
+     - signed ticks added to the channel's transmit-epoch tick by ``CH_CMD.TXCORR`` (see Transmit-epoch correction)
 
 Code RAM window
 ~~~~~~~~~~~~~~~
@@ -961,7 +966,31 @@ receiver tick: rho(T) = c0 + c1 dt + c2 dt^2 with dt = T - t_ref (modulo 2^48,
 read as signed, and at most 2^31 ticks in magnitude). The residual at an epoch
 is the pseudorange minus rho at the epoch sample's tick, so a receiver clock
 that is late gives a positive residual and bias. ``COMMIT`` copies the staging
-set to the active set at the first epoch after the clock of the commit.
+set to the active set at the first epoch strobe that comes two clocks or more
+after the clock where the write completes. A ``START`` in the same write has
+then advanced the generation, so the set belongs to the new start. The copy is
+tagged with the channel's generation, and the set is used only while the tag
+equals the generation (``CH_STATUS`` bit 12). The time solution also retires
+the set when the generation wraps from 15 to 0, so a set committed 16 starts
+and enable clears earlier never applies again.
+
+Transmit-epoch correction
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``CH_CMD`` write with ``TXCORR`` passes the ``TXCORR`` register and the
+write's ``GEN`` field to the tracking bank in the clock where the write
+completes. When ``GEN`` equals the channel's generation in that clock, the
+channel adds the signed value to its transmit-epoch tick at the first code
+epoch of a sample whose ``smp_valid`` clock is that clock or a later one. A
+sample that ends a code period therefore takes the correction when the write
+completes in its ``smp_valid`` clock, which is the clock after the sample at
+the port, or earlier. A later command that comes before that code epoch replaces the
+value. A start or an enable clear discards a correction not yet applied.
+When ``GEN`` differs, the command is refused: the channel is unchanged and
+``CH_STATUS`` bit 13 is set. The host reads the generation from ``CH_STATUS``
+bits 7:4 when it computes the correction, so a correction computed for the
+satellite tracked before a restart is refused. The field is 4 bits wide, so a
+correction must not be held across 16 starts and enable clears of its channel.
 
 Inter-unit signals
 ------------------
@@ -1004,7 +1033,7 @@ holds until the next strobe of the same kind unless stated otherwise.
      - written to channel ``s_upd_ch``'s pending words only if ``s_upd_gen`` is its current generation
    * - ``ch_gen``
      - tracking bank, all
-     - 4-bit generation per channel, advanced at every start and every enable clear
+     - 4-bit generation per channel, advanced at every start and every enable clear; it wraps from 15 to 0
    * - ``aid_valid`` and the aid words
      - disciplining loop, tracking bank and acquisition
      - in the clock of ``spi_frame_done``; the words apply from the first sample after that clock
@@ -1064,7 +1093,10 @@ holds until the next strobe of the same kind unless stated otherwise.
      - ``acq_done_evt`` at the end of every search, including an abort; status and results read as they stand
    * - ``s_txc_*``
      - registers, tracking bank
-     - a transmit-epoch correction with the generation current at the command, in the clock where the ``CH_CMD`` write completes
+     - a transmit-epoch correction with the generation of ``CH_CMD`` bits 7:4, in the clock where the ``CH_CMD`` write completes
+   * - ``txc_refuse_evt``
+     - tracking bank, registers
+     - one bit per channel, in the clock after an ``s_txc_valid`` whose generation differs from the channel's; sets the channel's ``CH_STATUS`` bit 13
    * - ``run_req``
      - registers, time base
      - in the clock where a write of ``CTRL.RUN`` = 1 completes
@@ -1112,7 +1144,7 @@ Where requests meet
      - the write applies to the next search
    * - Host write and pulse edge in one clock
      - the write belongs to the following edge
-   * - Prediction commit and epoch strobe in one clock
+   * - Prediction commit in the clock of an epoch strobe or in the clock before it
      - the commit belongs to the following epoch
    * - Host code write and channel read of the same word
      - order free: the channel gets the old or the new word
@@ -1133,7 +1165,9 @@ Where requests meet
    * - ``START`` and ``TXCORR`` in one ``CH_CMD`` write
      - the start wins and the correction is discarded
    * - ``START`` and ``COMMIT`` in one ``CH_CMD`` write
-     - both happen; the set is tagged when it is copied at the next epoch, so it belongs to the new start
+     - both happen; the set is copied at an epoch strobe two clocks or more after the write, when the new generation shows, so it belongs to the new start
+   * - ``CH_CMD.TXCORR`` completing in the ``smp_valid`` clock of a sample that ends the channel's code period
+     - the correction applies at that code epoch; one completing in the clock after it waits for the next code epoch
 
 Errors
 ------
@@ -1145,6 +1179,10 @@ Errors
      - Behaviour
    * - Sample not five clocks after the previous one
      - sample used, ``CADENCE`` set
+   * - Sample in the clock right after a sample that the tracking bank used
+     - ``CADENCE`` set; the tracking bank ignores the sample, and an epoch strobed with it has no valid latch
+   * - ``CH_CMD.TXCORR`` with a ``GEN`` other than the channel's generation
+     - command refused, ``CH_STATUS`` bit 13
    * - Loop update misses its load epoch
      - words kept for one more period, ``DEADLINE`` and channel status
    * - Channel start tick in the past, or less than 64 ticks ahead

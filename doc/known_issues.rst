@@ -21,9 +21,6 @@ Open review findings
 
 These come from the third review in the design review and have no fix yet.
 
-- V10: ``CH_CMD.TXCORR`` is stamped with the generation current at the write, so its generation check cannot refuse a correction meant for the satellite tracked before a restart.
-- V11: the 4-bit generation wraps after 16 starts and enable clears, so an old prediction can match again.
-- V12: ``START`` and ``COMMIT`` in one write with an epoch strobe in the next clock tag the prediction with the old generation.
 - V15: the code dither cannot remove the zero-Doppler code bias of a signal whose chip edges are sharper than a sample; a band-limited front-end model is needed to measure it.
 
 Other weaknesses
@@ -39,9 +36,10 @@ Other weaknesses
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
 - At 38 dB-Hz a phase lock declared early after a handover can be lost once and regained (2 of the 12 starts at 38 dB-Hz on three seeds of the ``loop_handover`` scenario, all locked again by dump 700), because the FLL's frequency noise leaves the hand-off several Hz off. Lock below 35 dB-Hz has not been measured with the recommended first-order FLL.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
-- ``mw_time_solution.v`` and ``mw_discipline.v`` are about 680 lines, over the house guide of 600.
-- The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample, and an epoch strobe on such a sample marks every channel's latch invalid. The interface specification says such a sample is still used.
-- A transmit-epoch correction applies at a code epoch only if it was pending two clocks before that sample.
+- ``mw_discipline.v`` is about 680 lines, over the house guide of 600.
+- The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample. The specification states it, and such a sample sets ``CADENCE``, but the running channels then lag the signal by one sample until they are restarted, and the first sample after ``CTRL.RUN`` is ignored the same way without ``CADENCE``.
+- The loop engine keeps each channel's loop state with the 4-bit generation it was stored with, and shows the lock of that state while the tag equals ``ch_gen``. After a multiple of 16 starts and enable clears with no dump served in between, the old satellite's lock shows again on ``ch_lock`` and the first dump of the new satellite continues the old loop state. A pending dump and a loop update in flight carry the generation in the same way, across one service (239 clocks) or while the dump waits. The time solution clears its tags at a wrap, the loop engine and the tracking bank do not.
+- The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. Its effect on the noise targets is known only once the noise runs are made.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
 - Not exercised in simulation: saturation of ``FIFO_DROPS`` at 2^32 - 1, the 2^48 wrap of T, a W1C write in the clock of its own event at the top level, a host code write and a channel fetch of the same word in one clock, and the worst-case solve of about 1,940 clocks.

@@ -8,7 +8,9 @@ usable channel, removes outliers with a median test, takes the weighted mean of
 the remaining residuals as the raw bias, and keeps the output bias continuous
 when the set of satellites changes. One shared multiply-add datapath and one
 iterative divider (``mw_div_iter``) do all the arithmetic, one 32-bit limb per
-clock.
+clock. The values kept from the last valid epoch, the mode copies, the holdover
+mark and the result registers are held in ``mw_sol_keep``, beside the
+sequencer in ``mw_time_solution``.
 
 Every value below is a 64-bit two's complement number with 32 integer and 32
 fractional bits in ticks (32.32) unless a width is given. "Wrapped" means
@@ -49,18 +51,27 @@ writes the staging set through ``s_pred_wr`` (field ``s_pred_field`` of channel
      - ``ch_gen`` of the channel in the clock of the copy
    * - active valid
      - 1
-     - set by the first copy after reset
+     - set by a copy, cleared by a wrap of ``ch_gen``
 
 ``s_pred_commit`` marks channel ``s_pred_commit_ch`` for a copy. The copy
 is made in the ``latch_done`` clock of the first epoch whose ``epoch_stb``
-clock (the clock before ``latch_done``) comes after the clock of the commit. A
-commit in the ``epoch_stb`` or ``latch_done`` clock therefore waits for the
-next epoch. The copy takes the staging set as it stands in that clock and tags
-it with the channel's current ``ch_gen``. ``pred_committed[c]`` is high while
-channel c's active set is valid and its tag equals ``ch_gen[c]``. A restart or
-an enable clear of the channel advances ``ch_gen`` and so retires the active
-set, which keeps a reused channel from being compared with the previous
-satellite's range.
+clock (the clock before ``latch_done``) comes two clocks or more after the
+clock of the commit. A commit in the clock before ``epoch_stb``, in the
+``epoch_stb`` clock or in the ``latch_done`` clock therefore waits for the next
+epoch. The tracking bank shows a start three clocks after its record, so a
+``START`` written together with the ``COMMIT`` has advanced ``ch_gen`` by the
+time of the copy. The copy takes the staging set as it stands in that clock and
+tags it with the channel's current ``ch_gen``. ``pred_committed[c]`` is high
+while channel c's active set is valid and its tag equals ``ch_gen[c]``. A
+restart or an enable clear of the channel advances ``ch_gen`` and so retires
+the active set, which keeps a reused channel from being compared with the
+previous satellite's range.
+
+The generation has 4 bits, so after 16 advances an old tag would match again.
+The solution therefore takes ``ch_gen[c]`` lower than in the clock before as a
+wrap. A wrap clears the channel's active valid flag, unless a copy for the
+channel is made in that clock, and marks its kept residual as stale (see
+Set-change continuity).
 
 Measurement read
 ----------------
@@ -168,14 +179,17 @@ epoch stands in for epoch k-1. A flag records whether any valid epoch has been
 solved since reset. A per-channel corrected flag ``pc[c]`` is set by every
 ``m_meas_txc`` read for the channel and cleared at the end of every valid
 epoch, so a correction latched during an outage still counts at the next valid
-epoch.
+epoch. A per-channel wrap flag ``px[c]`` is set by every wrap of ``ch_gen[c]``.
+At the end of a valid epoch it takes the wraps seen from that epoch's
+``latch_done`` clock on, so a wrap during the solve still counts at the next
+valid epoch.
 
 At a valid epoch k the old set is O = {c : pu[c]} and the common set is
 C = {c in U and in O : pg[c] equals the channel's ``m_meas_gen`` at k and
-pc[c] is clear}. A channel whose generation changed is therefore treated as
-newly added, which covers a channel reused for another satellite, and so is a
-channel whose transmit-epoch tick was corrected, because its residual moved by
-the correction. The set has changed when C differs from U or from O, or when
+pc[c] and px[c] are clear}. A channel whose generation changed is therefore
+treated as newly added, which covers a channel reused for another satellite,
+also after 16 restarts, and so is a channel whose transmit-epoch tick was
+corrected, because its residual moved by the correction. The set has changed when C differs from U or from O, or when
 the weight at k of a channel in C differs from its pw[c]. A new weight moves
 the weighted mean with no change of satellites, and the step below then
 carries that move into the transition offset. The step is
@@ -206,7 +220,7 @@ the mark set uses C empty and clears the mark at its end.
 
 At the end of a valid epoch, p, pu, pg, pw and praw take the values of epoch k
 (``p[c] = 0`` for a channel not measured, pw[c] the weight sampled at k for
-every channel), and every pc[c] clears.
+every channel), every pc[c] clears and px[c] is updated as stated above.
 
 Time steps
 ----------

@@ -10,7 +10,9 @@ result is defined per sample, so the sample cadence does not change it, with
 one exception: a sample that arrives in the clock right after a used sample is
 not used at all, by any channel or by the global accumulator. The nominal
 cadence of five clocks, and any spacing of two clocks or more, loses nothing.
-Such a close sample is always a cadence error at the time base.
+Such a close sample is a cadence error at the time base (``CADENCE``), except
+when it is the first sample after ``CTRL.RUN``. An epoch strobe that comes with
+it latches no channel (see Epoch latch).
 
 Numbers below are unsigned unless stated otherwise. Additions on the NCOs are
 modulo the width of their result. "Clock s" is the clock in which
@@ -57,7 +59,7 @@ Channel state
      - signed transmit-epoch correction
    * - generation G
      - 4
-     - advanced at every accepted start and every enable clear
+     - advanced at every accepted start and every enable clear, modulo 16
    * - epoch count
      - 2
      - code epochs since the start, saturating at 2
@@ -382,16 +384,19 @@ Transmit-epoch correction
 
 ``s_txc_valid`` with ``s_txc_ch`` = c and ``s_txc_gen`` equal to the channel's
 generation in that clock stores ``s_txc_ticks`` (32-bit two's complement) as
-the channel's pending correction, replacing one not yet applied. A command
-with another generation is ignored. At a code epoch in clock s, X becomes
-(X + 81,840 + C) mod 2^48, where C is the correction that was pending in
-clock s - 2 (commands accepted up to clock s - 3), sign-extended, or zero if
-none was. That correction then leaves the pending state, unless a command
-accepted in clock s - 2 or later has replaced it, in which case the newer
-correction stays pending for the next code epoch. A start or an enable clear
-discards a pending correction, including one accepted in the clock where the
-start takes effect or the enable is cleared. The dump at that epoch still
-carries the old X.
+the channel's pending correction, replacing one not yet applied. A command with
+another generation is refused. It changes nothing, and ``txc_refuse_evt`` bit
+c is high in the next clock. A command for a channel number above 11 is
+ignored without an event.
+
+At a code epoch, X becomes (X + 81,840 + C) mod 2^48, where C is the pending
+correction, sign-extended, or zero if none is pending. The correction then
+leaves the pending state. As for loop words, the pending correction is that of
+the last command accepted in a clock up to and including clock s, and a
+command accepted in clock s + 1 or later waits for the next code epoch. A
+start or an enable clear discards a pending correction, including one accepted
+in the clock where the start takes effect or the enable is cleared. The dump
+at that epoch still carries the old X.
 
 Epoch latch
 -----------
@@ -520,7 +525,7 @@ Port timing
    * - ``s_upd_valid``
      - pending in clock c + 1, used at the first code epoch in clock c or later
    * - ``s_txc_valid``
-     - pending in clock c + 1, used at the first code epoch in clock c + 3 or later
+     - pending in clock c + 1, used at the code epoch of the first used sample in clock c or later; ``txc_refuse_evt`` in clock c + 1
    * - ``aid_valid``
      - aids used by samples after clock c
    * - ``tstep_stb``

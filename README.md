@@ -79,7 +79,7 @@ multiply driven nets, `make formal` runs the SymbiYosys proofs and
 | Largest difference of the fixed-point loop from the double-precision model over 20,000 epochs | 0.5 ns | 0.009 ns | `make loop-figure` |
 | Time error after 14,400 epochs of holdover at 5e-10 per day of aging, with the drift learned over 20,000 epochs from a cold pull-in | 300 ns | 26.76 ns | `make holdover-figure` |
 | Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
-| Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.05 ns, 343,616 cells | `make synth` |
+| Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +1.78 ns, 344,263 cells | `make synth` |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 
 The warm-start chain tests (`make test`, `chain_steer`, `chain_steer_seed5`,
