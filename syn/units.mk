@@ -3,7 +3,7 @@
 # acquisition are over that and are taken by their modules, the acquisition at
 # the size of its small tests.
 PNR_UNITS ?= dac_spi dump_fifo pps timebase regs loop_engine discipline \
-  sol_pred sol_math sol_step sol_store sol_median sol_wmean sol_offset \
+  sol_pred sol_math sol_step sol_store sol_median sol_wmean sol_offset sol_keep \
   track_channel track_arbiter track_lead \
   acq_ctrl acq_capture acq_front acq_code acq_peak acq_prop
 
@@ -22,6 +22,7 @@ sol_store_TOP = mw_sol_store
 sol_median_TOP = mw_sol_median
 sol_wmean_TOP = mw_sol_wmean
 sol_offset_TOP = mw_sol_offset
+sol_keep_TOP = mw_sol_keep
 track_channel_TOP = mw_track_channel
 track_arbiter_TOP = mw_track_arbiter
 track_lead_TOP = mw_track_lead
