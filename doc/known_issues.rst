@@ -28,11 +28,8 @@ Targets not measured
 Open review findings
 --------------------
 
-These come from the third review in the design review and have no fix yet.
+The finding below comes from the third review in the design review and has no fix yet.
 
-- V10: ``CH_CMD.TXCORR`` is stamped with the generation current at the write, so its generation check cannot refuse a correction meant for the satellite tracked before a restart.
-- V11: the 4-bit generation wraps after 16 starts and enable clears, so an old prediction can match again.
-- V12: ``START`` and ``COMMIT`` in one write with an epoch strobe in the next clock tag the prediction with the old generation.
 - V14: the carrier table's vectors lie 4.07 degrees off their step centres, so the mean replica leads or lags the NCO by up to 4.1 degrees with the NCO phase. Near zero Doppler every sample of a dump sees the same offset and the PLL follows it (``make noise-figure``, above). Offsetting the table index by the inverse of this bias, a constant function of the NCO phase bits 29:20, leaves 0.05 degrees rms in the mean replica without a correlation loss, but in a closed-loop run with a copy of the C channel model only it lowered the jitter at 0.5 Hz only from 4.24 to 1.24 degrees at 50 dB-Hz and from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler remains, its cause not found. The offset is not built, so the RTL, the C model and the Python model still carry the bias.
 
 Other weaknesses
@@ -52,9 +49,9 @@ Other weaknesses
 - At 38 dB-Hz a phase lock declared early after a handover can be lost once and regained (2 of the 12 starts at 38 dB-Hz on three seeds of the ``loop_handover`` scenario, all locked again by dump 700), because the FLL's frequency noise leaves the hand-off several Hz off. Lock below 35 dB-Hz has not been measured with the recommended first-order FLL.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
 - Synthesized alone, the tracking bank misses the clock by 1.31 ns at the slow corner on the path from ``step_ticks_d2_reg`` through the 48-bit add into a channel's ``start_tick_reg``, while the whole design meets it with 2.05 ns to spare. The path has not been given a register stage, and the bank is not laid out (see above).
-- ``mw_time_solution.v`` is about 670 lines, over the house guide of 600.
-- The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample, and an epoch strobe on such a sample marks every channel's latch invalid. The interface specification says such a sample is still used.
-- A transmit-epoch correction applies at a code epoch only if it was pending two clocks before that sample.
+- The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample. The specification states it, and such a sample sets ``CADENCE``, but the running channels then lag the signal by one sample until they are restarted, and the first sample after ``CTRL.RUN`` is ignored the same way without ``CADENCE``.
+- The loop engine keeps each channel's loop state with the 4-bit generation it was stored with, and shows the lock of that state while the tag equals ``ch_gen``. After a multiple of 16 starts and enable clears with no dump served in between, the old satellite's lock shows again on ``ch_lock`` and the first dump of the new satellite continues the old loop state. A pending dump and a loop update in flight carry the generation in the same way, across one service (239 clocks) or while the dump waits. The time solution clears its tags at a wrap, the loop engine and the tracking bank do not.
+- The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. A computation of each dump's replica phase from the LFSR sequence gives 0.21 degrees of scatter from dump to dump against 0.15 with independent dither values and the same mean, below 0.04 degrees after the loop, so the register is kept (Loop engine, section Thermal noise). A closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with the C model's dither register stepped 24 times a sample instead, changed the jitter by 5% or less and the code noise by 14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees), within the scatter of 8 s of data. That C model was a copy for the experiment only.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
 - Only the C channel-and-signal model and the Python signal model have the front-end filter. The chain and multi-satellite signal models still send chips with sharp edges, so a chain scenario within a few Hz of zero code Doppler would carry a code bias of up to 30.5 ns from the model, not from the design.
