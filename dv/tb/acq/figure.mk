@@ -13,7 +13,7 @@ acq-figure:
 	@rm -rf $(ACQ_FIGURE_DIR) && mkdir -p $(ACQ_FIGURE_DIR)
 	@start=$$(date +%s); \
 	PYTHONPATH=dv/model python3 dv/model/gen_acq_figure.py stimulus --out $(ACQ_FIGURE_DIR) --jobs 2 || exit 1; \
-	verilator --binary $(subst {top},tb_acq_figure,$(subst {filelist},dv/tb/acq/acq_figure.f,$(subst {out},$(ACQ_FIGURE_DIR),$(VERILATOR_FLAGS)))) \
+	verilator --binary $(subst {top},tb_acq_figure,$(subst {filelist},dv/tb/acq/acq_figure.f,$(subst {obj},$(ACQ_FIGURE_DIR)/obj,$(subst {out},$(ACQ_FIGURE_DIR),$(VERILATOR_FLAGS))))) \
 	  > $(ACQ_FIGURE_DIR)/build.log 2>&1 || { tail -20 $(ACQ_FIGURE_DIR)/build.log; exit 1; }; \
 	$(ACQ_FIGURE_RUN) +first=0 > $(ACQ_FIGURE_DIR)/harness_even.log 2>&1 & even=$$!; \
 	$(ACQ_FIGURE_RUN) +first=1 > $(ACQ_FIGURE_DIR)/harness_odd.log 2>&1 & odd=$$!; \

@@ -225,6 +225,7 @@ module tb_loop_noise;
     real threshold;
     longint sample;
     int pending_total;
+    bit idle;
 
     if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "no +out=DIR");
     fd = $fopen({out_dir, "/noise.txt"}, "r");
@@ -298,7 +299,8 @@ module tb_loop_noise;
         tick++;
         ch_gen[ch[k]*`MW_GEN_W+:`MW_GEN_W] = 1;
       end
-      repeat (2) begin
+      // idle clocks up to the first sample, so every channel starts on sample 0
+      while (tick < tick0 + 1000) begin
         void'(mw_bank_clock(0, 0, tick, 0));
         tick++;
       end
@@ -316,6 +318,7 @@ module tb_loop_noise;
       if (done) break;
       sample += mw_bank_run(sample, 100000, tick0 + 1000 + 5 * sample);
       pending_total = mw_bank_event_count();
+      idle = 0;
       for (int e = 0; e < pending_total; e++) begin
         int kind;
         int ch;
@@ -356,12 +359,16 @@ module tb_loop_noise;
         lost = lock_lost_evt[ch];
         mw_bank_update(m_upd_ch, m_upd_gen, m_upd_carr, m_upd_code);
         void'(mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0));
+        idle = 1;
         @(posedge clk);
         updates++;
         $fdisplay(trace, "%0d %0d %0d %0d %0d %0d %.9e %.9e", ch, served[ch], sample, ch_lock[ch],
                   lost, ch_cn0[ch*`MW_CN0_W+:`MW_CN0_W], carrier_error, code_error);
         repeat (20) @(posedge clk);
       end
+
+      // the bank drops a sample in the clock after a used one, so the frame gets an idle clock
+      if (!idle) void'(mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0));
     end
     $fclose(trace);
     $display("%0d updates, %0d samples", updates, sample);
