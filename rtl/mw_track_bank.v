@@ -107,6 +107,7 @@ module mw_track_bank (
   localparam WORD_AW = CHIP_W - 5;
   localparam CMP_W = 16;
   localparam STEP_W = `MW_STEP_W;
+  localparam SHIFT_LO_W = TICK_W / 2;
   localparam START_W = 3 * NCO_W + CHIP_W + 2 * TICK_W;
   localparam [`MW_AID_REM_W:0] AID_DIV = `MW_AID_DIV;
   localparam integer SEED_BASE = 32'h4d57_0000;
@@ -164,7 +165,7 @@ module mw_track_bank (
   reg step_d1_reg;
   reg step_d2_reg;
   reg [STEP_W-1:0] step_ticks_d1_reg;
-  reg [STEP_W-1:0] step_ticks_d2_reg;
+  reg [STEP_W-1:SHIFT_LO_W] step_ticks_d2_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       step_d1_reg <= 1'b0;
@@ -177,12 +178,12 @@ module mw_track_bank (
 
   always @(posedge clk) begin
     step_ticks_d1_reg <= tstep_ticks;
-    step_ticks_d2_reg <= step_ticks_d1_reg;
+    step_ticks_d2_reg <= step_ticks_d1_reg[STEP_W-1:SHIFT_LO_W];
   end
 
   wire [TICK_W-1:0] step_shift_d1 = step_d1_reg ?
       {{(TICK_W - STEP_W) {step_ticks_d1_reg[STEP_W-1]}}, step_ticks_d1_reg} : {TICK_W{1'b0}};
-  wire [TICK_W-1:0] step_shift_d2 = {
+  wire [TICK_W-1:SHIFT_LO_W] step_shift_hi_d2 = {
     {(TICK_W - STEP_W) {step_ticks_d2_reg[STEP_W-1]}}, step_ticks_d2_reg
   };
 
@@ -460,7 +461,8 @@ module mw_track_bank (
       localparam [30:0] SEED = SEED_VALUE[30:0];
 
       mw_track_channel #(
-          .SEED(SEED)
+          .SEED      (SEED),
+          .SHIFT_LO_W(SHIFT_LO_W)
       ) u_channel (
           .clk            (clk),
           .rst_n          (rst_n),
@@ -482,7 +484,8 @@ module mw_track_bank (
           .start_tx_tick  (start_rec[2*TICK_W-1-:TICK_W]),
           .start_tick     (start_rec[TICK_W-1:0]),
           .shift_valid    (step_d2_reg),
-          .shift_ticks    (step_shift_d2),
+          .shift_lo_next  (step_ticks_d1_reg[SHIFT_LO_W-1:0]),
+          .shift_hi       (step_shift_hi_d2),
           .upd_we         (upd_we),
           .upd_carr       (s_upd_carr),
           .upd_code       (s_upd_code),

@@ -11,7 +11,8 @@ module mw_track_channel #(
     parameter TXC_W = `MW_STEP_W,
     parameter CODE_TICKS = `MW_TICKS_PER_MS,
     parameter [30:0] SEED = 31'h4d57_1111,
-    parameter CMP_W = TICK_LO_W / 2
+    parameter CMP_W = TICK_LO_W / 2,
+    parameter SHIFT_LO_W = TICK_W / 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -27,16 +28,17 @@ module mw_track_channel #(
     input wire [NCO_W-1:0] code_aid,
     input wire             code_carry,
 
-    input wire              start_load,
-    input wire              start_host,
-    input wire [ NCO_W-1:0] start_carr,
-    input wire [ NCO_W-1:0] start_code,
-    input wire [CHIP_W-1:0] start_chip,
-    input wire [ NCO_W-1:0] start_frac,
-    input wire [TICK_W-1:0] start_tx_tick,
-    input wire [TICK_W-1:0] start_tick,
-    input wire              shift_valid,
-    input wire [TICK_W-1:0] shift_ticks,
+    input wire                       start_load,
+    input wire                       start_host,
+    input wire [          NCO_W-1:0] start_carr,
+    input wire [          NCO_W-1:0] start_code,
+    input wire [         CHIP_W-1:0] start_chip,
+    input wire [          NCO_W-1:0] start_frac,
+    input wire [         TICK_W-1:0] start_tx_tick,
+    input wire [         TICK_W-1:0] start_tick,
+    input wire                       shift_valid,
+    input wire [     SHIFT_LO_W-1:0] shift_lo_next,
+    input wire [TICK_W-1:SHIFT_LO_W] shift_hi,
 
     input wire             upd_we,
     input wire [NCO_W-1:0] upd_carr,
@@ -381,6 +383,15 @@ module mw_track_channel #(
     start_due_reg  <= start_due;
   end
 
+  // The low half of a time step is added a clock ahead, to the start tick that
+  // the register will hold by then, to keep the 48-bit add out of one clock.
+  reg [SHIFT_LO_W:0] shift_lo_reg;
+  wire [SHIFT_LO_W-1:0] shift_base_lo = start_load ? start_tick[SHIFT_LO_W-1:0] :
+      shift_valid ? shift_lo_reg[SHIFT_LO_W-1:0] : start_tick_reg[SHIFT_LO_W-1:0];
+  always @(posedge clk) begin
+    shift_lo_reg <= {1'b0, shift_base_lo} + {1'b0, shift_lo_next};
+  end
+
   // nco state
   always @(posedge clk) begin
     carr_cyc_carry_reg <= 1'b0;
@@ -412,7 +423,10 @@ module mw_track_channel #(
         chip_inc_reg <= (chip_inc_reg == LAST_CHIP) ? {CHIP_W{1'b0}} : chip_inc_reg + CHIP_ONE;
       end
       if (shift_valid) begin
-        start_tick_reg <= start_tick_reg + shift_ticks;
+        start_tick_reg <= {
+          start_tick_reg[TICK_W-1:SHIFT_LO_W] + shift_hi + shift_lo_reg[SHIFT_LO_W],
+          shift_lo_reg[SHIFT_LO_W-1:0]
+        };
       end
       if (code_epoch) begin
         tx_tick_reg <= tx_base_reg + tx_corr;
