@@ -439,7 +439,10 @@ the pseudorange of a channel that starts after a step jumps by D, as those of
 running channels do. The channel compares the start tick with the tick of
 clock s - 3 plus 3, so the bank delays the step by two clocks: the record
 registered in clock c + 1 takes D of a step in clock c, and a waiting channel
-takes D of a step in clock e at the end of clock e + 2.
+takes D of a step in clock e at the end of clock e + 2. The channel adds the low
+24 bits of D in clock e + 1, to the start tick it will hold in clock e + 2, and
+the high bits with that carry in clock e + 2, because one 48-bit add after the
+step's fan-out to every channel does not fit in a clock.
 
 A start record for a channel whose ``ch_enable`` bit is low in clock c + 2, or
 for a channel number above 11, is ignored without an event. A host record

@@ -41,7 +41,10 @@
 `define MW_THRESH_W 32
 
 // channels
+// a layout unit may build the bank with fewer channels
+`ifndef MW_NCH
 `define MW_NCH 12
+`endif
 `define MW_CH_W 4
 `define MW_GEN_W 4
 
@@ -326,8 +329,14 @@
 `ifndef MW_ACQ_MS
 `define MW_ACQ_MS 4
 `endif
+// a layout unit may build the search core with fewer taps, and must then
+// give the tap index width with them
+`ifndef MW_ACQ_TAPS
 `define MW_ACQ_TAPS 128
+`endif
+`ifndef MW_ACQ_TAP_W
 `define MW_ACQ_TAP_W 7
+`endif
 `define MW_ACQ_DECIM 8
 `define MW_ACQ_MS_SAMPLES 2046
 `define MW_ACQ_PHASES 2046
