@@ -383,6 +383,18 @@
 `define MW_RST_ACQ_RATIO 16'h0100
 `define MW_RST_ACQ_DWELL 16'h03ab
 
+// carrier loop modes of a channel
+`define MW_LMODE_W 2
+`define MW_LMODE_WIDE 2'd0
+`define MW_LMODE_NARROW 2'd1
+`define MW_LMODE_TRIAL 2'd2
+`define MW_LMODE_LOCKED 2'd3
+
+// wide FLL: half a cycle in angle LSBs, and the settle test of its readings
+`define MW_FLL_HALF_CYCLE 21'sd524288
+`define MW_FLL_SETTLE_LIMIT 21'sd131072
+`define MW_FLL_SETTLE_N 8'd8
+
 // loop engine steps of one dump
 `define MW_LSTEP_W 7
 `define MW_LSTEP_IDLE 7'd0

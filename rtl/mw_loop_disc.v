@@ -4,6 +4,7 @@ module mw_loop_disc (
     input wire clk,
 
     input wire [`MW_LSTEP_W-1:0] step,
+    input wire                   wide,
     input wire                   cordic_busy,
     input wire                   div_busy,
 
@@ -17,6 +18,7 @@ module mw_loop_disc (
     output wire signed [21:0] cross_norm,
     output wire signed [21:0] dot_norm,
     output wire signed [20:0] ep,
+    output wire signed [20:0] ef_now,
     output wire signed [20:0] ef,
     output wire signed [17:0] d
 );
@@ -56,6 +58,13 @@ module mw_loop_disc (
   // cross and dot, low limb
   wire [XLO_W:0] cross_lo = {1'b0, prod_a_reg[XLO_W-1:0]} - {1'b0, prod_b_reg[XLO_W-1:0]};
   wire [XLO_W:0] dot_lo = {1'b0, prod_c_reg[XLO_W-1:0]} + {1'b0, prod_d_reg[XLO_W-1:0]};
+
+  // four-quadrant frequency error while the FLL is wide
+  wire dot_negative = dot_norm_reg[CORDIC_IN_W-1];
+  wire signed [ANGLE_W-1:0] angle_folded = angle[ANGLE_W-1] ? angle +
+  `MW_FLL_HALF_CYCLE
+  : angle - `MW_FLL_HALF_CYCLE;
+  assign ef_now = (wide && dot_negative) ? angle_folded : angle;
 
   // smallest shift that brings cross and dot into the CORDIC input
   reg [3:0] norm_shift;
@@ -111,7 +120,7 @@ module mw_loop_disc (
 
       // phase and frequency errors
       `MW_LSTEP_WAIT_P: if (!cordic_busy) ep_reg <= angle;
-      `MW_LSTEP_WAIT_F: if (!cordic_busy) ef_reg <= angle;
+      `MW_LSTEP_WAIT_F: if (!cordic_busy) ef_reg <= ef_now;
 
       // DLL discriminator
       `MW_LSTEP_WAIT_DLL: begin

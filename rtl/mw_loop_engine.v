@@ -50,7 +50,7 @@ module mw_loop_engine #(
     output wire [          NCH-1:0] lock_lost_evt
 );
 
-  localparam STATE_W = 671;
+  localparam STATE_W = 672;
   localparam GAIN_USED = 21;
   localparam CH_W = `MW_CH_W;
   localparam GEN_W = `MW_GEN_W;
@@ -73,9 +73,8 @@ module mw_loop_engine #(
   localparam [2:0] SV_WRITE = 3'd6;
   localparam [2:0] SV_RECORD = 3'd7;
 
-  // state RAM, one block of words a channel, the state in the upper bits
-  localparam STATE_WORDS = (STATE_W + 31) / 32;
-  localparam PAD_W = STATE_WORDS * 32 - STATE_W;
+  // state RAM, one block of words a channel, filled exactly by the state
+  localparam STATE_WORDS = STATE_W / 32;
   localparam RAM_WORDS = NCH * STATE_WORDS;
   localparam RAM_AW = $clog2(RAM_WORDS);
   localparam RAM_DEPTH = 1 << RAM_AW;
@@ -119,6 +118,7 @@ module mw_loop_engine #(
   reg     [           NCH-1:0] valid_reg;
   reg     [         GEN_W-1:0] gen_mem       [0:NCH-1];
   reg     [           NCH-1:0] locked_mem;
+  reg     [           NCH-1:0] fll_mem;
   reg     [           NCH-1:0] bitsync_mem;
   reg     [     `MW_CN0_W-1:0] cn0_mem       [0:NCH-1];
 
@@ -187,6 +187,7 @@ module mw_loop_engine #(
   wire [`MW_NCO_W-1:0] seq_carr;
   wire [`MW_NCO_W-1:0] seq_code;
   wire seq_locked;
+  wire seq_fll;
   wire seq_bitsync;
   wire [`MW_CN0_W-1:0] seq_cn0;
   wire seq_lock_lost;
@@ -217,7 +218,7 @@ module mw_loop_engine #(
       .init_carr    (init_carr_reg),
       .init_code    (init_code_reg),
       .dump_tx_low  (tx_reg[7:0]),
-      .state_in     (state_buf_reg[STATE_WORDS*32-1:PAD_W]),
+      .state_in     (state_buf_reg),
       .cfg_pll_k1   (pll_k1_reg),
       .cfg_pll_k2   (pll_k2_reg),
       .cfg_pll_k3   (pll_k3_reg),
@@ -232,6 +233,7 @@ module mw_loop_engine #(
       .upd_carr     (seq_carr),
       .upd_code     (seq_code),
       .locked       (seq_locked),
+      .fll          (seq_fll),
       .bitsync      (seq_bitsync),
       .cn0          (seq_cn0),
       .lock_lost    (seq_lock_lost),
@@ -357,11 +359,10 @@ module mw_loop_engine #(
   end
 
   // state words: read before the run unless the dump seeds, written after a commit
-  wire [STATE_WORDS*32-1:0] state_words = {seq_state, {PAD_W{1'b0}}};
+  wire [STATE_WORDS*32-1:0] state_words = seq_state;
   wire ram_rd_en = (service_reg == SV_READ) && (word_reg < READ_DONE) && !seed_reg;
   wire [WORD_W-1:0] read_word = LAST_WORD - word_reg;
   wire [RAM_AW-1:0] ram_rd_addr = base_reg + {{(RAM_AW - WORD_W) {1'b0}}, read_word};
-  wire unused_pad = &{1'b0, state_buf_reg[PAD_W-1:0]};
   wire ram_wr_en = (service_reg == SV_WRITE);
   wire [RAM_AW-1:0] ram_wr_addr = base_reg + {{(RAM_AW - WORD_W) {1'b0}}, word_reg};
   wire [31:0] ram_rd_data;
@@ -413,6 +414,7 @@ module mw_loop_engine #(
         gen_mem[channel]     <= gen_reg;
         cn0_mem[channel]     <= seq_cn0;
         locked_mem[channel]  <= seq_locked;
+        fll_mem[channel]     <= seq_fll;
         bitsync_mem[channel] <= seq_bitsync;
       end
     end
@@ -425,7 +427,7 @@ module mw_loop_engine #(
       wire current = valid_reg[output_index]
           && (gen_mem[output_index] == ch_gen[output_index*GEN_W+:GEN_W]);
       assign ch_lock[output_index] = current && locked_mem[output_index];
-      assign ch_fll[output_index] = current && !locked_mem[output_index];
+      assign ch_fll[output_index] = current && fll_mem[output_index];
       assign ch_bitsync[output_index] = current && bitsync_mem[output_index];
       assign ch_cn0[output_index*`MW_CN0_W+:`MW_CN0_W] = current ? cn0_mem[output_index]
           : {`MW_CN0_W{1'b0}};

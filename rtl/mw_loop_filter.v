@@ -9,8 +9,8 @@ module mw_loop_filter #(
     input wire                   start,
     input wire                   seed,
     input wire                   div_busy,
-    input wire                   locked_start,
-    input wire                   lock_declared,
+    input wire [`MW_LMODE_W-1:0] mode_start,
+    input wire                   hand_off,
 
     input  wire [STATE_W-1:0] state_in,
     output wire [STATE_W-1:0] state_out,
@@ -83,17 +83,22 @@ module mw_loop_filter #(
   reg signed [DI_W-1:0] di_reg;
   reg signed [Q_W-1:0] q_reg;
 
+  // loop terms by mode: the PLL waits for the narrow FLL, and the FLL runs at half gain once narrow
+  wire pll_off = mode_start == `MW_LMODE_WIDE;
+  wire fll_off = (mode_start == `MW_LMODE_TRIAL) || (mode_start == `MW_LMODE_LOCKED);
+  wire fll_narrow = mode_start == `MW_LMODE_NARROW;
+
   // gain and addend of the step
-  reg [`MW_SHIFT_W-1:0] gain_shift;
+  reg [`MW_SHIFT_W:0] gain_shift;
   reg signed [SUM_W-1:0] addend;
   always @(*) begin
-    gain_shift = shift_k3;
+    gain_shift = {1'b0, shift_k3};
     addend = {{(SUM_W - FILT_W) {p_k3_reg[FILT_W-1]}}, p_k3_reg};
     case (step)
-      `MW_LSTEP_TAKE_K2: gain_shift = shift_k2;
-      `MW_LSTEP_TAKE_K1: gain_shift = shift_k1;
-      `MW_LSTEP_TAKE_F1: gain_shift = shift_f1;
-      `MW_LSTEP_TAKE_F2: gain_shift = shift_f2;
+      `MW_LSTEP_TAKE_K2: gain_shift = {1'b0, shift_k2};
+      `MW_LSTEP_TAKE_K1: gain_shift = {1'b0, shift_k1};
+      `MW_LSTEP_TAKE_F1: gain_shift = {1'b0, shift_f1} + {{`MW_SHIFT_W{1'b0}}, fll_narrow};
+      `MW_LSTEP_TAKE_F2: gain_shift = {1'b0, shift_f2} + {{`MW_SHIFT_W{1'b0}}, fll_narrow};
       `MW_LSTEP_A_F2_LO, `MW_LSTEP_A_F2_HI:
       addend = {{(SUM_W - FILT_W) {p_f2_reg[FILT_W-1]}}, p_f2_reg};
       `MW_LSTEP_F_K2_LO, `MW_LSTEP_F_K2_HI:
@@ -103,7 +108,7 @@ module mw_loop_filter #(
       `MW_LSTEP_F_A_LO, `MW_LSTEP_F_A_HI: addend = {{(SUM_W - FILT_W) {a_reg[FILT_W-1]}}, a_reg};
       `MW_LSTEP_V_K1_LO, `MW_LSTEP_V_K1_HI:
       addend = {{(SUM_W - FILT_W) {p_k1_reg[FILT_W-1]}}, p_k1_reg};
-      `MW_LSTEP_TAKE_DLL: gain_shift = shift_d;
+      `MW_LSTEP_TAKE_DLL: gain_shift = {1'b0, shift_d};
       `MW_LSTEP_DLL_LO, `MW_LSTEP_DLL_HI: addend = {{(SUM_W - FRAC_W) {1'b0}}, dfrac_reg};
       default: ;
     endcase
@@ -134,14 +139,14 @@ module mw_loop_filter #(
       end
 
       // PLL products
-      `MW_LSTEP_GAIN_K1: p_k3_reg <= gain_scaled;
-      `MW_LSTEP_TAKE_K2: p_k2_reg <= gain_scaled;
-      `MW_LSTEP_TAKE_K1: p_k1_reg <= gain_scaled;
+      `MW_LSTEP_GAIN_K1: p_k3_reg <= pll_off ? {FILT_W{1'b0}} : gain_scaled;
+      `MW_LSTEP_TAKE_K2: p_k2_reg <= pll_off ? {FILT_W{1'b0}} : gain_scaled;
+      `MW_LSTEP_TAKE_K1: p_k1_reg <= pll_off ? {FILT_W{1'b0}} : gain_scaled;
 
-      // FLL products, dropped while locked
-      `MW_LSTEP_TAKE_F1: p_f1_reg <= locked_start ? {FILT_W{1'b0}} : gain_scaled;
+      // FLL products
+      `MW_LSTEP_TAKE_F1: p_f1_reg <= fll_off ? {FILT_W{1'b0}} : gain_scaled;
       `MW_LSTEP_TAKE_F2: begin
-        p_f2_reg <= locked_start ? {FILT_W{1'b0}} : gain_scaled;
+        p_f2_reg <= fll_off ? {FILT_W{1'b0}} : gain_scaled;
         sum_reg  <= {{(SUM_W - FILT_W) {a_reg[FILT_W-1]}}, a_reg};
       end
 
@@ -157,7 +162,7 @@ module mw_loop_filter #(
       end
       // the rate integrator holds the pull-in transient at the hand-off, so it restarts
       `MW_LSTEP_A_SAT: begin
-        a_reg   <= lock_declared ? {FILT_W{1'b0}} : sum_sat;
+        a_reg   <= hand_off ? {FILT_W{1'b0}} : sum_sat;
         sum_reg <= {{(SUM_W - FILT_W) {f_reg[FILT_W-1]}}, f_reg};
       end
       `MW_LSTEP_F_SAT: begin

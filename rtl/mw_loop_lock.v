@@ -1,13 +1,14 @@
 `include "mw_defs.vh"
 
 module mw_loop_lock #(
-    parameter STATE_W = 61
+    parameter STATE_W = 62
 ) (
     input wire clk,
 
     input wire [`MW_LSTEP_W-1:0] step,
     input wire                   start,
     input wire                   seed,
+    input wire                   prev_valid,
 
     input  wire [STATE_W-1:0] state_in,
     output wire [STATE_W-1:0] state_out,
@@ -19,17 +20,22 @@ module mw_loop_lock #(
     input wire signed [`MW_ACC_W-1:0] dump_ip,
     input wire signed [`MW_ACC_W-1:0] dump_qp,
     input wire        [         25:0] product,
+    input wire signed [         20:0] ef,
 
-    output wire        locked_start,
-    output wire [17:0] lq_upper,
-    output wire        locked,
-    output wire        lock_lost
+    output wire [`MW_LMODE_W-1:0] mode_start,
+    output wire                   locked_start,
+    output wire [           17:0] lq_upper,
+    output wire                   locked,
+    output wire                   fll,
+    output wire                   hand_off,
+    output wire                   lock_lost
 );
 
   localparam ACC_W = `MW_ACC_W;
   localparam LOCKF_W = 26;
   localparam COUNT_W = 8;
-  localparam FIELDS_W = 2 * LOCKF_W + COUNT_W + 1;
+  localparam MODE_W = `MW_LMODE_W;
+  localparam FIELDS_W = 2 * LOCKF_W + COUNT_W + MODE_W;
 
   generate
     if (STATE_W != FIELDS_W) begin : g_state_width
@@ -42,16 +48,17 @@ module mw_loop_lock #(
   wire [LOCKF_W-1:0] in_li;
   wire [LOCKF_W-1:0] in_lq;
   wire [COUNT_W-1:0] in_lcount;
-  wire in_locked;
+  wire [ MODE_W-1:0] in_mode;
 
-  assign {in_li, in_lq, in_lcount, in_locked} = state_in;
+  assign {in_li, in_lq, in_lcount, in_mode} = state_in;
 
-  // filtered prompt magnitudes and the count
+  // filtered prompt magnitudes, the count and the mode
   reg [LOCKF_W-1:0] li_reg;
   reg [LOCKF_W-1:0] lq_reg;
   reg [COUNT_W-1:0] lcount_reg;
-  reg locked_reg;
-  reg locked_start_reg;
+  reg [MODE_W-1:0] mode_reg;
+  reg [MODE_W-1:0] mode_start_reg;
+  reg hand_off_reg;
   reg lock_lost_reg;
 
   // filter steps of this dump
@@ -66,19 +73,22 @@ module mw_loop_lock #(
   wire signed [LOCKF_W:0] li_step = li_delta_reg >>> lock_alpha;
   wire signed [LOCKF_W:0] lq_step = lq_delta_reg >>> lock_alpha;
   wire [COUNT_W:0] lcount_inc = {1'b0, lcount_reg} + 1'b1;
+  wire [COUNT_W:0] hand_off_count = {3'd0, lock_n_lock[COUNT_W-1:2]};
   wire [25:0] li_scaled = {4'd0, li_reg[LOCKF_W-1:8], 4'd0};
+  wire settled = (ef > -`MW_FLL_SETTLE_LIMIT) && (ef < `MW_FLL_SETTLE_LIMIT);
   wire unused_step = &{1'b0, li_step[LOCKF_W], lq_step[LOCKF_W]};
 
   always @(posedge clk) begin
     case (step)
       `MW_LSTEP_IDLE: begin
         if (start) begin
-          locked_start_reg <= !seed && in_locked;
+          mode_start_reg <= seed ? `MW_LMODE_WIDE : in_mode;
+          hand_off_reg <= 1'b0;
           lock_lost_reg <= 1'b0;
           li_reg <= seed ? {LOCKF_W{1'b0}} : in_li;
           lq_reg <= seed ? {LOCKF_W{1'b0}} : in_lq;
           lcount_reg <= seed ? {COUNT_W{1'b0}} : in_lcount;
-          locked_reg <= !seed && in_locked;
+          mode_reg <= seed ? `MW_LMODE_WIDE : in_mode;
         end
       end
 
@@ -103,22 +113,53 @@ module mw_loop_lock #(
       // ratio test and the count
       `MW_LSTEP_LOCK_PASS: pass_reg <= li_scaled > product;
       `MW_LSTEP_LOCK_COUNT: begin
-        if (!locked_start_reg) begin
-          if (!pass_reg) begin
-            lcount_reg <= {COUNT_W{1'b0}};
-          end else if (lcount_inc >= {1'b0, lock_n_lock}) begin
-            locked_reg <= 1'b1;
-            lcount_reg <= {COUNT_W{1'b0}};
-          end else begin
-            lcount_reg <= lcount_inc[COUNT_W-1:0];
+        case (mode_start_reg)
+          `MW_LMODE_NARROW: begin
+            if (!pass_reg) begin
+              lcount_reg <= {COUNT_W{1'b0}};
+            end else if (lcount_inc >= hand_off_count) begin
+              mode_reg <= `MW_LMODE_TRIAL;
+              lcount_reg <= {COUNT_W{1'b0}};
+              hand_off_reg <= 1'b1;
+            end else begin
+              lcount_reg <= lcount_inc[COUNT_W-1:0];
+            end
           end
-        end else begin
-          if (pass_reg) begin
+          // one failing dump ends the trial, and the FLL takes over again
+          `MW_LMODE_TRIAL: begin
+            if (!pass_reg) begin
+              mode_reg   <= `MW_LMODE_NARROW;
+              lcount_reg <= {COUNT_W{1'b0}};
+            end else if (lcount_inc >= {1'b0, lock_n_lock}) begin
+              mode_reg   <= `MW_LMODE_LOCKED;
+              lcount_reg <= {COUNT_W{1'b0}};
+            end else begin
+              lcount_reg <= lcount_inc[COUNT_W-1:0];
+            end
+          end
+          `MW_LMODE_LOCKED: begin
+            if (pass_reg) begin
+              lcount_reg <= {COUNT_W{1'b0}};
+            end else if (lcount_inc >= {1'b0, lock_n_loss}) begin
+              mode_reg <= `MW_LMODE_WIDE;
+              lcount_reg <= {COUNT_W{1'b0}};
+              lock_lost_reg <= 1'b1;
+            end else begin
+              lcount_reg <= lcount_inc[COUNT_W-1:0];
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // settle count of the wide FLL
+      `MW_LSTEP_GAIN_F2: begin
+        if (mode_start_reg == `MW_LMODE_WIDE && prev_valid) begin
+          if (!settled) begin
             lcount_reg <= {COUNT_W{1'b0}};
-          end else if (lcount_inc >= {1'b0, lock_n_loss}) begin
-            locked_reg <= 1'b0;
+          end else if (lcount_inc >= {1'b0, `MW_FLL_SETTLE_N}) begin
+            mode_reg   <= `MW_LMODE_NARROW;
             lcount_reg <= {COUNT_W{1'b0}};
-            lock_lost_reg <= 1'b1;
           end else begin
             lcount_reg <= lcount_inc[COUNT_W-1:0];
           end
@@ -128,10 +169,13 @@ module mw_loop_lock #(
     endcase
   end
 
-  assign state_out = {li_reg, lq_reg, lcount_reg, locked_reg};
-  assign locked_start = locked_start_reg;
+  assign state_out = {li_reg, lq_reg, lcount_reg, mode_reg};
+  assign mode_start = mode_start_reg;
+  assign locked_start = mode_start_reg == `MW_LMODE_LOCKED;
   assign lq_upper = lq_reg[LOCKF_W-1:8];
-  assign locked = locked_reg;
+  assign locked = mode_reg == `MW_LMODE_LOCKED;
+  assign fll = (mode_reg == `MW_LMODE_WIDE) || (mode_reg == `MW_LMODE_NARROW);
+  assign hand_off = hand_off_reg;
   assign lock_lost = lock_lost_reg;
 
 endmodule

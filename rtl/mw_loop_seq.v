@@ -1,7 +1,7 @@
 `include "mw_defs.vh"
 
 module mw_loop_seq #(
-    parameter STATE_W   = 671,
+    parameter STATE_W   = 672,
     parameter GAIN_USED = 21
 ) (
     input wire clk,
@@ -34,6 +34,7 @@ module mw_loop_seq #(
     output wire        [`MW_NCO_W-1:0] upd_carr,
     output wire        [`MW_NCO_W-1:0] upd_code,
     output wire                        locked,
+    output wire                        fll,
     output wire                        bitsync,
     output wire        [`MW_CN0_W-1:0] cn0,
     output wire                        lock_lost,
@@ -45,7 +46,7 @@ module mw_loop_seq #(
   // state groups, in the order they are stored
   localparam ACC_W = `MW_ACC_W;
   localparam FILTER_W = 131;
-  localparam LOCK_W = 61;
+  localparam LOCK_W = 62;
   localparam BITSYNC_W = 226;
   localparam CN0_STATE_W = 144;
   localparam TXL_W = 8;
@@ -186,12 +187,15 @@ module mw_loop_seq #(
   wire signed [CORDIC_IN_W-1:0] cross_norm;
   wire signed [CORDIC_IN_W-1:0] dot_norm;
   wire signed [ANGLE_W-1:0] ep;
+  wire signed [ANGLE_W-1:0] ef_now;
   wire signed [ANGLE_W-1:0] ef;
   wire signed [D_W-1:0] d;
+  wire [`MW_LMODE_W-1:0] mode_start;
 
   mw_loop_disc u_disc (
       .clk        (clk),
       .step       (step_reg),
+      .wide       (mode_start == `MW_LMODE_WIDE),
       .cordic_busy(cordic_busy),
       .div_busy   (div_busy),
       .angle      (cordic_angle),
@@ -203,6 +207,7 @@ module mw_loop_seq #(
       .cross_norm (cross_norm),
       .dot_norm   (dot_norm),
       .ep         (ep),
+      .ef_now     (ef_now),
       .ef         (ef),
       .d          (d)
   );
@@ -211,6 +216,7 @@ module mw_loop_seq #(
   wire [LOCK_W-1:0] lock_state;
   wire locked_start;
   wire [17:0] lq_upper;
+  wire hand_off;
 
   mw_loop_lock #(
       .STATE_W(LOCK_W)
@@ -219,6 +225,7 @@ module mw_loop_seq #(
       .step        (step_reg),
       .start       (start),
       .seed        (seed),
+      .prev_valid  (prev_valid_reg),
       .state_in    (in_lock),
       .state_out   (lock_state),
       .lock_alpha  (cfg_lock[3:0]),
@@ -227,9 +234,13 @@ module mw_loop_seq #(
       .dump_ip     (dump_ip),
       .dump_qp     (dump_qp),
       .product     (mul_product[25:0]),
+      .ef          (ef),
+      .mode_start  (mode_start),
       .locked_start(locked_start),
       .lq_upper    (lq_upper),
       .locked      (locked),
+      .fll         (fll),
+      .hand_off    (hand_off),
       .lock_lost   (lock_lost)
   );
 
@@ -243,28 +254,28 @@ module mw_loop_seq #(
   mw_loop_filter #(
       .STATE_W(FILTER_W)
   ) u_filter (
-      .clk          (clk),
-      .step         (step_reg),
-      .start        (start),
-      .seed         (seed),
-      .div_busy     (div_busy),
-      .locked_start (locked_start),
-      .lock_declared(locked && !locked_start),
-      .state_in     (in_filter),
-      .state_out    (filter_state),
-      .shift_k1     (cfg_pll_k1[20:16]),
-      .shift_k2     (cfg_pll_k2[20:16]),
-      .shift_k3     (cfg_pll_k3[20:16]),
-      .shift_f1     (cfg_fll_k1[20:16]),
-      .shift_f2     (cfg_fll_k2[20:16]),
-      .shift_d      (cfg_dll_k[20:16]),
-      .product      (mul_product),
-      .quot         (div_quot[Q_W-1:0]),
-      .rem          (div_rem[REM_W-1:0]),
-      .aid_num      (aid_num),
-      .cw           (cw),
-      .q            (q),
-      .di           (di)
+      .clk       (clk),
+      .step      (step_reg),
+      .start     (start),
+      .seed      (seed),
+      .div_busy  (div_busy),
+      .mode_start(mode_start),
+      .hand_off  (hand_off),
+      .state_in  (in_filter),
+      .state_out (filter_state),
+      .shift_k1  (cfg_pll_k1[20:16]),
+      .shift_k2  (cfg_pll_k2[20:16]),
+      .shift_k3  (cfg_pll_k3[20:16]),
+      .shift_f1  (cfg_fll_k1[20:16]),
+      .shift_f2  (cfg_fll_k2[20:16]),
+      .shift_d   (cfg_dll_k[20:16]),
+      .product   (mul_product),
+      .quot      (div_quot[Q_W-1:0]),
+      .rem       (div_rem[REM_W-1:0]),
+      .aid_num   (aid_num),
+      .cw        (cw),
+      .q         (q),
+      .di        (di)
   );
 
   // bit synchronization and navigation sums
@@ -397,7 +408,7 @@ module mw_loop_seq #(
         mul_b = {{(MUL_B_W - CN0_IN_W) {cn0_q_held[CN0_IN_W-1]}}, cn0_q_held};
       end
       `MW_LSTEP_WAIT_F: begin
-        mul_a = cordic_angle;
+        mul_a = ef_now;
         mul_b = {2'b00, mant_f1};
       end
       `MW_LSTEP_GAIN_F2: begin

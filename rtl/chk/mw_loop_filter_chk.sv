@@ -3,7 +3,7 @@
 module mw_loop_filter_chk (
     input logic                   clk,
     input logic [`MW_LSTEP_W-1:0] step,
-    input logic                   lock_declared,
+    input logic                   hand_off,
 
     input logic signed [47:0] a_reg,
     input logic signed [47:0] f_reg,
@@ -36,7 +36,7 @@ module mw_loop_filter_chk (
   // integrators saturate at +-2^47 and never wrap
   a_pll_rate_integrator :
   assert property (@(posedge clk) step == `MW_LSTEP_A_SAT |=> a_reg == $past(
-      lock_declared ? 48'sd0 : sat48(a_exact)
+      hand_off ? 48'sd0 : sat48(a_exact)
   ));
   a_frequency_integrator :
   assert property (@(posedge clk) step == `MW_LSTEP_F_SAT |=> f_reg == $past(sat48(f_exact)));
@@ -48,14 +48,14 @@ module mw_loop_filter_chk (
 endmodule
 
 bind mw_loop_filter mw_loop_filter_chk u_mw_loop_filter_chk (
-    .clk          (clk),
-    .step         (step),
-    .lock_declared(lock_declared),
-    .a_reg        (a_reg),
-    .f_reg        (f_reg),
-    .p_k2_reg     (p_k2_reg),
-    .p_k3_reg     (p_k3_reg),
-    .p_f1_reg     (p_f1_reg),
-    .p_f2_reg     (p_f2_reg),
-    .sum_reg      (sum_reg)
+    .clk     (clk),
+    .step    (step),
+    .hand_off(hand_off),
+    .a_reg   (a_reg),
+    .f_reg   (f_reg),
+    .p_k2_reg(p_k2_reg),
+    .p_k3_reg(p_k3_reg),
+    .p_f1_reg(p_f1_reg),
+    .p_f2_reg(p_f2_reg),
+    .sum_reg (sum_reg)
 );

@@ -3,12 +3,12 @@
 module loop_windup_tb (
     input wire clk,
 
-    input wire         start,
-    input wire         seed,
-    input wire         div_busy,
-    input wire         locked_start,
-    input wire         lock_declared,
-    input wire [130:0] state_in,
+    input wire                   start,
+    input wire                   seed,
+    input wire                   div_busy,
+    input wire [`MW_LMODE_W-1:0] mode_start,
+    input wire                   hand_off,
+    input wire [          130:0] state_in,
 
     input wire [`MW_SHIFT_W-1:0] shift_k1,
     input wire [`MW_SHIFT_W-1:0] shift_k2,
@@ -42,28 +42,28 @@ module loop_windup_tb (
   wire signed [20:0] di;
 
   mw_loop_filter u_filter (
-      .clk          (clk),
-      .step         (step),
-      .start        (start),
-      .seed         (seed),
-      .div_busy     (div_busy),
-      .locked_start (locked_start),
-      .lock_declared(lock_declared),
-      .state_in     (state_in),
-      .state_out    (state_out),
-      .shift_k1     (shift_k1),
-      .shift_k2     (shift_k2),
-      .shift_k3     (shift_k3),
-      .shift_f1     (shift_f1),
-      .shift_f2     (shift_f2),
-      .shift_d      (shift_d),
-      .product      (product),
-      .quot         (quot),
-      .rem          (rem),
-      .aid_num      (aid_num),
-      .cw           (cw),
-      .q            (q),
-      .di           (di)
+      .clk       (clk),
+      .step      (step),
+      .start     (start),
+      .seed      (seed),
+      .div_busy  (div_busy),
+      .mode_start(mode_start),
+      .hand_off  (hand_off),
+      .state_in  (state_in),
+      .state_out (state_out),
+      .shift_k1  (shift_k1),
+      .shift_k2  (shift_k2),
+      .shift_k3  (shift_k3),
+      .shift_f1  (shift_f1),
+      .shift_f2  (shift_f2),
+      .shift_d   (shift_d),
+      .product   (product),
+      .quot      (quot),
+      .rem       (rem),
+      .aid_num   (aid_num),
+      .cw        (cw),
+      .q         (q),
+      .di        (di)
   );
 
   wire signed [47:0] out_a = state_out[130:83];
@@ -103,7 +103,7 @@ module loop_windup_tb (
     check_f   <= step == `MW_LSTEP_F_SAT;
     check_d   <= step == `MW_LSTEP_DLL_SPLIT;
     if (low_step) want_sum <= sum_now + addend_now;
-    if (step == `MW_LSTEP_A_SAT) want_a <= lock_declared ? 64'sd0 : sat48(sum_now);
+    if (step == `MW_LSTEP_A_SAT) want_a <= hand_off ? 64'sd0 : sat48(sum_now);
     if (step == `MW_LSTEP_F_SAT) want_f <= sat48(sum_now);
     if (step == `MW_LSTEP_DLL_SPLIT) want_t <= sum_now;
   end

@@ -6,6 +6,12 @@ M32 = (1 << 32) - 1
 # one code period of the transmit-epoch tick, 81,840, modulo 2^8
 EPOCH_TX_LOW = 81840 % 256
 
+# carrier loop modes
+WIDE, NARROW, TRIAL, LOCKED = 0, 1, 2, 3
+HALF_CYCLE = 1 << 19
+SETTLE_LIMIT = 1 << 17
+SETTLE_N = 8
+
 ATAN = (131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
         652, 326, 163, 81, 41, 20, 10, 5)
 
@@ -74,7 +80,7 @@ class ChannelState:
         self.li = 0
         self.lq = 0
         self.lcount = 0
-        self.locked = 0
+        self.mode = WIDE
         self.ms = 0
         self.hist = [0] * 20
         self.hmax = 0
@@ -161,7 +167,8 @@ def step(state, dump, ch, cfg):
         state.blk_ok = 0
 
     ie, qe, ip, qp, il, ql = (dump[k] for k in ("ie", "qe", "ip", "qp", "il", "ql"))
-    locked = state.locked
+    mode = state.mode
+    locked = mode == LOCKED
     bitsync = state.bitsync
 
     # discriminators
@@ -174,6 +181,9 @@ def step(state, dump, ch, cfg):
                    -(1 << 21) <= (dot >> shift) <= (1 << 21) - 1):
             shift += 1
         ef, _ = cordic(dot >> shift, cross >> shift)
+        # four quadrants while the FLL is wide
+        if mode == WIDE and dot < 0:
+            ef = ef - HALF_CYCLE if ef >= 0 else ef + HALF_CYCLE
     else:
         ef = 0
     _, early = cordic(16 * ie, 16 * qe)
@@ -195,26 +205,63 @@ def step(state, dump, ch, cfg):
     passing = (state.li >> 8) * 16 > ratio * (state.lq >> 8)
     lock_lost = 0
     declared_lock = 0
-    if not locked:
-        state.lcount = state.lcount + 1 if passing else 0
-        if state.lcount >= n_lock:
-            state.locked = 1
+    hand_off = 0
+    if mode == NARROW:
+        if not passing:
+            state.lcount = 0
+        elif state.lcount + 1 >= n_lock >> 2:
+            state.mode = TRIAL
+            state.lcount = 0
+            hand_off = 1
+        else:
+            state.lcount += 1
+    elif mode == TRIAL:
+        # one failing dump ends the trial, and the FLL takes over again
+        if not passing:
+            state.mode = NARROW
+            state.lcount = 0
+        elif state.lcount + 1 >= n_lock:
+            state.mode = LOCKED
             state.lcount = 0
             declared_lock = 1
-    else:
-        state.lcount = 0 if passing else state.lcount + 1
-        if state.lcount >= n_loss:
-            state.locked = 0
+        else:
+            state.lcount += 1
+    elif mode == LOCKED:
+        if passing:
+            state.lcount = 0
+        elif state.lcount + 1 >= n_loss:
+            state.mode = WIDE
             state.lcount = 0
             lock_lost = 1
+        else:
+            state.lcount += 1
+
+    # settle count of the wide FLL
+    if mode == WIDE and state.prev_valid:
+        if not -SETTLE_LIMIT < ef < SETTLE_LIMIT:
+            state.lcount = 0
+        elif state.lcount + 1 >= SETTLE_N:
+            state.mode = NARROW
+            state.lcount = 0
+        else:
+            state.lcount += 1
 
     # carrier filter
-    pf1 = gain(cfg.fll_k1, ef) if not locked else 0
-    pf2 = gain(cfg.fll_k2, ef) if not locked else 0
+    pf1 = pf2 = pk1 = pk2 = pk3 = 0
+    if mode in (WIDE, NARROW):
+        pf1 = gain(cfg.fll_k1, ef)
+        pf2 = gain(cfg.fll_k2, ef)
+    if mode == NARROW:
+        pf1 >>= 1
+        pf2 >>= 1
+    if mode != WIDE:
+        pk1 = gain(cfg.pll_k1, ep)
+        pk2 = gain(cfg.pll_k2, ep)
+        pk3 = gain(cfg.pll_k3, ep)
     # at the hand-off the rate integrator holds the FLL's pull-in transient, not a Doppler rate
-    state.a = 0 if declared_lock else sat(state.a + gain(cfg.pll_k3, ep) + pf2, 48)
-    state.f = sat(state.f + gain(cfg.pll_k2, ep) + pf1 + state.a, 48)
-    v = sat(state.f + gain(cfg.pll_k1, ep), 48)
+    state.a = 0 if hand_off else sat(state.a + pk3 + pf2, 48)
+    state.f = sat(state.f + pk2 + pf1 + state.a, 48)
+    v = sat(state.f + pk1, 48)
     cw = v >> 24
 
     # carrier aiding
@@ -309,4 +356,4 @@ def status(state):
     """ch_lock, ch_fll, ch_bitsync, ch_cn0 as registered after a commit."""
     if not state.valid:
         return 0, 0, 0, 0
-    return state.locked, int(not state.locked), state.bitsync, state.cn0
+    return int(state.mode == LOCKED), int(state.mode in (WIDE, NARROW)), state.bitsync, state.cn0
