@@ -489,7 +489,7 @@ def scenario_closed(run, directory=None, dumps=600):
         channels.append(closed_channel(run, ch, prn, doppler, cn0, float(run.rng.uniform(-15, 15)),
                                        float(run.rng.uniform(-0.1, 0.1)), 0))
     run.closed = (channels, dumps)
-    run.checks = (0, 0.0, 0, 0.0, 0.0)
+    run.checks = (0, 0.0, 0, 0.0, 0.0, 0.0)
 
 
 # pull-in and C/N0 bounds of the loop engine chapter, recommended settings
@@ -497,6 +497,9 @@ LOCK_BY = 700
 FREQUENCY_TOLERANCE_HZ = 2.0
 CN0_LOW_DB = -3.0
 CN0_HIGH_DB = 1.0
+PULL_IN_HZ = 400.0
+# a locked channel is never nearer the alias 500 Hz away than the signal
+FALSE_LOCK_HZ = 250.0
 
 
 def scenario_handover(run, dumps=1200):
@@ -513,10 +516,10 @@ def scenario_handover(run, dumps=1200):
         channels.append(closed_channel(run, ch, prn, doppler, cn0, error, 0.126 if index % 2 == 0 else -0.126,
                                        (3 + 5 * index) % 20))
     run.closed = (channels, dumps)
-    run.checks = (LOCK_BY, FREQUENCY_TOLERANCE_HZ, 800, CN0_LOW_DB, CN0_HIGH_DB)
+    run.checks = (LOCK_BY, FREQUENCY_TOLERANCE_HZ, 800, CN0_LOW_DB, CN0_HIGH_DB, FALSE_LOCK_HZ)
 
 
-def scenario_handover_edge(run, dumps=1200):
+def scenario_handover_edge(run, dumps=2000):
     """Handover starts at the edge of a bin, 250 Hz off, where the FLL discriminator folds."""
     run.set_config()
     run.noise_seed = int(run.rng.integers(1, 1 << 31))
@@ -528,7 +531,41 @@ def scenario_handover_edge(run, dumps=1200):
         doppler = float(run.rng.uniform(-3000, 3000))
         channels.append(closed_channel(run, ch, prn, doppler, cn0, error, 0.126, (7 * index) % 20))
     run.closed = (channels, dumps)
-    run.checks = (LOCK_BY, FREQUENCY_TOLERANCE_HZ, 800, CN0_LOW_DB, CN0_HIGH_DB)
+    run.checks = (LOCK_BY, FREQUENCY_TOLERANCE_HZ, 800, CN0_LOW_DB, CN0_HIGH_DB, FALSE_LOCK_HZ)
+
+
+def scenario_pullin(run, dumps=2000):
+    """Starts at the edge of the pull-in range and inside it, both signs, at 38 and 50 dB-Hz."""
+    run.set_config()
+    run.noise_seed = int(run.rng.integers(1, 1 << 31))
+    run.threshold = 1.0
+    run.trace = []
+    channels = []
+    starts = ((0, 3, PULL_IN_HZ, 38.0), (2, 8, -PULL_IN_HZ, 38.0), (4, 14, PULL_IN_HZ, 50.0),
+              (6, 20, -PULL_IN_HZ, 50.0), (8, 26, float(run.rng.uniform(250, PULL_IN_HZ)), 38.0),
+              (10, 31, -float(run.rng.uniform(250, PULL_IN_HZ)), 38.0))
+    for index, (ch, prn, error, cn0) in enumerate(starts):
+        doppler = float(run.rng.uniform(-3000, 3000))
+        channels.append(closed_channel(run, ch, prn, doppler, cn0, error, 0.126 if index % 2 == 0 else -0.126,
+                                       (5 + 3 * index) % 20))
+    run.closed = (channels, dumps)
+    run.checks = (LOCK_BY, FREQUENCY_TOLERANCE_HZ, 800, CN0_LOW_DB, CN0_HIGH_DB, FALSE_LOCK_HZ)
+
+
+def scenario_false_lock(run, dumps=1000):
+    """Starts on the alias 500 Hz away and just inside it: no lock is ever declared off the signal."""
+    run.set_config()
+    run.noise_seed = int(run.rng.integers(1, 1 << 31))
+    run.threshold = 1.0
+    run.trace = []
+    channels = []
+    starts = ((1, 6, 500.0, 50.0), (3, 10, -500.0, 50.0), (5, 16, 480.0, 50.0), (7, 22, -480.0, 50.0),
+              (9, 28, 500.0, 38.0), (11, 2, -480.0, 38.0))
+    for index, (ch, prn, error, cn0) in enumerate(starts):
+        doppler = float(run.rng.uniform(-3000, 3000))
+        channels.append(closed_channel(run, ch, prn, doppler, cn0, error, 0.126, (2 + 7 * index) % 20))
+    run.closed = (channels, dumps)
+    run.checks = (0, 0.0, 0, 0.0, 0.0, FALSE_LOCK_HZ)
 
 
 def scenario_cn0(run, dumps=2000):
@@ -543,13 +580,13 @@ def scenario_cn0(run, dumps=2000):
         channels.append(closed_channel(run, ch, prn, doppler, cn0, float(run.rng.uniform(-10, 10)),
                                        float(run.rng.uniform(-0.1, 0.1)), 4 + 4 * index))
     run.closed = (channels, dumps)
-    run.checks = (1000, FREQUENCY_TOLERANCE_HZ, 600, CN0_LOW_DB, CN0_HIGH_DB)
+    run.checks = (1000, FREQUENCY_TOLERANCE_HZ, 600, CN0_LOW_DB, CN0_HIGH_DB, FALSE_LOCK_HZ)
 
 
 SCENARIOS = dict(closed=scenario_closed, random=scenario_random, track=scenario_track, restart=scenario_restart,
                  recommended=scenario_recommended, gap=scenario_gap, handover=scenario_handover, handover_edge=scenario_handover_edge,
-                 cn0=scenario_cn0)
-CLOSED = ("closed", "handover", "handover_edge", "cn0")
+                 pullin=scenario_pullin, false_lock=scenario_false_lock, cn0=scenario_cn0)
+CLOSED = ("closed", "handover", "handover_edge", "pullin", "false_lock", "cn0")
 
 
 def main():

@@ -216,6 +216,7 @@ module tb_loop_closed;
   int cn0_from;
   real cn0_low;
   real cn0_high;
+  real false_lock_hz;
   real truth_carrier[NCH];
   real truth_cn0[NCH];
   int locked_from[NCH];
@@ -327,9 +328,17 @@ module tb_loop_closed;
     end
     code = $fscanf(fd, " %d %f %f", seed, sigma, threshold);
     if (code != 3) $fatal(1, "closed.txt: bad noise line");
-    code =
-        $fscanf(fd, " %d %f %d %f %f", lock_by, frequency_tolerance, cn0_from, cn0_low, cn0_high);
-    if (code != 5) $fatal(1, "closed.txt: bad bounds line");
+    code = $fscanf(
+        fd,
+        " %d %f %d %f %f %f",
+        lock_by,
+        frequency_tolerance,
+        cn0_from,
+        cn0_low,
+        cn0_high,
+        false_lock_hz
+    );
+    if (code != 6) $fatal(1, "closed.txt: bad bounds line");
 
     mw_bank_reset();
     mw_sig_clear();
@@ -457,6 +466,23 @@ module tb_loop_closed;
           got[5] = ch_bitsync[m_upd_ch];
           got[6] = ch_cn0[ch*`MW_CN0_W+:`MW_CN0_W];
           if (!ch_lock[ch]) locked_from[ch] = served[ch] + 1;
+
+          // no phase lock nearer the alias than the signal
+          if (false_lock_hz > 0.0 && ch_lock[ch]) begin
+            real offset;
+            offset = real'(m_upd_carr) * 16.368e6 / 4294967296.0 - truth_carrier[ch];
+            checks++;
+            if (offset > false_lock_hz || offset < -false_lock_hz) begin
+              errors++;
+              if (errors < 20)
+                $display(
+                    "ERROR: channel %0d dump %0d locked with the carrier %.1f Hz off",
+                    ch,
+                    served[ch],
+                    offset
+                );
+            end
+          end
           if (served[ch] > dumps - 200) begin
             frequency_sum[ch] += real'(m_upd_carr) * 16.368e6 / 4294967296.0 - truth_carrier[ch];
             frequency_count[ch]++;
