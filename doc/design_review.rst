@@ -282,8 +282,8 @@ adds a step to a service, so the service length and the budgets above stand.
    * - L1
      - A handover 37 Hz off at 50 dB-Hz: the second-order FLL overshoots, the phase-lock detector passes while the frequency sweeps through the signal's, and lock is declared with the rate integrator at 190 to 270 Hz/s. The PLL cannot absorb that rate and loses lock 20 to 31 ms later.
      - high
-     - The rate integrator restarts from 0 at the dump that declares lock, and the recommended FLL is first order (``FLL_K2`` = 0). The chapter states a pull-in range of 200 Hz.
-     - ``loop_handover``; ``loop_handover_edge`` (250 Hz, a known issue)
+     - The rate integrator restarts from 0 at the hand-off, and the recommended FLL is first order (``FLL_K2`` = 0). The hand-off now starts a trial of the PLL alone, and lock is declared only after the trial passes. The wide FLL reads four quadrants, and the chapter states a pull-in range of 400 Hz.
+     - ``loop_handover``, ``loop_handover_edge`` (250 Hz), ``loop_pullin``, ``loop_pullin_seed2`` and ``loop_pullin_seed3`` (400 Hz), ``loop_false_lock``
    * - L2
      - Before bit sync a C/N0 block ends at ``ms`` = 19 whatever the bit edges, so a block with a data transition loses narrowband power: a 50 dB-Hz signal read 29.5 to 35.5 dB-Hz.
      - high

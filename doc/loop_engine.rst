@@ -11,7 +11,9 @@ records or raw 1 ms records to the dump FIFO.
 
 The carrier loop is a third-order PLL with a Costas two-quadrant arctangent
 discriminator, assisted by an FLL (first or second order, by its gains) until
-phase lock is declared.
+phase lock is declared. A channel pulls in through four modes: a wide FLL with
+a four-quadrant discriminator alone, a narrow FLL with the two-quadrant
+discriminator together with the PLL, a trial of the PLL alone, and phase lock.
 The code loop is a first-order DLL with a normalized early-minus-late envelope
 discriminator, aided by the carrier loop's frequency change divided by 1540.
 
@@ -85,7 +87,7 @@ Ports
    * - ``ch_lock``, ``ch_fll``, ``ch_bitsync``
      - out
      - NCH each
-     - phase lock, FLL assist active, bit sync
+     - phase lock, FLL assist active (wide or narrow mode), bit sync
    * - ``ch_cn0``
      - out
      - 16 NCH
@@ -182,9 +184,10 @@ Channel state
    * - ``li``, ``lq``
      - 26-bit unsigned, 8 fractional bits
      - filtered prompt magnitudes of the lock detector
-   * - ``lcount``, ``locked``
-     - 8-bit unsigned, 1 bit
-     - lock detector count and phase lock
+   * - ``lcount``, ``mode``
+     - 8-bit unsigned, 2 bits
+     - count of the lock detector or of the wide FLL's settle test, and the
+       carrier loop mode: 0 wide, 1 narrow, 2 trial, 3 locked
    * - ``ms``
      - 5-bit, 0 to 19
      - dump index modulo 20
@@ -240,8 +243,8 @@ Processing of a dump
 
 The steps below run in this order on the captured sums IE, QE, IP, QP, IL, QL
 (18-bit signed) and on the state as it stood before the dump (after seeding
-and the gap rule). ``locked`` and ``bitsync`` mean their values before the dump
-throughout.
+and the gap rule). ``mode`` and ``bitsync`` mean their values before the dump
+throughout, and ``locked`` means ``mode`` = 3.
 
 Gaps
 ~~~~
@@ -339,6 +342,12 @@ Let s be the smallest integer s >= 0 for which both ``cross >>> s`` and
 (``dot >>> s``, ``cross >>> s``), in 2^-20 cycle per dump. Its range is
 +-0.25 cycle per dump (+-250 Hz).
 
+In the wide mode (``mode`` = 0) the angle is taken over four quadrants: if
+``dot`` < 0, ``ef`` becomes ``ef`` - 2^19 when ``ef`` >= 0 and ``ef`` + 2^19
+otherwise. The range is then +-0.5 cycle per dump (+-500 Hz). A data
+transition between the two prompts turns this reading by half a cycle, which
+the FLL averages out during the wide pull-in.
+
 A positive ``ep`` or ``ef`` means the signal's carrier phase is ahead of the
 replica's and the carrier word must increase. The prompt phasor IP + jQP
 turns at the signal's carrier phase minus the replica's.
@@ -367,30 +376,47 @@ of M 2^(8-S) therefore moves the word by M 2^(-16-S) LSB per error LSB.
 Carrier filter
 ~~~~~~~~~~~~~~
 
-The FLL assists while the channel is not phase locked::
+The terms of each loop depend on the mode before the dump:
 
-    pf1 = P(FLL_K1, ef) if not locked, else 0
-    pf2 = P(FLL_K2, ef) if not locked, else 0
+.. list-table::
+   :header-rows: 1
 
-    a  = 0                                       if the dump declares phase lock
-    a  = sat48(a + P(PLL_K3, ep) + pf2)         otherwise
-    f  = sat48(f + P(PLL_K2, ep) + pf1 + a)      (a as just updated)
-    v  = sat48(f + P(PLL_K1, ep))
+   * - ``mode``
+     - FLL terms pf1, pf2
+     - PLL terms pk1, pk2, pk3
+   * - 0 wide
+     - P(FLL_K1, ef), P(FLL_K2, ef)
+     - 0
+   * - 1 narrow
+     - P(FLL_K1, ef) >>> 1, P(FLL_K2, ef) >>> 1
+     - P(PLL_K1, ep), P(PLL_K2, ep), P(PLL_K3, ep)
+   * - 2 trial, 3 locked
+     - 0
+     - P(PLL_K1, ep), P(PLL_K2, ep), P(PLL_K3, ep)
+
+::
+
+    a  = 0                                       if the dump starts a trial
+    a  = sat48(a + pk3 + pf2)                    otherwise
+    f  = sat48(f + pk2 + pf1 + a)                (a as just updated)
+    v  = sat48(f + pk1)
     cw = v >>> 24
 
 ``sat48`` clamps to [-2^47, 2^47 - 1] after the exact sum, so ``a`` and ``f``
 saturate at +-2^23 word LSB (+-32 kHz) and never wrap. ``cw`` is a signed
 integer in [-2^23, 2^23 - 1].
 
-A dump declares phase lock when the phase-lock detector (below), evaluated
-on the dump's own prompt, sets ``locked`` from 0.
+The PLL terms are held at 0 in the wide mode, because over an error of more
+than a few tens of hertz the Costas discriminator sees the phase turn towards
+the alias half a cycle per dump away and pulls the loop there. The narrow
+FLL runs at half gain to leave less frequency noise at the hand-off.
 
-Hand-off: when phase lock is declared, ``f`` keeps the frequency the FLL
-reached and ``a`` restarts from 0, because during the pull-in it holds the
-FLL's transient rather than a Doppler rate. Kept, a rate of a few hundred Hz
-per second drove the PLL out of lock within tens of milliseconds of the
-hand-off. The FLL terms stop from the next dump. If lock is lost, the FLL
-terms return from the next dump.
+Hand-off: when a trial starts, ``f`` keeps the frequency the FLL reached and
+``a`` restarts from 0, because during the pull-in it holds the FLL's
+transient rather than a Doppler rate. Kept, a rate of a few hundred Hz per
+second drove the PLL out of lock within tens of milliseconds of the hand-off.
+The FLL terms stop from the next dump and return from the next dump after a
+failed trial or a lock loss.
 
 Carrier aiding
 ~~~~~~~~~~~~~~
@@ -436,7 +462,7 @@ Phase-lock detector
      - unsigned, 4 fractional bits
    * - 19:12
      - ``N_LOCK``
-     - passing dumps in a row that declare lock
+     - passing dumps in a row of a trial that declare lock
    * - 27:20
      - ``N_LOSS``
      - failing dumps in a row that lose lock
@@ -450,13 +476,46 @@ Phase-lock detector
     lq   = lq + ((|QP| * 2^8 - lq) >>> ALPHA)
     pass = (li >>> 8) * 16 > RATIO * (lq >>> 8)
 
-The differences are taken exactly (signed) before the shift. When not locked,
-a passing dump adds one to ``lcount`` and a failing dump clears it. When the
-new ``lcount`` is at least ``N_LOCK``, ``locked`` is set and ``lcount`` is
-cleared. When locked, a failing dump adds one and a passing dump clears it.
-When the new ``lcount`` is at least ``N_LOSS``, ``locked`` is cleared,
-``lcount`` is cleared and ``lock_lost_evt`` pulses in the commit clock.
-``ch_fll`` is ``valid`` and not ``locked``.
+The differences are taken exactly (signed) before the shift. The count and
+the mode then change by the mode before the dump. In every rule below, a
+dump that does not change the mode and is not named leaves ``lcount`` as it
+was, and a mode change clears ``lcount``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``mode``
+     - Passing dump
+     - Failing dump
+   * - 1 narrow
+     - ``lcount`` + 1, and the trial starts (mode 2) when that is at least
+       ``N_LOCK`` >>> 2
+     - ``lcount`` cleared
+   * - 2 trial
+     - ``lcount`` + 1, and the dump declares phase lock (mode 3) when that is
+       at least ``N_LOCK``
+     - back to narrow (mode 1), with no event
+   * - 3 locked
+     - ``lcount`` cleared
+     - ``lcount`` + 1, and lock is lost (mode 0) when that is at least
+       ``N_LOSS``, with ``lock_lost_evt`` in the commit clock
+
+The wide mode (0) ignores the detector and counts settled FLL readings
+instead. After the frequency error ``ef`` of the dump (four-quadrant) is
+known, and only if ``prev_valid`` is set, a reading with
+-2^17 < ``ef`` < 2^17 (an eighth of a cycle, 125 Hz) adds one to ``lcount``
+and the mode becomes narrow when that is at least 8. Any other reading clears
+``lcount``. A seeded channel starts in the wide mode.
+
+Phase lock is declared only after the PLL has held the ratio test alone, with
+the FLL terms stopped and ``a`` restarted, for ``N_LOCK`` dumps in a row. A
+hand-off that leaves the PLL a few hertz off slips within the trial, which
+then fails silently and returns to the narrow FLL. At 35 to 38 dB-Hz the
+narrow FLL leaves a frequency noise of several hertz, and a lock declared at
+the first passing stretch was lost again within about 50 ms in about one
+start in four.
+
+``ch_fll`` is ``valid`` and ``mode`` 0 or 1.
 
 Bit synchronization
 ~~~~~~~~~~~~~~~~~~~
@@ -710,26 +769,43 @@ sees Doppler rates below 1 Hz/s, which leave a first-order FLL less than
 Pull-in range
 ~~~~~~~~~~~~~
 
-With the recommended settings, a channel started up to 200 Hz off the
-signal's carrier (with the code within 0.13 chip) reaches phase lock and
-holds it with the carrier within 2 Hz, down to 38 dB-Hz. ``loop_handover``
-checks starts 37, 100 and 200 Hz off at 38 and 50 dB-Hz in the closed loop:
-every channel is locked at every dump from dump 700 to dump 1,200. At
-38 dB-Hz a lock declared early can still be lost once and is then regained
-within that bound (2 of 12 such starts on three seeds), because the FLL's
-frequency noise (several Hz rms) leaves some hand-offs outside what the PLL
-absorbs.
+With the recommended settings, a channel started up to 400 Hz off the
+signal's carrier (with the code within 0.13 chip) reaches phase lock by dump
+700 and holds it with the carrier within 2 Hz, down to 38 dB-Hz. The range
+covers the acquisition's half bin of 250 Hz and most of the way to the next
+bin. It is checked in the closed loop by ``loop_handover`` (starts 37, 100
+and 200 Hz off), ``loop_handover_edge`` (250 Hz off, both signs) and
+``loop_pullin`` on three seeds (400 Hz off, both signs, and one start of
+each sign drawn between 250 and 400 Hz), at 38 and 50 dB-Hz. Each requires
+every channel locked at every dump from dump 700 to the end of the run, the
+mean carrier of the last 200 dumps within 2 Hz of the signal and the C/N0
+bound of the estimator. ``loop_handover_edge`` and ``loop_pullin`` run
+2,000 dumps, so that their C/N0 mean at 38 dB-Hz spans seven windows.
 
-The guaranteed range is narrower than the acquisition's half bin of 250 Hz.
-The FLL discriminator measures at most 0.25 cycle per 1 ms dump, so its range
-is +-250 Hz, and at its edge noise decides the sign. A start 250 Hz off can
-therefore be pulled to the alias 500 Hz from the signal, or fail to lock
-(``loop_handover_edge``, a listed known issue). A false lock 500 Hz off
-declares phase lock and reads a C/N0 about 6 dB low (3.9 dB of it the 1 ms correlation
-loss at half a cycle per dump). Its carrier aiding is then 0.32 chip/s off,
-which the recommended DLL holds at a code error of about 0.08 chip. A
-handover from a neighbouring dwell bin (up to 750 Hz off) is outside the
+Beyond 400 Hz the pull-in weakens. The four-quadrant discriminator folds at
+500 Hz, and near that edge noise and the 1 ms correlation loss (3.9 dB at
+500 Hz) fold more readings to the wrong side, so the mean reading falls to
+zero. In ``loop_false_lock`` a start 480 Hz off at 38 dB-Hz was driven away
+from the signal and never locked, while the same start at 50 dB-Hz locked.
+A start on the alias itself, 500 Hz off, either pulls in or leaves the signal.
+A handover from a neighbouring dwell bin (up to 750 Hz off) is outside the
 range.
+
+A false lock on the alias 500 Hz away cannot be declared. Phase lock needs
+the narrow mode, which is entered only after eight four-quadrant readings in a
+row within 125 Hz of zero, and a channel 500 Hz off reads about +-500 Hz. A
+channel 250 to 500 Hz off reads within 125 Hz only on a data transition or on
+a noise excursion of more than 125 Hz, so eight in a row do not occur. Once
+narrow, the two-quadrant FLL pulls every error within 250 Hz to zero. The
+PLL, the only part of the loop that can hold the alias, is off in the wide
+mode. ``loop_false_lock`` starts channels 500 and 480 Hz off, both signs, at
+38 and 50 dB-Hz, and every closed-loop test checks that no dump with phase
+lock has its carrier word more than 250 Hz from the signal.
+
+Because the trial holds the PLL alone for ``N_LOCK`` dumps before lock is
+declared, a declared lock is not lost in the pull-in. ``multi_twelve`` checks
+this at the top level with warm starts at 35 to 50 dB-Hz, where a
+``LOCK_LOST`` interrupt fails the run.
 
 Implementation
 --------------
@@ -740,10 +816,10 @@ limbs, the 16-iteration CORDIC and one ``mw_div_iter`` (48-bit numerator,
 32-bit denominator). Every service runs the same steps: both FLL and C/N0
 operations run even where their result is not used, so the service length
 does not depend on the data. No path has more than one multiplier stage or one
-carry chain of 32 bits. The channel state (671 bits a channel, 8,052 bits in
+carry chain of 32 bits. The channel state (672 bits a channel, 8,064 bits in
 all) is held in a two-port RAM behind ``mw_ram_2p``, 256 words of 32 bits in
-the shipped build, 21 words a channel with the state in their upper 671 bits
-and channel c at words 21 c to 21 c + 20. The flags ``valid``, the
+the shipped build, 21 words a channel filled exactly by the state, and
+channel c at words 21 c to 21 c + 20. The flags ``valid``, the
 generations and the values behind ``ch_lock``, ``ch_bitsync`` and ``ch_cn0``
 are kept in flops, so no RAM word is read before it has been written.
 
@@ -811,7 +887,7 @@ The bound checker ``mw_loop_filter_chk`` asserts that the rate and frequency
 integrators take the saturated exact sum of their addends, clamped to
 [-2^47, 2^47 - 1], and that the DLL step fits its 21 bits. The SymbiYosys
 proof ``loop_windup`` shows the same of ``mw_loop_filter`` alone, with every
-gain product, shift, channel state and lock flag free: each two-clock
+gain product, shift, channel state, mode and hand-off flag free: each two-clock
 addition of the accumulator is exact, ``a`` and ``f`` equal the saturated
 accumulator after their steps, and the DLL step and fraction are the exact
 split of their sum (for a DLL product within the discriminator's range). The

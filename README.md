@@ -28,9 +28,10 @@ on the nearest tick with a posted picosecond correction.
   late complex correlators, 1 ms dumps and a per-sample replica dither.
 - Steering fed forward to every NCO as global carrier and code aid words,
   the code aid carrying its division remainder.
-- One loop engine for all channels: FLL-assisted third-order PLL,
-  carrier-aided DLL, lock detector, C/N0 estimator, 20 ms bit sync and
-  navigation-bit records to a dump FIFO.
+- One loop engine for all channels: FLL-assisted third-order PLL with a
+  four-quadrant FLL for a pull-in of 400 Hz and a trial of the PLL before
+  lock is declared, carrier-aided DLL, lock detector, C/N0 estimator, 20 ms
+  bit sync and navigation-bit records to a dump FIFO.
 - Time solution with median outlier rejection, weighted bias, single-satellite
   mode and bias continuity across satellite-set changes.
 - Disciplining loop with drift estimation, holdover, bumpless gain switching,
@@ -98,8 +99,11 @@ single-satellite takeover on another or the same channel, measure-only mode,
 shadow writes in the last millisecond before an edge, a sample outage with
 automatic holdover, and a 0.2 ppm steer with a time-constant switch while twelve
 channels track, and compare every dump with the C channel model.
-`cold_wrap` hands over at chip 1,022, across the code wrap. `multi_twelve`
-and `loop_handover_edge` fail and are listed in `doc/known_issues.rst`.
+`cold_wrap` hands over at chip 1,022, across the code wrap. The closed-loop
+pull-in tests (`loop_handover`, `loop_handover_edge`, `loop_pullin` on three
+seeds and `loop_false_lock`) start channels up to 400 Hz off at 38 and
+50 dB-Hz, and on the alias 500 Hz off, and find no lock off the signal.
+`multi_twelve` fails and is listed in `doc/known_issues.rst`.
 
 Not measured yet: the PLL jitter and pseudorange noise against the thermal-noise
 formulas, and place and route (`make pnr` has not been run). The open items
