@@ -29,6 +29,7 @@ module mw_loop_disc (
   localparam XPROD_W = 38;
   localparam XLO_W = 19;
   localparam D_W = 18;
+  localparam signed [ANGLE_W-1:0] HALF_CYCLE = `MW_FLL_HALF_CYCLE;
 
   // envelopes and the DLL ratio
   reg [MAG_W-1:0] early_reg;
@@ -61,9 +62,8 @@ module mw_loop_disc (
 
   // four-quadrant frequency error while the FLL is wide
   wire dot_negative = dot_norm_reg[CORDIC_IN_W-1];
-  wire signed [ANGLE_W-1:0] angle_folded = angle[ANGLE_W-1] ? angle +
-  `MW_FLL_HALF_CYCLE
-  : angle - `MW_FLL_HALF_CYCLE;
+  wire signed [ANGLE_W-1:0] angle_folded = angle[ANGLE_W-1] ? angle + HALF_CYCLE
+      : angle - HALF_CYCLE;
   assign ef_now = (wide && dot_negative) ? angle_folded : angle;
 
   // smallest shift that brings cross and dot into the CORDIC input
