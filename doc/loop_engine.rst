@@ -511,9 +511,8 @@ Phase lock is declared only after the PLL has held the ratio test alone, with
 the FLL terms stopped and ``a`` restarted, for ``N_LOCK`` dumps in a row. A
 hand-off that leaves the PLL a few hertz off slips within the trial, which
 then fails silently and returns to the narrow FLL. At 35 to 38 dB-Hz the
-narrow FLL leaves a frequency noise of several hertz, and a lock declared at
-the first passing stretch was lost again within about 50 ms in about one
-start in four.
+narrow FLL leaves a frequency noise of several hertz, enough for such slips,
+and a lock declared at the hand-off itself could be lost again soon after.
 
 ``ch_fll`` is ``valid`` and ``mode`` 0 or 1.
 
@@ -575,10 +574,10 @@ When ``nblk`` is at least 2^``WIN`` after a block end, the estimate is formed
 and ``nb``, ``wb`` and ``nblk`` are cleared (a smaller ``WIN`` written during a
 window therefore ends it at the next block). Last, if the dump declared phase
 lock, ``si``, ``sq``, ``w``, ``nb``, ``wb`` and ``nblk`` are cleared and
-``blk_ok`` is cleared, so the window restarts at the hand-off. (A window that
-held the pull-in read 14 to 18 dB low at 50 dB-Hz in ``loop_handover``.)
-``cn0`` keeps its last estimate until the first window after the hand-off
-completes, 160 to 180 ms later with ``WIN`` = 3. The estimate is formed
+``blk_ok`` is cleared, so the window restarts when lock is declared. (A
+window that held the pull-in read 14 to 18 dB low at 50 dB-Hz in
+``loop_handover``.) ``cn0`` keeps its last estimate until the first window
+after the declaration completes, 160 to 180 ms later with ``WIN`` = 3. The estimate is formed
 from::
 
     num = nb - wb
@@ -780,7 +779,8 @@ each sign drawn between 250 and 400 Hz), at 38 and 50 dB-Hz. Each requires
 every channel locked at every dump from dump 700 to the end of the run, the
 mean carrier of the last 200 dumps within 2 Hz of the signal and the C/N0
 bound of the estimator. ``loop_handover_edge`` and ``loop_pullin`` run
-2,000 dumps, so that their C/N0 mean at 38 dB-Hz spans seven windows.
+2,000 dumps, so that their C/N0 mean at 38 dB-Hz spans about seven
+windows.
 
 Beyond 400 Hz the pull-in weakens. The four-quadrant discriminator folds at
 500 Hz, and near that edge noise and the 1 ms correlation loss (3.9 dB at
