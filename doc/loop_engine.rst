@@ -803,9 +803,12 @@ mode. ``loop_false_lock`` starts channels 500 and 480 Hz off, both signs, at
 lock has its carrier word more than 250 Hz from the signal.
 
 Because the trial holds the PLL alone for ``N_LOCK`` dumps before lock is
-declared, a declared lock is not lost in the pull-in. ``multi_twelve`` checks
-this at the top level with warm starts at 35 to 50 dB-Hz, where a
-``LOCK_LOST`` interrupt fails the run.
+declared, a lock is not lost to the hand-off, and none of the closed-loop
+tests above loses a declared lock. The price is a longer and more variable
+time to lock at 35 to 37 dB-Hz, where a trial that starts a few hertz off
+fails and the FLL must bring the channel back. In ``multi_twelve`` (``make
+test``), with warm starts about 19 Hz off, the channels locked from 71 ms to
+224 ms, and the 36 dB-Hz channel took longer than 250 ms.
 
 Implementation
 --------------
