@@ -37,6 +37,7 @@ Other weaknesses
 - The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. No test checks the C/N0 at the top level, and ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
 - At 35 to 37 dB-Hz the time to phase lock varies widely (71 ms to over 250 ms in ``multi_twelve``), because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. The closed-loop tests check lock at 38 dB-Hz and above against the 700-dump bound (``loop_cn0`` at 35 dB-Hz against 1,000 dumps), and only ``multi_twelve`` checks 250 ms at 35 to 37 dB-Hz. Lock below 35 dB-Hz has not been measured.
+- The carrier loop modes of the loop engine (wide four-quadrant FLL, narrow FLL, PLL trial) were added after the design reviews and have not been reviewed.
 - The pull-in weakens between 400 and 500 Hz. A start 480 Hz off at 38 dB-Hz in ``loop_false_lock`` was driven away from the signal, and a channel so driven wanders without signal and is never flagged, so the host must restart it. The settle limit, its count and the narrow FLL's half gain are fixed, not registers.
 - The C/N0 bound of the loop engine chapter is met at 38 dB-Hz with little margin: the mean lies about 2.4 dB below the signal, and single 160 ms estimates spread by about 1 dB. On 1,200 dumps one channel of ``loop_handover_edge`` read 3.2 dB low, so that test and ``loop_pullin`` run 2,000 dumps.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
