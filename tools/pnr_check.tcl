@@ -1,5 +1,4 @@
-# Sign-off figures of a routed unit, run by the flow's run target after finish.
-# Prints one "pnr-check: NAME VALUE" line for each figure.
+# usage: the flow's run target with RUN_SCRIPT set to this file, after 6_report
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
