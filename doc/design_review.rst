@@ -288,7 +288,7 @@ adds a step to a service, so the service length and the budgets above stand.
      - Before bit sync a C/N0 block ends at ``ms`` = 19 whatever the bit edges, so a block with a data transition loses narrowband power: a 50 dB-Hz signal read 29.5 to 35.5 dB-Hz.
      - high
      - The prompt's sign wipes the data from the estimator's inputs, and the window restarts at the hand-off, because a window that held the pull-in read 14 to 18 dB low. The chapter states a bound of -3 to +1 dB from 35 to 50 dB-Hz.
-     - ``loop_cn0``, ``loop_handover``; at the top level ``multi_cn0`` (38 to 50 dB-Hz; a known issue at 35 dB-Hz, where the channel does not hold lock)
+     - ``loop_cn0``, ``loop_handover``; at the top level ``multi_cn0`` (35 to 50 dB-Hz)
    * - L3
      - A dump lost to an overrun shifts ``ms`` against the code epochs, so every later navigation bit and C/N0 block straddles a bit edge until the channel restarts.
      - medium

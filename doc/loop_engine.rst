@@ -808,7 +808,8 @@ tests above loses a declared lock. The price is a longer and more variable
 time to lock at 35 to 37 dB-Hz, where a trial that starts a few hertz off
 fails and the FLL must bring the channel back. In ``multi_twelve`` (``make
 test``), with warm starts about 19 Hz off, the channels locked from 71 ms to
-224 ms, and the 36 dB-Hz channel took longer than 250 ms.
+224 ms, and the 36 dB-Hz channel took longer than 250 ms. In ``multi_cn0``
+the five channels at 35 to 50 dB-Hz locked within 220 ms.
 
 Implementation
 --------------
