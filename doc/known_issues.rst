@@ -17,15 +17,6 @@ Targets not measured
 - ``make coverage`` fails although its figure is above 90% (99.3% of lines, 98.6% of branches), because every ``track_*`` test stops under Verilator at the bound checker's ``a_start_sample`` assertion while the simulator passes them. In ``track_basic`` channel 1 starts about 184 ticks before the start tick that the checker took from its host record (0x41835F0192C2), also with every variable started at zero. The cause has not been found, and the figure holds only the four tracking tests that pass under Verilator. The run took 29 minutes with two jobs on a machine loaded about three times over, 14 of them in the build of ``tb_top_regs``, and coverage is not part of CI.
 - The test plan has no cover points, so ``make coverage`` reports line and branch coverage only.
 
-Open review findings
---------------------
-
-These come from the third review in the design review and have no fix yet.
-
-- V10: ``CH_CMD.TXCORR`` is stamped with the generation current at the write, so its generation check cannot refuse a correction meant for the satellite tracked before a restart.
-- V11: the 4-bit generation wraps after 16 starts and enable clears, so an old prediction can match again.
-- V12: ``START`` and ``COMMIT`` in one write with an epoch strobe in the next clock tag the prediction with the old generation.
-
 Other weaknesses
 ----------------
 
@@ -46,9 +37,9 @@ Other weaknesses
 - The C/N0 bound of the loop engine chapter is met at 38 dB-Hz with little margin: the mean lies about 2.4 dB below the signal, and single 160 ms estimates spread by about 1 dB. On 1,200 dumps one channel of ``loop_handover_edge`` read 3.2 dB low, so that test and ``loop_pullin`` run 2,000 dumps.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
 - Synthesized alone, the tracking bank misses the clock by 1.31 ns at the slow corner on the path from ``step_ticks_d2_reg`` through the 48-bit add into a channel's ``start_tick_reg``, while the whole design meets it with 2.05 ns to spare. The path has not been given a register stage, and the bank is not laid out (see above).
-- ``mw_time_solution.v`` is about 670 lines, over the house guide of 600.
-- The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample, and an epoch strobe on such a sample marks every channel's latch invalid. The interface specification says such a sample is still used.
-- A transmit-epoch correction applies at a code epoch only if it was pending two clocks before that sample.
+- The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample. The specification states it, and such a sample sets ``CADENCE``, but the running channels then lag the signal by one sample until they are restarted, and the first sample after ``CTRL.RUN`` is ignored the same way without ``CADENCE``.
+- The loop engine keeps each channel's loop state with the 4-bit generation it was stored with, and shows the lock of that state while the tag equals ``ch_gen``. After a multiple of 16 starts and enable clears with no dump served in between, the old satellite's lock shows again on ``ch_lock`` and the first dump of the new satellite continues the old loop state. A pending dump and a loop update in flight carry the generation in the same way, across one service (239 clocks) or while the dump waits. The time solution clears its tags at a wrap, the loop engine and the tracking bank do not.
+- The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. Its effect on the noise targets is known only once the noise runs are made.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
 - Only the C channel-and-signal model and the Python signal model have the front-end filter. The chain and multi-satellite signal models still send chips with sharp edges, so a chain scenario within a few Hz of zero code Doppler would carry a code bias of up to 30.5 ns from the model, not from the design.
