@@ -93,13 +93,15 @@ whole synthesized netlist from unknown values.
 | Time error after 14,400 epochs of holdover at 5e-10 per day of aging, with the drift learned over 20,000 epochs from a cold pull-in | 300 ns | 26.76 ns | `make holdover-figure` |
 | Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
 | Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.15 ns, 343,863 cells | `make synth` |
-| Layout of the units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 23 of 23 pass: every net routed, no violation, setup +1.05 ns (slow) and +3.17 ns (fast), hold +0.18 ns (slow) and +0.15 ns (fast), all proved; `sol_keep`, added after that run, passes alone with setup +3.16 ns (slow) and +4.02 ns (fast), hold +0.22 ns (slow) and +0.20 ns (fast), proved | `make pnr`, `make pnr-sol_keep` |
+| Layout of the 24 units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 24 of 24 pass: every net routed, no violation, setup +1.05 ns (slow) and +3.17 ns (fast), hold +0.18 ns (slow) and +0.15 ns (fast), all proved | `make pnr` |
 | Top-level test `top_regs_reset` on the whole synthesized netlist, started from unknown values | passes, with every control output known in reset | passes (1,899 checks) | `make pnr` |
 | C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | 1.0 to 2.0 dB below at 35, 38, 42, 46 and 50 dB-Hz | `make test` (`multi_cn0`) |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 | Line and branch coverage of `rtl/`, from the unit and register tests without the chain tests; the run fails because the tracking tests stop under Verilator (see Known issues) | 90% of lines and branches | 99.3% of lines, 98.6% of branches | `make coverage` |
 | Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.211 ns (16.44 ns rms with sharp chips) | `make code-bias-figure` |
 | Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.82 to 10.53 mHz here), no lock lost | 2.20 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
+| PLL phase jitter against the thermal-noise formula (15 Hz, 1 ms, 2-bit samples), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 1.13 to 1.24 times; 0.5 Hz: 1.70 to 5.61 times | `make noise-figure` |
+| Pseudorange noise against the thermal-noise formula (1 Hz DLL, one-chip spacing), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 0.81 to 1.28 times; 0.5 Hz without the front-end filter: 1.31 to 4.68 times | `make noise-figure` |
 
 The warm-start chain tests (`make test`, `chain_steer`, `chain_steer_seed5`,
 `chain_measure`, `chain_long` and `chain_fifo_full`) close the whole block
@@ -129,5 +131,7 @@ seeds and `loop_false_lock`) start channels up to 400 Hz off at 38 and
 `make multi-long` failed as `multi_twelve` did before the loop engine's
 pull-in change and has not been run since.
 
-Not measured yet: the PLL jitter and pseudorange noise against the thermal-noise
-formulas. The open items are listed in `doc/known_issues.rst`.
+The noise figure misses its target at most points. Near zero Doppler the PLL
+follows a bias of the carrier table, and its run used the signal model without
+the front-end filter, so the code noise at low Doppler was not measured
+through the band limit. The open items are listed in `doc/known_issues.rst`.
