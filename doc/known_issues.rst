@@ -6,9 +6,7 @@ Tests that fail, targets not met and open findings are listed here, one line eac
 Failing tests
 -------------
 
-- ``loop_handover_edge``: starts 250 Hz off sit at the end of the 1 ms FLL discriminator's range, where noise decides the sign, so a start can lock to the alias 500 Hz from the signal (phase lock declared, C/N0 about 6 dB low) or not lock at all, as two of the four did before the closed-loop harness stopped dropping samples. On the present harness all four lock within 0.12 Hz and one C/N0 at 38 dB-Hz reads 3.3 dB low, against the -3 dB bound. The loop engine guarantees a pull-in range of 200 Hz, short of the acquisition's half bin, and a false lock is not flagged.
-- ``multi_twelve``: with twelve warm-started channels and the recommended first-order FLL every channel reaches phase lock, but a weak channel raises ``LOCK_LOST`` once early in the run, and the test counts every fault interrupt as a failure. Every other check passes: the range error is rejected at every epoch, the bias is within 0.5 ns of truth and every dump of every channel equals the C bank model. A lock declared early in a pull-in at 35 to 38 dB-Hz can still be lost (see the loop engine's pull-in weakness below). ``make multi-long`` (the same scenario over 100 valid epochs) fails in the same way: the 35 dB-Hz channel is not locked 250 ms after its start, locks about half a second into the run, loses lock 40 ms later and locks again 230 ms after that, and ``LOCK_LOST`` is raised twice. The other 18,506 checks of that run pass, with the bias within 4.4 ns of truth at every one of the 100 epochs and every dump equal to the model.
-- ``multi_cn0``: the 35 dB-Hz channel is not in phase lock 250 ms after its warm start and has no full C/N0 window after a lock 450 ms after reset, so its C/N0 is never read. It is the weakness behind ``multi_twelve``. On a first version of the scenario, with six channels, it declared lock after 71 ms and lost it before the first epoch. The four other channels (38, 42, 46 and 50 dB-Hz) read 1.1 to 2.2 dB below their signals, inside the loop engine's bound.
+- ``multi_twelve``: channel 6 (36 dB-Hz, warm-started about 19 Hz off) does not reach phase lock within the test's 250 ms, and channel 1 (35 dB-Hz), locked at 115 ms, raises ``LOCK_LOST`` at 280.5 ms. The loss follows the first DAC frame at 262 ms, which moved the oscillator by 107,665 LSB (about 170 Hz at L1) with the steering aid fed forward. ``multi_steer`` bounds the carrier step that the aid leaves, with channels at 40 to 50 dB-Hz, but ``multi_twelve`` does not measure it, so whether that step or something else unlocks a 35 dB-Hz PLL has not been found. Lock is declared only after a trial of the PLL alone, so the loss is not a hand-off. Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs) failed in the same way before the pull-in change (a 35 dB-Hz channel locked late and lost lock once) and has not been run since.
 
 Targets not met
 ---------------
@@ -46,7 +44,11 @@ Other weaknesses
 - At a change from a long to a short period with large offsets of opposite sign, the next edge can still fall while the pin is high, so the two pulses meet.
 - The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. No test checks the C/N0 at the top level, and ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
-- At 38 dB-Hz a phase lock declared early after a handover can be lost once and regained (2 of the 12 starts at 38 dB-Hz on three seeds of the ``loop_handover`` scenario, all locked again by dump 700), because the FLL's frequency noise leaves the hand-off several Hz off. Lock below 35 dB-Hz has not been measured with the recommended first-order FLL.
+- At 35 to 37 dB-Hz the time to phase lock varies widely (71 ms to over 250 ms in ``multi_twelve``), because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. The closed-loop tests check lock at 38 dB-Hz and above against the 700-dump bound (``loop_cn0`` at 35 dB-Hz against 1,000 dumps), and only ``multi_twelve`` checks 250 ms at 35 to 37 dB-Hz. Lock below 35 dB-Hz has not been measured.
+- The noise figures (``make noise-figure``) were measured on the loop engine before its carrier loop modes (wide FLL, narrow FLL, PLL trial) were added and have not been run since. Lock now comes later and varies more at 35 to 38 dB-Hz, so the 2 s left out of each run may no longer cover every pull-in.
+- The carrier loop modes of the loop engine (wide four-quadrant FLL, narrow FLL, PLL trial) were added after the design reviews and have not been reviewed.
+- The pull-in weakens between 400 and 500 Hz. A start 480 Hz off at 38 dB-Hz in ``loop_false_lock`` was driven away from the signal, and a channel so driven wanders without signal and is never flagged, so the host must restart it. The settle limit, its count and the narrow FLL's half gain are fixed, not registers.
+- The C/N0 bound of the loop engine chapter is met at 38 dB-Hz with little margin: the mean lies about 2.4 dB below the signal, and single 160 ms estimates spread by about 1 dB. On 1,200 dumps one channel of ``loop_handover_edge`` read 3.2 dB low, so that test and ``loop_pullin`` run 2,000 dumps.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
 - Synthesized alone, the tracking bank misses the clock by 1.31 ns at the slow corner on the path from ``step_ticks_d2_reg`` through the 48-bit add into a channel's ``start_tick_reg``, while the whole design meets it with 2.15 ns to spare. The path has not been given a register stage, and the bank is not laid out (see above).
 - The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample. The specification states it, and such a sample sets ``CADENCE``, but the running channels then lag the signal by one sample until they are restarted, and the first sample after ``CTRL.RUN`` is ignored the same way without ``CADENCE``.

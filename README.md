@@ -28,9 +28,10 @@ on the nearest tick with a posted picosecond correction.
   late complex correlators, 1 ms dumps and a per-sample replica dither.
 - Steering fed forward to every NCO as global carrier and code aid words,
   the code aid carrying its division remainder.
-- One loop engine for all channels: FLL-assisted third-order PLL,
-  carrier-aided DLL, lock detector, C/N0 estimator, 20 ms bit sync and
-  navigation-bit records to a dump FIFO.
+- One loop engine for all channels: FLL-assisted third-order PLL with a
+  four-quadrant FLL for a pull-in of 400 Hz and a trial of the PLL before
+  lock is declared, carrier-aided DLL, lock detector, C/N0 estimator, 20 ms
+  bit sync and navigation-bit records to a dump FIFO.
 - Time solution with median outlier rejection, weighted bias, single-satellite
   mode and bias continuity across satellite-set changes.
 - Disciplining loop with drift estimation, holdover, bumpless gain switching,
@@ -94,7 +95,7 @@ whole synthesized netlist from unknown values.
 | Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.15 ns, 343,863 cells | `make synth` |
 | Layout of the 24 units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 24 of 24 pass: every net routed, no violation, setup +1.05 ns (slow) and +3.17 ns (fast), hold +0.18 ns (slow) and +0.15 ns (fast), all proved | `make pnr` |
 | Top-level test `top_regs_reset` on the whole synthesized netlist, started from unknown values | passes, with every control output known in reset | passes (1,899 checks) | `make pnr` |
-| C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | 1.1 to 2.2 dB below at 38, 42, 46 and 50 dB-Hz; not read at 35 dB-Hz, where the channel does not hold lock | `make test` (`multi_cn0`) |
+| C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | 1.0 to 2.0 dB below at 35, 38, 42, 46 and 50 dB-Hz | `make test` (`multi_cn0`) |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 | Line and branch coverage of `rtl/`, from the unit and register tests without the chain tests; the run fails because the tracking tests stop under Verilator (see Known issues) | 90% of lines and branches | 99.3% of lines, 98.6% of branches | `make coverage` |
 | Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.211 ns (16.44 ns rms with sharp chips) | `make code-bias-figure` |
@@ -122,9 +123,13 @@ and the drift against the fixed-point loop while the DAC is held at its limit
 and recovers, and through a holdover after every signal is lost. `multi_cn0`
 reads each channel's C/N0 after its first full window. `make multi-long` runs
 the twelve-channel scenario over 100 epochs, outside CI.
-`cold_wrap` hands over at chip 1,022, across the code wrap. `multi_twelve`,
-`multi_cn0` and `loop_handover_edge` fail, and `make multi-long` fails as
-`multi_twelve` does. They are listed in `doc/known_issues.rst`.
+`cold_wrap` hands over at chip 1,022, across the code wrap. The closed-loop
+pull-in tests (`loop_handover`, `loop_handover_edge`, `loop_pullin` on three
+seeds and `loop_false_lock`) start channels up to 400 Hz off at 38 and
+50 dB-Hz, and on the alias 500 Hz off, and find no lock off the signal.
+`multi_twelve` fails and is listed in `doc/known_issues.rst`.
+`make multi-long` failed as `multi_twelve` did before the loop engine's
+pull-in change and has not been run since.
 
 The noise figure misses its target at most points. Near zero Doppler the PLL
 follows a bias of the carrier table, and its run used the signal model without
