@@ -18,7 +18,7 @@ Targets not met
 Targets not measured
 --------------------
 
-- ``make pnr`` does not lay out the tracking bank's own logic and code RAM, the acquisition's search core, noncoherent store, capture RAM and own logic, or the time solution's own logic. The tracking bank is 85,671 cells with twelve channels, and its channel count (``MW_NCH``) is defined without a guard, so it cannot be set smaller from outside. It is laid out as one channel, the arbiter and the lead-time counter. The search core (41,071 cells) and the noncoherent store (45,650 cells) stay over 40,000 cells even at the smallest acquisition size, because the number of correlators (``MW_ACQ_TAPS``, 128) is fixed in the same way. The time solution (57,744 cells) is laid out as its eight modules. With both defines guarded as the acquisition sizes are, the bank and the search could be taken at reduced sizes.
+- ``make pnr`` does not lay out the acquisition's capture RAM and own logic, or the time solution's own logic. The tracking bank (85,055 cells with twelve channels), the search core (41,071 cells) and the noncoherent store (45,650 cells, both at the smallest acquisition size) are over the 40,000-cell limit, so they are laid out at reduced sizes: the bank whole with two channels (``MW_NCH=2``, 19,661 cells), and the search core and noncoherent store with 32 correlators (``MW_ACQ_TAPS=32``, 11,351 and 13,256 cells). The twelve-channel bank and the 128-correlator search are not laid out. The time solution (57,744 cells) is laid out as its eight modules.
 - The layout stops at the routed netlist. The GDS is not merged, and no DRC or LVS run of the kit's own decks has been made. The design rule count is the router's own check of the final layout.
 - ``make coverage`` fails although its figure is above 90% (99.3% of lines, 98.6% of branches), because every ``track_*`` test stops under Verilator at the bound checker's ``a_start_sample`` assertion while the simulator passes them. In ``track_basic`` channel 1 starts about 184 ticks before the start tick that the checker took from its host record (0x41835F0192C2), also with every variable started at zero. The cause has not been found, and the figure holds only the four tracking tests that pass under Verilator. The run took 29 minutes with two jobs on a machine loaded about three times over, 14 of them in the build of ``tb_top_regs``, and coverage is not part of CI.
 - The test plan has no cover points, so ``make coverage`` reports line and branch coverage only.
@@ -50,7 +50,8 @@ Other weaknesses
 - The pull-in weakens between 400 and 500 Hz. A start 480 Hz off at 38 dB-Hz in ``loop_false_lock`` was driven away from the signal, and a channel so driven wanders without signal and is never flagged, so the host must restart it. The settle limit, its count and the narrow FLL's half gain are fixed, not registers.
 - The C/N0 bound of the loop engine chapter is met at 38 dB-Hz with little margin: the mean lies about 2.4 dB below the signal, and single 160 ms estimates spread by about 1 dB. On 1,200 dumps one channel of ``loop_handover_edge`` read 3.2 dB low, so that test and ``loop_pullin`` run 2,000 dumps.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
-- Synthesized alone, the tracking bank misses the clock by 1.31 ns at the slow corner on the path from ``step_ticks_d2_reg`` through the 48-bit add into a channel's ``start_tick_reg``, while the whole design meets it with 2.15 ns to spare. The path has not been given a register stage, and the bank is not laid out (see above).
+- Synthesized alone with twelve channels (``make pnr-track_bank track_bank_DEFINES=``, which stops at the cell limit after synthesis), the tracking bank misses the clock by 0.75 ns at the slow corner on every channel's NCO path, from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``chip_step_reg``. The whole design meets the clock (``make synth``), and so does the bank with two channels after layout (``make pnr``). The path was already 0.62 ns short behind the time-step path, which now has its register stage, and it has not been given one.
+- The reduced layout units are checked only by lint, by the layout and by the proof of each routed netlist against its own reduced RTL. No test runs the bank with two channels or the search with 32 correlators, and the tracking testbench only compiles with ``MW_NCH=2``. ``MW_ACQ_TAP_W`` must be set with ``MW_ACQ_TAPS``, and the decision's tap constants assume 128 correlators, so the whole acquisition cannot be built with fewer.
 - The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample. The specification states it, and such a sample sets ``CADENCE``, but the running channels then lag the signal by one sample until they are restarted, and the first sample after ``CTRL.RUN`` is ignored the same way without ``CADENCE``.
 - The loop engine keeps each channel's loop state with the 4-bit generation it was stored with, and shows the lock of that state while the tag equals ``ch_gen``. After a multiple of 16 starts and enable clears with no dump served in between, the old satellite's lock shows again on ``ch_lock`` and the first dump of the new satellite continues the old loop state. A pending dump and a loop update in flight carry the generation in the same way, across one service (239 clocks) or while the dump waits. The time solution clears its tags at a wrap, the loop engine and the tracking bank do not.
 - The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.

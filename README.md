@@ -78,12 +78,13 @@ unit, each under 40,000 cells, from one flow configuration (`syn/config.mk`)
 and one constraint file (`syn/mw_gpsdo.sdc`). The units are listed in
 `syn/units.mk`. The DAC SPI master, dump FIFO, PPS generator, time base,
 registers, loop engine and disciplining loop are taken whole. The time solution
-and the tracking bank are taken by their modules, and the acquisition by its
-modules at the size of its small tests (2 code groups, 3 Doppler bins, 1 ms).
-The tracking bank's own logic, the acquisition's search core and noncoherent
-store and the time solution's own logic are not laid out, as
-`doc/known_issues.rst` explains. `make pnr` also runs `top_regs_reset` on the
-whole synthesized netlist from unknown values.
+is taken by its modules. The tracking bank is taken by its modules and whole
+with two channels (`MW_NCH=2`). The acquisition is taken by its modules at the
+size of its small tests (2 code groups, 3 Doppler bins, 1 ms), the search core
+and noncoherent store also with 32 correlators (`MW_ACQ_TAPS=32`). The
+acquisition's capture RAM and own logic and the time solution's own logic are
+not laid out, as `doc/known_issues.rst` explains. `make pnr` also runs
+`top_regs_reset` on the whole synthesized netlist from unknown values.
 
 ## Measured results
 
@@ -92,8 +93,8 @@ whole synthesized netlist from unknown values.
 | Largest difference of the fixed-point loop from the double-precision model over 20,000 epochs | 0.5 ns | 0.009 ns | `make loop-figure` |
 | Time error after 14,400 epochs of holdover at 5e-10 per day of aging, with the drift learned over 20,000 epochs from a cold pull-in | 300 ns | 26.76 ns | `make holdover-figure` |
 | Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
-| Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.15 ns, 343,863 cells | `make synth` |
-| Layout of the 24 units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 24 of 24 pass: every net routed, no violation, setup +1.05 ns (slow) and +3.17 ns (fast), hold +0.18 ns (slow) and +0.15 ns (fast), all proved | `make pnr` |
+| Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +1.81 ns, 344,933 cells | `make synth` |
+| Layout of the 27 units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 27 of 27 pass: every net routed, no violation, setup +0.96 ns (slow) and +3.17 ns (fast), hold +0.18 ns (slow) and +0.15 ns (fast), all proved | `make pnr` |
 | Top-level test `top_regs_reset` on the whole synthesized netlist, started from unknown values | passes, with every control output known in reset | passes (1,899 checks) | `make pnr` |
 | C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | 1.0 to 2.0 dB below at 35, 38, 42, 46 and 50 dB-Hz | `make test` (`multi_cn0`) |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
