@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/tb/loop
 rtl/mw_ram_2p.v
 rtl/mw_div_iter.v
 rtl/mw_cn0_table.v

@@ -5,93 +5,8 @@ module tb_loop_noise;
   localparam NCH = `MW_NCH;
   localparam SERVICE_LIMIT = 2000;
 
-  import "DPI-C" function void mw_bank_reset();
-  import "DPI-C" function void mw_bank_code_write(
-    input int address,
-    input int data
-  );
-  import "DPI-C" function void mw_bank_enable(input int mask);
-  import "DPI-C" function void mw_bank_update(
-    input int ch,
-    input int gen,
-    input int carr,
-    input int code
-  );
-  import "DPI-C" function void mw_bank_start(
-    input int ch,
-    input int carr,
-    input int code,
-    input int chip,
-    input int frac,
-    input longint tx,
-    input longint start_tick,
-    input int handover
-  );
-  import "DPI-C" function void mw_bank_ack(input int ch);
-  import "DPI-C" function int mw_bank_clock(
-    input int valid,
-    input int data,
-    input longint tick,
-    input int epoch
-  );
-  import "DPI-C" function int mw_bank_run(
-    input longint first_sample,
-    input int max_samples,
-    input longint first_tick
-  );
-  import "DPI-C" function int mw_bank_event_count();
-  import "DPI-C" function void mw_bank_event(
-    input int index,
-    output int kind,
-    output int ch,
-    output longint v0,
-    output longint v1,
-    output longint v2,
-    output longint v3,
-    output longint v4,
-    output longint v5,
-    output longint v6,
-    output longint v7
-  );
-  import "DPI-C" function void mw_bank_dump(
-    input int ch,
-    output longint gen,
-    output longint first,
-    output longint ie,
-    output longint qe,
-    output longint ip,
-    output longint qp,
-    output longint il,
-    output longint ql,
-    output longint tx,
-    output longint init_carr,
-    output longint init_code
-  );
-  import "DPI-C" function void mw_sig_clear();
-  import "DPI-C" function void mw_sig_noise(
-    input longint seed,
-    input real sigma,
-    input real threshold
-  );
-  import "DPI-C" function void mw_sig_config(
-    input int  index,
-    input int  prn,
-    input real chip0,
-    input real chip_rate,
-    input real chip_accel,
-    input real carrier0,
-    input real carrier_freq,
-    input real carrier_accel,
-    input real cn0_dbhz
-  );
-  import "DPI-C" function int mw_ca_word(
-    input int prn,
-    input int word
-  );
-  import "DPI-C" function void mw_sig_data(
-    input int index,
-    input longint seed
-  );
+  `include "loop_closed_harness.svh"
+
   import "DPI-C" function void mw_sig_error(
     input int index,
     input int ch,
@@ -100,110 +15,11 @@ module tb_loop_noise;
     output real code
   );
 
-  logic clk = 0;
-  always #5 clk = ~clk;
-
   longint cycle = 0;
   longint cycle_limit = 5_000_000;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > cycle_limit) $fatal(1, "watchdog: no end after %0d cycles", cycle_limit);
-  end
-
-  // engine ports
-  logic rst_n = 0;
-  logic [NCH-1:0] dump_pending = 0;
-  wire [`MW_CH_W-1:0] m_dump_sel;
-  wire m_dump_ack;
-  logic [`MW_ACC_W-1:0] m_dump_ie = 0;
-  logic [`MW_ACC_W-1:0] m_dump_qe = 0;
-  logic [`MW_ACC_W-1:0] m_dump_ip = 0;
-  logic [`MW_ACC_W-1:0] m_dump_qp = 0;
-  logic [`MW_ACC_W-1:0] m_dump_il = 0;
-  logic [`MW_ACC_W-1:0] m_dump_ql = 0;
-  logic [`MW_TICK_W-1:0] m_dump_tx_tick = 0;
-  logic [`MW_GEN_W-1:0] m_dump_gen = 0;
-  logic m_dump_first = 0;
-  logic [`MW_NCO_W-1:0] m_dump_init_carr = 0;
-  logic [`MW_NCO_W-1:0] m_dump_init_code = 0;
-  wire m_upd_valid;
-  wire [`MW_CH_W-1:0] m_upd_ch;
-  wire [`MW_GEN_W-1:0] m_upd_gen;
-  wire [`MW_NCO_W-1:0] m_upd_carr;
-  wire [`MW_NCO_W-1:0] m_upd_code;
-  logic [NCH*`MW_GEN_W-1:0] ch_gen = 0;
-  logic [31:0] cfg[9];
-  wire m_rec_valid;
-  wire m_rec_first;
-  wire [31:0] m_rec_data;
-  wire [NCH-1:0] ch_lock;
-  wire [NCH-1:0] ch_fll;
-  wire [NCH-1:0] ch_bitsync;
-  wire [NCH*`MW_CN0_W-1:0] ch_cn0;
-  wire [NCH-1:0] lock_lost_evt;
-
-  mw_loop_engine u_engine (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .dump_pending    (dump_pending),
-      .m_dump_sel      (m_dump_sel),
-      .m_dump_ack      (m_dump_ack),
-      .m_dump_ie       (m_dump_ie),
-      .m_dump_qe       (m_dump_qe),
-      .m_dump_ip       (m_dump_ip),
-      .m_dump_qp       (m_dump_qp),
-      .m_dump_il       (m_dump_il),
-      .m_dump_ql       (m_dump_ql),
-      .m_dump_tx_tick  (m_dump_tx_tick),
-      .m_dump_gen      (m_dump_gen),
-      .m_dump_first    (m_dump_first),
-      .m_dump_init_carr(m_dump_init_carr),
-      .m_dump_init_code(m_dump_init_code),
-      .m_upd_valid     (m_upd_valid),
-      .m_upd_ch        (m_upd_ch),
-      .m_upd_gen       (m_upd_gen),
-      .m_upd_carr      (m_upd_carr),
-      .m_upd_code      (m_upd_code),
-      .ch_gen          (ch_gen),
-      .cfg_pll_k1      (cfg[0]),
-      .cfg_pll_k2      (cfg[1]),
-      .cfg_pll_k3      (cfg[2]),
-      .cfg_fll_k1      (cfg[3]),
-      .cfg_fll_k2      (cfg[4]),
-      .cfg_dll_k       (cfg[5]),
-      .cfg_lock        (cfg[6]),
-      .cfg_cn0         (cfg[7]),
-      .cfg_nav_raw     (cfg[8][NCH-1:0]),
-      .m_rec_valid     (m_rec_valid),
-      .m_rec_first     (m_rec_first),
-      .m_rec_data      (m_rec_data),
-      .ch_lock         (ch_lock),
-      .ch_fll          (ch_fll),
-      .ch_bitsync      (ch_bitsync),
-      .ch_cn0          (ch_cn0),
-      .lock_lost_evt   (lock_lost_evt)
-  );
-
-  // dump registers, shown through the registered mux
-  logic [`MW_ACC_W-1:0] reg_sums[NCH][6];
-  logic [`MW_TICK_W-1:0] reg_tx[NCH];
-  logic [`MW_GEN_W-1:0] reg_gen[NCH];
-  logic reg_first[NCH];
-  logic [`MW_NCO_W-1:0] reg_init[NCH][2];
-
-  always @(posedge clk) begin
-    m_dump_ie <= reg_sums[m_dump_sel][0];
-    m_dump_qe <= reg_sums[m_dump_sel][1];
-    m_dump_ip <= reg_sums[m_dump_sel][2];
-    m_dump_qp <= reg_sums[m_dump_sel][3];
-    m_dump_il <= reg_sums[m_dump_sel][4];
-    m_dump_ql <= reg_sums[m_dump_sel][5];
-    m_dump_tx_tick <= reg_tx[m_dump_sel];
-    m_dump_gen <= reg_gen[m_dump_sel];
-    m_dump_first <= reg_first[m_dump_sel];
-    m_dump_init_carr <= reg_init[m_dump_sel][0];
-    m_dump_init_code <= reg_init[m_dump_sel][1];
-    if (rst_n && m_dump_ack) dump_pending[m_dump_sel] <= 0;
   end
 
   // closed loop as in tb_loop_closed, with the tracking error of every dump written out
