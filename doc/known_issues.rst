@@ -6,7 +6,7 @@ Tests that fail, targets not met and open findings are listed here, one line eac
 Failing tests
 -------------
 
-- ``multi_twelve``: channel 6 (36 dB-Hz, warm-started about 19 Hz off) does not reach phase lock within the test's 250 ms, and channel 1 (35 dB-Hz), locked at 115 ms, raises ``LOCK_LOST`` at 280.5 ms. The loss follows the first DAC frame at 262 ms, which moved the oscillator by 107,665 LSB (about 170 Hz at L1) with the steering aid fed forward. ``multi_steer`` bounds the carrier step that the aid leaves, with channels at 40 to 50 dB-Hz, but ``multi_twelve`` does not measure it, so whether that step or something else unlocks a 35 dB-Hz PLL has not been found. Lock is declared only after a trial of the PLL alone, so the loss is not a hand-off. Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs) failed in the same way before the pull-in change (a 35 dB-Hz channel locked late and lost lock once) and has not been run since.
+- ``multi_twelve``: channel 6 (36 dB-Hz, warm-started about 19 Hz off) does not reach phase lock within the test's 250 ms, and channel 1 (35 dB-Hz), locked at 115 ms, raises ``LOCK_LOST`` at 280.5 ms. The loss is the ring of the third-order PLL after its hand-off, not the first steering frame at 262 ms (Loop engine, section Pull-in range). The trial started 5.2 Hz off with ``a`` at 0, and 150 to 250 dumps later the ring held a mean phase error of 30 to 50 degrees, which fails the ratio test at 35 dB-Hz. The same samples with steering off gave failing runs of 16 and at least 12 dumps before the run ended. Noise alone on a channel with no mean phase error loses lock about once in 10^5 to 10^7 dumps at 35 dB-Hz (Loop engine, section Phase-lock detector). No change to the loop has been made. Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs) failed in the same way before the pull-in change (a 35 dB-Hz channel locked late and lost lock once) and has not been run since.
 
 Targets not met
 ---------------
@@ -44,6 +44,7 @@ Other weaknesses
 - At a change from a long to a short period with large offsets of opposite sign, the next edge can still fall while the pin is high, so the two pulses meet.
 - The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. No test checks the C/N0 at the top level, and ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
+- The recommended third-order PLL has a pair of complex poles near 2.1 Hz with a damping ratio of about 0.22, lower at 35 dB-Hz where the discriminator's slope falls. A trial that starts a few hertz off, with ``a`` restarted at 0, rings for several tenths of a second, and the phase error peaks after lock is declared, so a declared lock at 35 dB-Hz can be lost 150 to 250 dumps after the trial starts (``multi_twelve``, channel 1). Neither a damping change nor a hand-off that starts the PLL closer to the signal has been tried, and the loss rate after a hand-off at 35 to 37 dB-Hz has not been measured in the closed loop.
 - At 35 to 37 dB-Hz the time to phase lock varies widely (71 ms to over 250 ms in ``multi_twelve``), because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. The closed-loop tests check lock at 38 dB-Hz and above against the 700-dump bound (``loop_cn0`` at 35 dB-Hz against 1,000 dumps), and only ``multi_twelve`` checks 250 ms at 35 to 37 dB-Hz. Lock below 35 dB-Hz has not been measured.
 - The noise figures (``make noise-figure``) were measured on the loop engine before its carrier loop modes (wide FLL, narrow FLL, PLL trial) were added and have not been run since. Lock now comes later and varies more at 35 to 38 dB-Hz, so the 2 s left out of each run may no longer cover every pull-in.
 - The carrier loop modes of the loop engine (wide four-quadrant FLL, narrow FLL, PLL trial) were added after the design reviews and have not been reviewed.

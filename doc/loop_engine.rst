@@ -514,6 +514,19 @@ then fails silently and returns to the narrow FLL. At 35 to 38 dB-Hz the
 narrow FLL leaves a frequency noise of several hertz, enough for such slips,
 and a lock declared at the hand-off itself could be lost again soon after.
 
+With the recommended ``LOCK_CFG`` and no mean phase error, noise alone seldom
+loses a lock. For Gaussian prompts with 6 degrees rms of phase jitter, a
+computation of the filter and count above over 4,000 channels gives about
+5e-6 losses per dump when the prompt amplitude is 1.8 times the noise
+deviation of IP and about 4e-8 at 2.0 times. A channel at 35 dB-Hz has an
+amplitude of about 1.8 to 2.0 times after the quantization and replica
+losses, so it loses lock to noise about once in 10^5 to 10^7 dumps. A mean
+phase error raises the rate steeply. At 2.0 times the noise a standing error
+of 20 degrees gives about 3e-4 losses per dump, 30 degrees about 1e-2 and
+40 degrees about 4e-2, so an error of 30 degrees or more held for a few
+tens of dumps is likely to lose lock. These rates were computed outside the
+test suite and are not checked by a test.
+
 ``ch_fll`` is ``valid`` and ``mode`` 0 or 1.
 
 Bit synchronization
@@ -803,13 +816,42 @@ mode. ``loop_false_lock`` starts channels 500 and 480 Hz off, both signs, at
 lock has its carrier word more than 250 Hz from the signal.
 
 Because the trial holds the PLL alone for ``N_LOCK`` dumps before lock is
-declared, a lock is not lost to the hand-off, and none of the closed-loop
+declared, a trial that slips is not declared, and none of the closed-loop
 tests above loses a declared lock. The price is a longer and more variable
 time to lock at 35 to 37 dB-Hz, where a trial that starts a few hertz off
 fails and the FLL must bring the channel back. In ``multi_twelve`` (``make
 test``), with warm starts about 19 Hz off, the channels locked from 71 ms to
 224 ms, and the 36 dB-Hz channel took longer than 250 ms. In ``multi_cn0``
 the five channels at 35 to 50 dB-Hz locked within 220 ms.
+
+The trial does not cover the whole response to the hand-off. The
+recommended third-order PLL has a pair of complex poles near 2.1 Hz with a
+damping ratio of about 0.22 (the roots of s^3 + 2.4 omega0 s^2 +
+1.1 omega0^2 s + omega0^3), and at low C/N0 the slope of the discriminator
+falls, which lowers the damping further. A trial starts with ``a`` at 0 and
+``f`` at the frequency the narrow FLL reached, so a frequency error of a few
+hertz at the hand-off rings with a period of about 0.45 s. The phase error of
+that ring peaks 150 to 250 dumps after the trial starts, long after lock is
+declared at dump ``N_LOCK``. At 35 dB-Hz a peak of 30 to 50 degrees is
+enough to lose the lock (section Phase-lock detector).
+
+In ``multi_twelve`` the 35 dB-Hz channel started its trial at 64.5 ms with
+``f`` 5.2 Hz above the signal and declared lock at 114.6 ms. ``a`` reached
+about -50 Hz/s at 200 ms, the carrier word fell to 3.7 Hz below the signal,
+and the mean phase error rose from about -25 degrees at 120 ms to about
++40 degrees at 240 ms. The ratio test failed for 12 dumps in a row at 250 ms,
+and the run of 20 failures that lost lock at 280.5 ms began at 261.5 ms. The
+first steering frame at 262.1 ms fell inside this excursion and did not cause
+it. The aid at the bank equalled the oscillator's step, the carrier word and
+``a`` continued smoothly through the dump that straddled the frame, and the
+same samples with steering off (measure-only mode, identical up to that
+frame) gave failing runs of 16 and at least 12 dumps before the run ended at
+302 ms. A floating-point model of the locked loop with the update delay,
+started 5 Hz off with ``a`` at 0, lost a declared lock within 450 dumps in
+about half of its runs at an amplitude of 2.24 times the noise and in three
+quarters at 2.0 times. Started 2 Hz off, it lost lock in under 1% of its
+runs at both amplitudes. These runs were made with a monitor of the loop
+engine's commits and a model outside the test suite.
 
 Thermal noise
 ~~~~~~~~~~~~~
