@@ -827,8 +827,9 @@ the five channels at 35 to 50 dB-Hz locked within 220 ms.
 The trial does not cover the whole response to the hand-off. The
 recommended third-order PLL has a pair of complex poles near 2.1 Hz with a
 damping ratio of about 0.22 (the roots of s^3 + 2.4 omega0 s^2 +
-1.1 omega0^2 s + omega0^3), and at low C/N0 the slope of the discriminator
-falls, which lowers the damping further. A trial starts with ``a`` at 0 and
+1.1 omega0^2 s + omega0^3). At low C/N0 the slope of the discriminator
+falls, to about 0.8 of its nominal value at 35 dB-Hz, and the damping ratio
+with it, to about 0.19. A trial starts with ``a`` at 0 and
 ``f`` at the frequency the narrow FLL reached, so a frequency error of a few
 hertz at the hand-off rings with a period of about 0.45 s. The phase error of
 that ring peaks 150 to 250 dumps after the trial starts, long after lock is
