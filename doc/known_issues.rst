@@ -44,7 +44,7 @@ Other weaknesses
 - At a change from a long to a short period with large offsets of opposite sign, the next edge can still fall while the pin is high, so the two pulses meet.
 - The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. No test checks the C/N0 at the top level, and ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
-- The recommended third-order PLL has a pair of complex poles near 2.1 Hz with a damping ratio of about 0.22, lower at 35 dB-Hz where the discriminator's slope falls. A trial that starts a few hertz off, with ``a`` restarted at 0, rings for several tenths of a second, and the phase error peaks after lock is declared, so a declared lock at 35 dB-Hz can be lost 150 to 250 dumps after the trial starts (``multi_twelve``, channel 1). Neither a damping change nor a hand-off that starts the PLL closer to the signal has been tried, and the loss rate after a hand-off at 35 to 37 dB-Hz has not been measured in the closed loop.
+- A trial starts the PLL with ``a`` restarted at 0 and the narrow FLL's frequency, which at 35 dB-Hz can be several hertz off. The third-order PLL (complex poles near 2.1 Hz, damping ratio about 0.22, about 0.19 at 35 dB-Hz) then rings for several tenths of a second, and the trial can pass before the phase error peaks, so a declared lock at 35 dB-Hz can be lost soon after (``multi_twelve``, channel 1, at the second peak 216 dumps after the trial started). In a floating-point model started 5 Hz off, 34% to 70% of the declared locks were lost, and a damping ratio of 0.5 lowered that only to 25% to 50%. A hand-off that leaves the PLL closer to the signal has not been designed, and the loss rate after a hand-off at 35 to 37 dB-Hz has not been measured in the closed loop.
 - At 35 to 37 dB-Hz the time to phase lock varies widely (71 ms to over 250 ms in ``multi_twelve``), because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. The closed-loop tests check lock at 38 dB-Hz and above against the 700-dump bound (``loop_cn0`` at 35 dB-Hz against 1,000 dumps), and only ``multi_twelve`` checks 250 ms at 35 to 37 dB-Hz. Lock below 35 dB-Hz has not been measured.
 - The noise figures (``make noise-figure``) were measured on the loop engine before its carrier loop modes (wide FLL, narrow FLL, PLL trial) were added and have not been run since. Lock now comes later and varies more at 35 to 38 dB-Hz, so the 2 s left out of each run may no longer cover every pull-in.
 - The carrier loop modes of the loop engine (wide four-quadrant FLL, narrow FLL, PLL trial) were added after the design reviews and have not been reviewed.

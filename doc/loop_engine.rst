@@ -824,17 +824,20 @@ test``), with warm starts about 19 Hz off, the channels locked from 71 ms to
 224 ms, and the 36 dB-Hz channel took longer than 250 ms. In ``multi_cn0``
 the five channels at 35 to 50 dB-Hz locked within 220 ms.
 
-The trial does not cover the whole response to the hand-off. The
-recommended third-order PLL has a pair of complex poles near 2.1 Hz with a
-damping ratio of about 0.22 (the roots of s^3 + 2.4 omega0 s^2 +
-1.1 omega0^2 s + omega0^3). At low C/N0 the slope of the discriminator
-falls, to about 0.8 of its nominal value at 35 dB-Hz, and the damping ratio
-with it, to about 0.19. A trial starts with ``a`` at 0 and
-``f`` at the frequency the narrow FLL reached, so a frequency error of a few
-hertz at the hand-off rings with a period of about 0.45 s. The phase error of
-that ring peaks 150 to 250 dumps after the trial starts, long after lock is
-declared at dump ``N_LOCK``. At 35 dB-Hz a peak of 30 to 50 degrees is
-enough to lose the lock (section Phase-lock detector).
+The trial does not cover the whole response to the hand-off. A trial starts
+with ``a`` at 0 and ``f`` at the frequency the narrow FLL reached, which at
+35 dB-Hz can be several hertz off. The recommended third-order PLL has a pair
+of complex poles near 2.1 Hz with a damping ratio of about 0.22 (the roots
+of s^3 + 2.4 omega0 s^2 + 1.1 omega0^2 s + omega0^3). At low C/N0 the slope
+of the discriminator falls, to about 0.8 of its nominal value at 35 dB-Hz,
+and the damping ratio with it, to about 0.19. A frequency error at the
+hand-off therefore rings with a period of about 0.45 s, and its phase error
+peaks about 40 dumps after the trial starts and again, with the opposite
+sign, about 200 dumps after. A trial of ``N_LOCK`` dumps can pass while the
+first peak is still growing, and the lock can then be lost late in the first
+peak or at the second. At 35 dB-Hz a mean phase
+error of 30 to 50 degrees is enough to lose the lock (section Phase-lock
+detector).
 
 In ``multi_twelve`` the 35 dB-Hz channel started its trial at 64.5 ms with
 ``f`` 5.2 Hz above the signal and declared lock at 114.6 ms. ``a`` reached
@@ -847,12 +850,18 @@ it. The aid at the bank equalled the oscillator's step, the carrier word and
 ``a`` continued smoothly through the dump that straddled the frame, and the
 same samples with steering off (measure-only mode, identical up to that
 frame) gave failing runs of 16 and at least 12 dumps before the run ended at
-302 ms. A floating-point model of the locked loop with the update delay,
-started 5 Hz off with ``a`` at 0, lost a declared lock within 450 dumps in
-about half of its runs at an amplitude of 2.24 times the noise and in three
-quarters at 2.0 times. Started 2 Hz off, it lost lock in under 1% of its
-runs at both amplitudes. These runs were made with a monitor of the loop
-engine's commits and a model outside the test suite.
+302 ms. The channel lost lock at the second peak of the ring.
+
+A floating-point model of the PLL alone with the update delay, started 5 Hz
+off with ``a`` at 0, passed a 50-dump trial in 44% of its runs at an
+amplitude of 2.24 times the noise and in 24% at 2.0 times. Of the runs that
+passed, 34% and 70% lost lock within 450 dumps, half of them within 95 dumps
+of the trial's start. Started 2 Hz off, at least 95% passed and under 1% of
+those lost lock. A better damped set of coefficients (2, 2, 1, damping ratio
+0.5 at the same 15 Hz) lowered the losses after 5 Hz only to 25% and 50%, so
+the frequency error left at the hand-off matters more than the damping. These
+runs were made with a monitor of the loop engine's commits and a model
+outside the test suite.
 
 Thermal noise
 ~~~~~~~~~~~~~
