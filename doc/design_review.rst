@@ -299,3 +299,50 @@ adds a step to a service, so the service length and the budgets above stand.
      - medium
      - Bounded proof that the rate, frequency and DLL states take the saturated exact sums, with the same properties in a bound checker.
      - ``loop_windup`` (depth 32), ``mw_loop_filter_chk``
+
+Loop engine carrier loop modes
+------------------------------
+
+The carrier loop modes (wide four-quadrant FLL, narrow FLL with the PLL, PLL
+trial, locked) were added after the reviews above and were reviewed against
+the requirements and the loop engine, interface and tracking chapters by a
+reviewer who had no part in them. Every rule relied on was then checked in
+``mw_loop_lock``, ``mw_loop_disc``, ``mw_loop_filter`` and ``mw_loop_seq`` and
+in the Python model, and the RTL and the model agree. These cases hold: a seeded or gap dump
+gives no settle reading and keeps the count, a dump dropped for its generation
+leaves the mode as it was, a trial that fails on the dump that would declare
+lock returns to the narrow mode, ``N_LOCK`` below 4 starts the trial at the
+first passing narrow dump, the half gain of the narrow FLL is an exact shift
+of the product, and the steering aid never enters the loop words in any mode.
+The wind-up proof ``loop_windup`` leaves the mode and the hand-off flag free,
+and ``mw_loop_filter_chk`` checks the cleared rate integrator at the
+hand-off, so both still cover the new states. The failing cases below were
+run on the Python model with a dump-level signal (sinc loss, data bits, the
+two-dump update delay and the code held aligned), outside the test suite.
+``loop_restart`` and ``loop_false_lock``, which compare the RTL with the
+model at every dump through restarts and the modes, were run and pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The narrow mode is left only for a trial, and a failed trial returns to it, so only a declared lock can return a channel to the wide mode. In the narrow mode the two-quadrant FLL and the Costas PLL both read zero at 500 Hz. A channel 30 Hz off at 40 dB-Hz whose signal was blanked from the dump after it entered the narrow mode drifted on noise and, when the signal returned, declared lock on the alias 500 Hz away in 1 of 12 runs after a 5 s blank and in 6 of 12 after 10 s (one more stayed narrow 1,160 Hz off). A narrow channel started 480 to 520 Hz off at 45 dB-Hz locked on the alias in 40 runs of 40. The carrier aiding then leaves the first-order DLL about 0.08 chip (79 ns) off with lock shown, a figure computed from the gains and not run.
+     - high
+     - Keep the four-quadrant reading in the narrow and trial modes and return to the wide mode, with the count cleared and no event, when it lies outside 125 Hz for eight dumps in a row. A channel on the alias reads about 500 Hz at every dump without a data transition. With this rule added to a copy of the Python model (its reading taken in floating point), the blanked runs and the starts 480 to 520 Hz off declared no lock on the alias, and the lock times of 20 starts each 30 and 400 Hz off at 35 and 38 dB-Hz did not change.
+     - open
+   * - C2
+     - A lock loss keeps the rate integrator ``a``. In the wide mode with the recommended first-order FLL (``FLL_K2`` = 0) nothing changes ``a``, and it is added to ``f`` at every dump. ``multi_twelve`` reached about -50 Hz/s of ``a`` before its loss, and such a rate moves ``f`` by 0.05 Hz a dump. With the signal present the wide FLL then holds about 1.9 Hz off, and with the signal gone ``f`` runs away by 500 Hz in 10 s, beyond the four-quadrant range.
+     - low
+     - Clear ``a`` at a lock loss, as at the hand-off.
+     - open
+   * - C3
+     - ``CH_STATUS`` bit 2 (FLL active) and bit 1 (phase lock) are both clear during a trial of up to ``N_LOCK`` dumps, and bit 2 sets again after every failed trial with no event. The register chapter defines bit 2 only by its name and does not mention the modes, so a host cannot tell from it that a channel in a trial is being tracked.
+     - low
+     - State in the register chapter that bit 2 is set in the wide and narrow modes, bit 1 in the locked mode, both are clear during a trial, and a failed trial raises no ``LOCK_LOST``.
+     - open

@@ -804,14 +804,17 @@ A start on the alias itself, 500 Hz off, either pulls in or leaves the signal.
 A handover from a neighbouring dwell bin (up to 750 Hz off) is outside the
 range.
 
-A false lock on the alias 500 Hz away cannot be declared. Phase lock needs
+A false lock on the alias 500 Hz away cannot be declared from a handover. Phase lock needs
 the narrow mode, which is entered only after eight four-quadrant readings in a
 row within 125 Hz of zero, and a channel 500 Hz off reads about +-500 Hz. A
 channel 250 to 500 Hz off reads within 125 Hz only on a data transition or on
 a noise excursion of more than 125 Hz, so eight in a row do not occur. Once
 narrow, the two-quadrant FLL pulls every error within 250 Hz to zero. The
-PLL, the only part of the loop that can hold the alias, is off in the wide
-mode. ``loop_false_lock`` starts channels 500 and 480 Hz off, both signs, at
+PLL and the two-quadrant FLL, the parts of the loop that can hold the alias,
+do not run in the wide mode. A channel that loses its signal in the narrow
+mode stays there, because only a declared lock can be lost, and it can drift
+onto the alias and declare lock on it when the signal returns (Design review,
+section Loop engine carrier loop modes, finding C1). ``loop_false_lock`` starts channels 500 and 480 Hz off, both signs, at
 38 and 50 dB-Hz, and every closed-loop test checks that no dump with phase
 lock has its carrier word more than 250 Hz from the signal.
 
