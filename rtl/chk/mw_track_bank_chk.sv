@@ -136,24 +136,28 @@ module mw_track_bank_chk #(
     ho_tick_p2 <= ho_tick_p1;
   end
 
+  // waiting and due are kept outside the generate block because Verilator
+  // shares the delayed copy behind |=> and $past of a block-local signal among
+  // all iterations, so every channel would be checked against channel 0
+  logic [`MW_NCH-1:0] waiting;
+  logic [`MW_NCH-1:0] due;
+
   generate
     for (genvar c = 0; c < `MW_NCH; c++) begin : g_start
-      logic waiting;
       logic [TICK_W-1:0] scale_now;
       logic [TICK_W-1:0] start_at;
       logic [TICK_W-1:0] since;
-      logic due;
 
-      assign since = scale_now - start_at;
-      assign due   = !since[TICK_W-1];
+      assign since  = scale_now - start_at;
+      assign due[c] = !since[TICK_W-1];
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          waiting <= 1'b0;
+          waiting[c] <= 1'b0;
         end else if (load_host[c] || load_ho[c]) begin
-          waiting <= 1'b1;
+          waiting[c] <= 1'b1;
         end else if (!ch_enable[c] || ch_running[c]) begin
-          waiting <= 1'b0;
+          waiting[c] <= 1'b0;
         end
         if (load_host[c] || load_ho[c]) begin
           scale_now <= tick_p2 + TICK_W'(3);
@@ -165,9 +169,9 @@ module mw_track_bank_chk #(
 
       a_start_sample :
       assert property (@(posedge clk) disable iff (!rst_n)
-          waiting && sample_used && ch_enable[c] && !load_host[c] && !load_ho[c] |=>
+          waiting[c] && sample_used && ch_enable[c] && !load_host[c] && !load_ho[c] |=>
           ch_running[c] == $past(
-          due
+          due[c]
       ));
     end
   endgenerate
