@@ -16,7 +16,7 @@ Targets not measured
 - PLL jitter and pseudorange noise against the thermal-noise formulas have not been measured. The harness exists (the loop engine closed around the C channel-and-signal model), but no run of 100 s of receiver time per C/N0 point has been made. Review finding V14 predicts that the residual carrier-table error left by the dither puts the PLL jitter about 33% above the formula at 38 dB-Hz near zero Doppler, against the 20% limit.
 - ``make pnr`` does not lay out the tracking bank's own logic and code RAM, the acquisition's search core, noncoherent store, capture RAM and own logic, or the time solution's own logic. The tracking bank is 85,419 cells with twelve channels, and its channel count (``MW_NCH``) is defined without a guard, so it cannot be set smaller from outside. It is laid out as one channel, the arbiter and the lead-time counter. The search core (41,071 cells) and the noncoherent store (45,650 cells) stay over 40,000 cells even at the smallest acquisition size, because the number of correlators (``MW_ACQ_TAPS``, 128) is fixed in the same way. The time solution (57,398 cells) is laid out as its seven modules. With both defines guarded as the acquisition sizes are, the bank and the search could be taken at reduced sizes.
 - The layout stops at the routed netlist. The GDS is not merged, and no DRC or LVS run of the kit's own decks has been made. The design rule count is the router's own check of the final layout.
-- ``make coverage`` fails although its figure is above 90% (99.3% of lines, 98.6% of branches), because every ``track_*`` test stops under Verilator at the bound checker's ``a_start_sample`` assertion while the simulator passes them. In ``track_basic`` channel 1 starts about 184 ticks before the start tick that the checker took from its host record (0x41835F0192C2), also with every variable started at zero. The cause has not been found, and the figure holds only the four tracking tests that pass under Verilator. The run took 29 minutes with two jobs on a machine loaded about three times over, 14 of them in the build of ``tb_top_regs``, and coverage is not part of CI.
+- ``make coverage`` fails because ``multi_dac_sat`` and ``multi_signal_loss``, which are not in its skip list, run past the runner's 600 s limit under Verilator with coverage, and so does ``multi_cn0``, a listed failing test. The figure (99.5% of lines, 99.1% of branches) therefore holds the other 104 tests, all passing, every ``track_*`` test among them. The run took 31 minutes with two jobs, and coverage is not part of CI.
 - The test plan has no cover points, so ``make coverage`` reports line and branch coverage only.
 
 Other weaknesses
