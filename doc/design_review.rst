@@ -205,8 +205,8 @@ no fix yet unless stated, and each open one is in the known-issues list.
    * - V14
      - With the dither spanning one carrier table step, the mean replica is still up to 4.07 degrees off (2.53 degrees rms), which the PLL tracks near zero Doppler: about 33% above the thermal jitter at 38 dB-Hz.
      - medium
-     - none yet; the noise runs will measure it
-     - none
+     - none yet. The noise run confirms it: near zero Doppler the jitter is 1.70 to 5.61 times the formula. Offsetting the table index by the inverse of the bias, a constant function of the NCO phase bits 29:20 (at most 47 units of 2^-12 cycle), leaves 0.05 degrees rms in the mean replica with no correlation loss, where a dither spanning two steps leaves 0.6 degrees and loses 0.7 dB more. In the closed loop (a copy of the C channel model only, 10 s) it lowered the jitter at 0.5 Hz from 4.24 to 1.24 degrees at 50 dB-Hz but only from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler remains.
+     - ``make noise-figure`` (the 0.5 Hz points fail)
    * - V15
      - At zero code Doppler a signal with chip edges sharper than a sample carries no information on the edge position within the sample, so the code dither cannot remove that bias.
      - medium
@@ -282,13 +282,13 @@ adds a step to a service, so the service length and the budgets above stand.
    * - L1
      - A handover 37 Hz off at 50 dB-Hz: the second-order FLL overshoots, the phase-lock detector passes while the frequency sweeps through the signal's, and lock is declared with the rate integrator at 190 to 270 Hz/s. The PLL cannot absorb that rate and loses lock 20 to 31 ms later.
      - high
-     - The rate integrator restarts from 0 at the dump that declares lock, and the recommended FLL is first order (``FLL_K2`` = 0). The chapter states a pull-in range of 200 Hz.
-     - ``loop_handover``; ``loop_handover_edge`` (250 Hz, a known issue)
+     - The rate integrator restarts from 0 at the hand-off, and the recommended FLL is first order (``FLL_K2`` = 0). The hand-off now starts a trial of the PLL alone, and lock is declared only after the trial passes. The wide FLL reads four quadrants, and the chapter states a pull-in range of 400 Hz.
+     - ``loop_handover``, ``loop_handover_edge`` (250 Hz), ``loop_pullin``, ``loop_pullin_seed2`` and ``loop_pullin_seed3`` (400 Hz), ``loop_false_lock``
    * - L2
      - Before bit sync a C/N0 block ends at ``ms`` = 19 whatever the bit edges, so a block with a data transition loses narrowband power: a 50 dB-Hz signal read 29.5 to 35.5 dB-Hz.
      - high
      - The prompt's sign wipes the data from the estimator's inputs, and the window restarts at the hand-off, because a window that held the pull-in read 14 to 18 dB low. The chapter states a bound of -3 to +1 dB from 35 to 50 dB-Hz.
-     - ``loop_cn0``, ``loop_handover``; at the top level ``multi_cn0`` (38 to 50 dB-Hz; a known issue at 35 dB-Hz, where the channel does not hold lock)
+     - ``loop_cn0``, ``loop_handover``; at the top level ``multi_cn0`` (35 to 50 dB-Hz)
    * - L3
      - A dump lost to an overrun shifts ``ms`` against the code epochs, so every later navigation bit and C/N0 block straddles a bit edge until the channel restarts.
      - medium

@@ -6,18 +6,29 @@ Tests that fail, targets not met and open findings are listed here, one line eac
 Failing tests
 -------------
 
-- ``loop_handover_edge``: starts 250 Hz off sit at the end of the 1 ms FLL discriminator's range, where noise decides the sign, so a start can lock to the alias 500 Hz from the signal (phase lock declared, C/N0 about 6 dB low) or not lock at all, as two of the four did before the closed-loop harness stopped dropping samples. On the present harness all four lock within 0.12 Hz and one C/N0 at 38 dB-Hz reads 3.3 dB low, against the -3 dB bound. The loop engine guarantees a pull-in range of 200 Hz, short of the acquisition's half bin, and a false lock is not flagged.
-- ``multi_twelve``: with twelve warm-started channels and the recommended first-order FLL every channel reaches phase lock, but a weak channel raises ``LOCK_LOST`` once early in the run, and the test counts every fault interrupt as a failure. Every other check passes: the range error is rejected at every epoch, the bias is within 0.5 ns of truth and every dump of every channel equals the C bank model. A lock declared early in a pull-in at 35 to 38 dB-Hz can still be lost (see the loop engine's pull-in weakness below). ``make multi-long`` (the same scenario over 100 valid epochs) fails in the same way: the 35 dB-Hz channel is not locked 250 ms after its start, locks about half a second into the run, loses lock 40 ms later and locks again 230 ms after that, and ``LOCK_LOST`` is raised twice. The other 18,506 checks of that run pass, with the bias within 4.4 ns of truth at every one of the 100 epochs and every dump equal to the model.
-- ``multi_cn0``: the 35 dB-Hz channel is not in phase lock 250 ms after its warm start and has no full C/N0 window after a lock 450 ms after reset, so its C/N0 is never read. It is the weakness behind ``multi_twelve``. On a first version of the scenario, with six channels, it declared lock after 71 ms and lost it before the first epoch. The four other channels (38, 42, 46 and 50 dB-Hz) read 1.1 to 2.2 dB below their signals, inside the loop engine's bound.
+- ``multi_twelve``: channel 6 (36 dB-Hz, warm-started about 19 Hz off) does not reach phase lock within the test's 250 ms, and channel 1 (35 dB-Hz), locked at 115 ms, raises ``LOCK_LOST`` at 280.5 ms. The loss is the ring of the third-order PLL after its hand-off, not the first steering frame at 262 ms (Loop engine, section Pull-in range). The trial started 5.2 Hz off with ``a`` at 0, and 150 to 250 dumps later the ring held a mean phase error of 30 to 50 degrees, which fails the ratio test at 35 dB-Hz. The same samples with steering off gave failing runs of 16 and at least 12 dumps before the run ended. Noise alone on a channel with no mean phase error loses lock about once in 10^5 to 10^7 dumps at 35 dB-Hz (Loop engine, section Phase-lock detector). No change to the loop has been made. Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs) failed in the same way before the pull-in change (a 35 dB-Hz channel locked late and lost lock once) and has not been run since.
+
+Targets not met
+---------------
+
+- PLL jitter near zero Doppler (``make noise-figure``): at 0.5 Hz the jitter is 1.70 to 5.61 times the thermal-noise formula from 35 to 50 dB-Hz (4.21 degrees at 50 dB-Hz against 0.75), far outside the 20% limit, because the PLL follows the carrier table's bias (review finding V14). The 35 dB-Hz channel at 0.5 Hz was also unlocked for 241 dumps after the first 2 s.
+- PLL jitter at 1,500 Hz (``make noise-figure``): 1.24 and 1.22 times the thermal-noise formula at 35 and 38 dB-Hz, outside the 20% limit, and 1.13 to 1.19 times from 41 to 50 dB-Hz. The two-dump update delay widens the configured 15 Hz loop to 16.5 Hz and the replica loses 0.47 dB, which together account for about 11%.
+- Pseudorange noise (``make noise-figure``): at 1,500 Hz it is 0.81 times the formula at 35 dB-Hz, 1.28 times at 41 dB-Hz and 1.22 times at 47 dB-Hz, outside the 20% limit, and 0.98 to 1.13 times at 38, 44 and 50 dB-Hz. At 0.5 Hz it is 1.31 to 4.68 times the formula against the truth and 0.74 to 1.62 times against the sample grid, because the run used the signal model without the front-end filter, whose sharp chip edges leave the code phase within a sample unobservable (review finding V15). The noise run has not been repeated through the 2.0 MHz front-end filter.
 
 Targets not measured
 --------------------
 
-- PLL jitter and pseudorange noise against the thermal-noise formulas have not been measured. The harness exists (the loop engine closed around the C channel-and-signal model), but no run of 100 s of receiver time per C/N0 point has been made. Review finding V14 predicts that the residual carrier-table error left by the dither puts the PLL jitter about 33% above the formula at 38 dB-Hz near zero Doppler, against the 20% limit.
-- ``make pnr`` does not lay out the tracking bank's own logic and code RAM, the acquisition's search core, noncoherent store, capture RAM and own logic, or the time solution's own logic. The tracking bank is 85,419 cells with twelve channels, and its channel count (``MW_NCH``) is defined without a guard, so it cannot be set smaller from outside. It is laid out as one channel, the arbiter and the lead-time counter. The search core (41,071 cells) and the noncoherent store (45,650 cells) stay over 40,000 cells even at the smallest acquisition size, because the number of correlators (``MW_ACQ_TAPS``, 128) is fixed in the same way. The time solution (57,398 cells) is laid out as its seven modules. With both defines guarded as the acquisition sizes are, the bank and the search could be taken at reduced sizes.
+- ``make pnr`` does not lay out the acquisition's capture RAM and own logic, or the time solution's own logic. The tracking bank (85,055 cells with twelve channels), the search core (41,071 cells) and the noncoherent store (45,650 cells, both at the smallest acquisition size) are over the 40,000-cell limit, so they are laid out at reduced sizes: the bank whole with two channels (``MW_NCH=2``, 19,661 cells), and the search core and noncoherent store with 32 correlators (``MW_ACQ_TAPS=32``, 11,351 and 13,256 cells). The twelve-channel bank and the 128-correlator search are not laid out. The time solution (57,744 cells) is laid out as its eight modules.
 - The layout stops at the routed netlist. The GDS is not merged, and no DRC or LVS run of the kit's own decks has been made. The design rule count is the router's own check of the final layout.
 - ``make coverage`` fails because ``multi_dac_sat`` and ``multi_signal_loss``, which are not in its skip list, run past the runner's 600 s limit under Verilator with coverage, and so does ``multi_cn0``, a listed failing test. The figure (99.5% of lines, 99.1% of branches) therefore holds the other 104 tests, all passing, every ``track_*`` test among them. The run took 31 minutes with two jobs, and coverage is not part of CI.
 - The test plan has no cover points, so ``make coverage`` reports line and branch coverage only.
+
+Open review findings
+--------------------
+
+The finding below comes from the third review in the design review and has no fix yet.
+
+- V14: the carrier table's vectors lie 4.07 degrees off their step centres, so the mean replica leads or lags the NCO by up to 4.1 degrees with the NCO phase. Near zero Doppler every sample of a dump sees the same offset and the PLL follows it (``make noise-figure``, above). Offsetting the table index by the inverse of this bias, a constant function of the NCO phase bits 29:20, leaves 0.05 degrees rms in the mean replica without a correlation loss, but in a closed-loop run with a copy of the C channel model only it lowered the jitter at 0.5 Hz only from 4.24 to 1.24 degrees at 50 dB-Hz and from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler remains, its cause not found. The offset is not built, so the RTL, the C model and the Python model still carry the bias.
 
 Other weaknesses
 ----------------
@@ -33,13 +44,19 @@ Other weaknesses
 - At a change from a long to a short period with large offsets of opposite sign, the next edge can still fall while the pin is high, so the two pulses meet.
 - The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. No test checks the C/N0 at the top level, and ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
-- At 38 dB-Hz a phase lock declared early after a handover can be lost once and regained (2 of the 12 starts at 38 dB-Hz on three seeds of the ``loop_handover`` scenario, all locked again by dump 700), because the FLL's frequency noise leaves the hand-off several Hz off. Lock below 35 dB-Hz has not been measured with the recommended first-order FLL.
+- A trial starts the PLL with ``a`` restarted at 0 and the narrow FLL's frequency, which at 35 dB-Hz can be several hertz off. The third-order PLL (complex poles near 2.1 Hz, damping ratio about 0.22, about 0.19 at 35 dB-Hz) then rings for several tenths of a second, and the trial can pass before the phase error peaks, so a declared lock at 35 dB-Hz can be lost soon after (``multi_twelve``, channel 1, at the second peak 216 dumps after the trial started). In a floating-point model started 5 Hz off, 34% to 70% of the declared locks were lost, and a damping ratio of 0.5 lowered that only to 25% to 50%. A hand-off that leaves the PLL closer to the signal has not been designed, and the loss rate after a hand-off at 35 to 37 dB-Hz has not been measured in the closed loop.
+- At 35 to 37 dB-Hz the time to phase lock varies widely (71 ms to over 250 ms in ``multi_twelve``), because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. The closed-loop tests check lock at 38 dB-Hz and above against the 700-dump bound (``loop_cn0`` at 35 dB-Hz against 1,000 dumps), and only ``multi_twelve`` checks 250 ms at 35 to 37 dB-Hz. Lock below 35 dB-Hz has not been measured.
+- The noise figures (``make noise-figure``) were measured on the loop engine before its carrier loop modes (wide FLL, narrow FLL, PLL trial) were added and have not been run since. Lock now comes later and varies more at 35 to 38 dB-Hz, so the 2 s left out of each run may no longer cover every pull-in.
+- The carrier loop modes of the loop engine (wide four-quadrant FLL, narrow FLL, PLL trial) were added after the design reviews and have not been reviewed.
+- The pull-in weakens between 400 and 500 Hz. A start 480 Hz off at 38 dB-Hz in ``loop_false_lock`` was driven away from the signal, and a channel so driven wanders without signal and is never flagged, so the host must restart it. The settle limit, its count and the narrow FLL's half gain are fixed, not registers.
+- The C/N0 bound of the loop engine chapter is met at 38 dB-Hz with little margin: the mean lies about 2.4 dB below the signal, and single 160 ms estimates spread by about 1 dB. On 1,200 dumps one channel of ``loop_handover_edge`` read 3.2 dB low, so that test and ``loop_pullin`` run 2,000 dumps.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
-- Synthesized alone, the tracking bank misses the clock by 1.31 ns at the slow corner on the path from ``step_ticks_d2_reg`` through the 48-bit add into a channel's ``start_tick_reg``, while the whole design meets it with 2.05 ns to spare. The path has not been given a register stage, and the bank is not laid out (see above).
+- Synthesized alone with twelve channels (``make pnr-track_bank track_bank_DEFINES=``, which stops at the cell limit after synthesis), the tracking bank misses the clock by 0.75 ns at the slow corner on every channel's NCO path, from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``chip_step_reg``. The whole design meets the clock (``make synth``), and so does the bank with two channels after layout (``make pnr``). The path was already 0.62 ns short behind the time-step path, which now has its register stage, and it has not been given one.
+- The reduced layout units are checked only by lint, by the layout and by the proof of each routed netlist against its own reduced RTL. No test runs the bank with two channels or the search with 32 correlators, and the tracking testbench only compiles with ``MW_NCH=2``. ``MW_ACQ_TAP_W`` must be set with ``MW_ACQ_TAPS``, and the decision's tap constants assume 128 correlators, so the whole acquisition cannot be built with fewer.
 - The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample. The specification states it, and such a sample sets ``CADENCE``, but the running channels then lag the signal by one sample until they are restarted, and the first sample after ``CTRL.RUN`` is ignored the same way without ``CADENCE``.
 - The loop engine keeps each channel's loop state with the 4-bit generation it was stored with, and shows the lock of that state while the tag equals ``ch_gen``. After a multiple of 16 starts and enable clears with no dump served in between, the old satellite's lock shows again on ``ch_lock`` and the first dump of the new satellite continues the old loop state. A pending dump and a loop update in flight carry the generation in the same way, across one service (239 clocks) or while the dump waits. The time solution clears its tags at a wrap, the loop engine and the tracking bank do not.
 - The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
-- The replica dither register shifts one bit a sample, so successive dither values are correlated. Its effect on the noise targets is known only once the noise runs are made.
+- The replica dither register shifts one bit a sample, so successive dither values are correlated. A computation of each dump's replica phase from the LFSR sequence gives 0.21 degrees of scatter from dump to dump against 0.15 with independent dither values and the same mean, below 0.04 degrees after the loop, so the register is kept (Loop engine, section Thermal noise). A closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with the C model's dither register stepped 24 times a sample instead, changed the jitter by 5% or less and the code noise by 14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees), within the scatter of 8 s of data. That C model was a copy for the experiment only.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
 - Only the C channel-and-signal model and the Python signal model have the front-end filter. The chain and multi-satellite signal models still send chips with sharp edges, so a chain scenario within a few Hz of zero code Doppler would carry a code bias of up to 30.5 ns from the model, not from the design.
 - The code bias is measured with one signal at 65 dB-Hz, where its mean has about 0.2 ns of noise. At 50 dB-Hz the mean over 0.8 s has about 1 ns of noise, too much to resolve the bound. Four signals that all sat at zero code Doppler gave mean code errors of up to 14 ns at 65 dB-Hz in the loop model (from -7.4 to +14.4 ns over four offsets), and under 2.5 ns at 50 and 55 dB-Hz, where noise hides a bias of that size. This was not examined further. Satellites seldom share a code Doppler that small. CI checks the bound at two offsets, and the other six run only in ``make code-bias-figure``.

@@ -11,7 +11,9 @@ records or raw 1 ms records to the dump FIFO.
 
 The carrier loop is a third-order PLL with a Costas two-quadrant arctangent
 discriminator, assisted by an FLL (first or second order, by its gains) until
-phase lock is declared.
+phase lock is declared. A channel pulls in through four modes: a wide FLL with
+a four-quadrant discriminator alone, a narrow FLL with the two-quadrant
+discriminator together with the PLL, a trial of the PLL alone, and phase lock.
 The code loop is a first-order DLL with a normalized early-minus-late envelope
 discriminator, aided by the carrier loop's frequency change divided by 1540.
 
@@ -85,7 +87,7 @@ Ports
    * - ``ch_lock``, ``ch_fll``, ``ch_bitsync``
      - out
      - NCH each
-     - phase lock, FLL assist active, bit sync
+     - phase lock, FLL assist active (wide or narrow mode), bit sync
    * - ``ch_cn0``
      - out
      - 16 NCH
@@ -182,9 +184,10 @@ Channel state
    * - ``li``, ``lq``
      - 26-bit unsigned, 8 fractional bits
      - filtered prompt magnitudes of the lock detector
-   * - ``lcount``, ``locked``
-     - 8-bit unsigned, 1 bit
-     - lock detector count and phase lock
+   * - ``lcount``, ``mode``
+     - 8-bit unsigned, 2 bits
+     - count of the lock detector or of the wide FLL's settle test, and the
+       carrier loop mode: 0 wide, 1 narrow, 2 trial, 3 locked
    * - ``ms``
      - 5-bit, 0 to 19
      - dump index modulo 20
@@ -240,8 +243,8 @@ Processing of a dump
 
 The steps below run in this order on the captured sums IE, QE, IP, QP, IL, QL
 (18-bit signed) and on the state as it stood before the dump (after seeding
-and the gap rule). ``locked`` and ``bitsync`` mean their values before the dump
-throughout.
+and the gap rule). ``mode`` and ``bitsync`` mean their values before the dump
+throughout, and ``locked`` means ``mode`` = 3.
 
 Gaps
 ~~~~
@@ -339,6 +342,12 @@ Let s be the smallest integer s >= 0 for which both ``cross >>> s`` and
 (``dot >>> s``, ``cross >>> s``), in 2^-20 cycle per dump. Its range is
 +-0.25 cycle per dump (+-250 Hz).
 
+In the wide mode (``mode`` = 0) the angle is taken over four quadrants: if
+``dot`` < 0, ``ef`` becomes ``ef`` - 2^19 when ``ef`` >= 0 and ``ef`` + 2^19
+otherwise. The range is then +-0.5 cycle per dump (+-500 Hz). A data
+transition between the two prompts turns this reading by half a cycle, which
+the FLL averages out during the wide pull-in.
+
 A positive ``ep`` or ``ef`` means the signal's carrier phase is ahead of the
 replica's and the carrier word must increase. The prompt phasor IP + jQP
 turns at the signal's carrier phase minus the replica's.
@@ -367,30 +376,47 @@ of M 2^(8-S) therefore moves the word by M 2^(-16-S) LSB per error LSB.
 Carrier filter
 ~~~~~~~~~~~~~~
 
-The FLL assists while the channel is not phase locked::
+The terms of each loop depend on the mode before the dump:
 
-    pf1 = P(FLL_K1, ef) if not locked, else 0
-    pf2 = P(FLL_K2, ef) if not locked, else 0
+.. list-table::
+   :header-rows: 1
 
-    a  = 0                                       if the dump declares phase lock
-    a  = sat48(a + P(PLL_K3, ep) + pf2)         otherwise
-    f  = sat48(f + P(PLL_K2, ep) + pf1 + a)      (a as just updated)
-    v  = sat48(f + P(PLL_K1, ep))
+   * - ``mode``
+     - FLL terms pf1, pf2
+     - PLL terms pk1, pk2, pk3
+   * - 0 wide
+     - P(FLL_K1, ef), P(FLL_K2, ef)
+     - 0
+   * - 1 narrow
+     - P(FLL_K1, ef) >>> 1, P(FLL_K2, ef) >>> 1
+     - P(PLL_K1, ep), P(PLL_K2, ep), P(PLL_K3, ep)
+   * - 2 trial, 3 locked
+     - 0
+     - P(PLL_K1, ep), P(PLL_K2, ep), P(PLL_K3, ep)
+
+::
+
+    a  = 0                                       if the dump starts a trial
+    a  = sat48(a + pk3 + pf2)                    otherwise
+    f  = sat48(f + pk2 + pf1 + a)                (a as just updated)
+    v  = sat48(f + pk1)
     cw = v >>> 24
 
 ``sat48`` clamps to [-2^47, 2^47 - 1] after the exact sum, so ``a`` and ``f``
 saturate at +-2^23 word LSB (+-32 kHz) and never wrap. ``cw`` is a signed
 integer in [-2^23, 2^23 - 1].
 
-A dump declares phase lock when the phase-lock detector (below), evaluated
-on the dump's own prompt, sets ``locked`` from 0.
+The PLL terms are held at 0 in the wide mode, because over an error of more
+than a few tens of hertz the Costas discriminator sees the phase turn towards
+the alias half a cycle per dump away and pulls the loop there. The narrow
+FLL runs at half gain to leave less frequency noise at the hand-off.
 
-Hand-off: when phase lock is declared, ``f`` keeps the frequency the FLL
-reached and ``a`` restarts from 0, because during the pull-in it holds the
-FLL's transient rather than a Doppler rate. Kept, a rate of a few hundred Hz
-per second drove the PLL out of lock within tens of milliseconds of the
-hand-off. The FLL terms stop from the next dump. If lock is lost, the FLL
-terms return from the next dump.
+Hand-off: when a trial starts, ``f`` keeps the frequency the FLL reached and
+``a`` restarts from 0, because during the pull-in it holds the FLL's
+transient rather than a Doppler rate. Kept, a rate of a few hundred Hz per
+second drove the PLL out of lock within tens of milliseconds of the hand-off.
+The FLL terms stop from the next dump and return from the next dump after a
+failed trial or a lock loss.
 
 Carrier aiding
 ~~~~~~~~~~~~~~
@@ -436,7 +462,7 @@ Phase-lock detector
      - unsigned, 4 fractional bits
    * - 19:12
      - ``N_LOCK``
-     - passing dumps in a row that declare lock
+     - passing dumps in a row of a trial that declare lock
    * - 27:20
      - ``N_LOSS``
      - failing dumps in a row that lose lock
@@ -450,13 +476,58 @@ Phase-lock detector
     lq   = lq + ((|QP| * 2^8 - lq) >>> ALPHA)
     pass = (li >>> 8) * 16 > RATIO * (lq >>> 8)
 
-The differences are taken exactly (signed) before the shift. When not locked,
-a passing dump adds one to ``lcount`` and a failing dump clears it. When the
-new ``lcount`` is at least ``N_LOCK``, ``locked`` is set and ``lcount`` is
-cleared. When locked, a failing dump adds one and a passing dump clears it.
-When the new ``lcount`` is at least ``N_LOSS``, ``locked`` is cleared,
-``lcount`` is cleared and ``lock_lost_evt`` pulses in the commit clock.
-``ch_fll`` is ``valid`` and not ``locked``.
+The differences are taken exactly (signed) before the shift. The count and
+the mode then change by the mode before the dump. In every rule below, a
+dump that does not change the mode and is not named leaves ``lcount`` as it
+was, and a mode change clears ``lcount``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``mode``
+     - Passing dump
+     - Failing dump
+   * - 1 narrow
+     - ``lcount`` + 1, and the trial starts (mode 2) when that is at least
+       ``N_LOCK`` >>> 2
+     - ``lcount`` cleared
+   * - 2 trial
+     - ``lcount`` + 1, and the dump declares phase lock (mode 3) when that is
+       at least ``N_LOCK``
+     - back to narrow (mode 1), with no event
+   * - 3 locked
+     - ``lcount`` cleared
+     - ``lcount`` + 1, and lock is lost (mode 0) when that is at least
+       ``N_LOSS``, with ``lock_lost_evt`` in the commit clock
+
+The wide mode (0) ignores the detector and counts settled FLL readings
+instead. After the frequency error ``ef`` of the dump (four-quadrant) is
+known, and only if ``prev_valid`` is set, a reading with
+-2^17 < ``ef`` < 2^17 (an eighth of a cycle, 125 Hz) adds one to ``lcount``
+and the mode becomes narrow when that is at least 8. Any other reading clears
+``lcount``. A seeded channel starts in the wide mode.
+
+Phase lock is declared only after the PLL has held the ratio test alone, with
+the FLL terms stopped and ``a`` restarted, for ``N_LOCK`` dumps in a row. A
+hand-off that leaves the PLL a few hertz off slips within the trial, which
+then fails silently and returns to the narrow FLL. At 35 to 38 dB-Hz the
+narrow FLL leaves a frequency noise of several hertz, enough for such slips,
+and a lock declared at the hand-off itself could be lost again soon after.
+
+With the recommended ``LOCK_CFG`` and no mean phase error, noise alone seldom
+loses a lock. For Gaussian prompts with 6 degrees rms of phase jitter, a
+computation of the filter and count above over 4,000 channels gives about
+5e-6 losses per dump when the prompt amplitude is 1.8 times the noise
+deviation of IP and about 4e-8 at 2.0 times. A channel at 35 dB-Hz has an
+amplitude of about 1.8 to 2.0 times after the quantization and replica
+losses, so it loses lock to noise about once in 10^5 to 10^7 dumps. A mean
+phase error raises the rate steeply. At 2.0 times the noise a standing error
+of 20 degrees gives about 3e-4 losses per dump, 30 degrees about 1e-2 and
+40 degrees about 4e-2, so an error of 30 degrees or more held for a few
+tens of dumps is likely to lose lock. These rates were computed outside the
+test suite and are not checked by a test.
+
+``ch_fll`` is ``valid`` and ``mode`` 0 or 1.
 
 Bit synchronization
 ~~~~~~~~~~~~~~~~~~~
@@ -516,10 +587,10 @@ When ``nblk`` is at least 2^``WIN`` after a block end, the estimate is formed
 and ``nb``, ``wb`` and ``nblk`` are cleared (a smaller ``WIN`` written during a
 window therefore ends it at the next block). Last, if the dump declared phase
 lock, ``si``, ``sq``, ``w``, ``nb``, ``wb`` and ``nblk`` are cleared and
-``blk_ok`` is cleared, so the window restarts at the hand-off. (A window that
-held the pull-in read 14 to 18 dB low at 50 dB-Hz in ``loop_handover``.)
-``cn0`` keeps its last estimate until the first window after the hand-off
-completes, 160 to 180 ms later with ``WIN`` = 3. The estimate is formed
+``blk_ok`` is cleared, so the window restarts when lock is declared. (A
+window that held the pull-in read 14 to 18 dB low at 50 dB-Hz in
+``loop_handover``.) ``cn0`` keeps its last estimate until the first window
+after the declaration completes, 160 to 180 ms later with ``WIN`` = 3. The estimate is formed
 from::
 
     num = nb - wb
@@ -710,26 +781,346 @@ sees Doppler rates below 1 Hz/s, which leave a first-order FLL less than
 Pull-in range
 ~~~~~~~~~~~~~
 
-With the recommended settings, a channel started up to 200 Hz off the
-signal's carrier (with the code within 0.13 chip) reaches phase lock and
-holds it with the carrier within 2 Hz, down to 38 dB-Hz. ``loop_handover``
-checks starts 37, 100 and 200 Hz off at 38 and 50 dB-Hz in the closed loop:
-every channel is locked at every dump from dump 700 to dump 1,200. At
-38 dB-Hz a lock declared early can still be lost once and is then regained
-within that bound (2 of 12 such starts on three seeds), because the FLL's
-frequency noise (several Hz rms) leaves some hand-offs outside what the PLL
-absorbs.
+With the recommended settings, a channel started up to 400 Hz off the
+signal's carrier (with the code within 0.13 chip) reaches phase lock by dump
+700 and holds it with the carrier within 2 Hz, down to 38 dB-Hz. The range
+covers the acquisition's half bin of 250 Hz and most of the way to the next
+bin. It is checked in the closed loop by ``loop_handover`` (starts 37, 100
+and 200 Hz off), ``loop_handover_edge`` (250 Hz off, both signs) and
+``loop_pullin`` on three seeds (400 Hz off, both signs, and one start of
+each sign drawn between 250 and 400 Hz), at 38 and 50 dB-Hz. Each requires
+every channel locked at every dump from dump 700 to the end of the run, the
+mean carrier of the last 200 dumps within 2 Hz of the signal and the C/N0
+bound of the estimator. ``loop_handover_edge`` and ``loop_pullin`` run
+2,000 dumps, so that their C/N0 mean at 38 dB-Hz spans about seven
+windows.
 
-The guaranteed range is narrower than the acquisition's half bin of 250 Hz.
-The FLL discriminator measures at most 0.25 cycle per 1 ms dump, so its range
-is +-250 Hz, and at its edge noise decides the sign. A start 250 Hz off can
-therefore be pulled to the alias 500 Hz from the signal, or fail to lock
-(``loop_handover_edge``, a listed known issue). A false lock 500 Hz off
-declares phase lock and reads a C/N0 about 6 dB low (3.9 dB of it the 1 ms correlation
-loss at half a cycle per dump). Its carrier aiding is then 0.32 chip/s off,
-which the recommended DLL holds at a code error of about 0.08 chip. A
-handover from a neighbouring dwell bin (up to 750 Hz off) is outside the
+Beyond 400 Hz the pull-in weakens. The four-quadrant discriminator folds at
+500 Hz, and near that edge noise and the 1 ms correlation loss (3.9 dB at
+500 Hz) fold more readings to the wrong side, so the mean reading falls to
+zero. In ``loop_false_lock`` a start 480 Hz off at 38 dB-Hz was driven away
+from the signal and never locked, while the same start at 50 dB-Hz locked.
+A start on the alias itself, 500 Hz off, either pulls in or leaves the signal.
+A handover from a neighbouring dwell bin (up to 750 Hz off) is outside the
 range.
+
+A false lock on the alias 500 Hz away cannot be declared. Phase lock needs
+the narrow mode, which is entered only after eight four-quadrant readings in a
+row within 125 Hz of zero, and a channel 500 Hz off reads about +-500 Hz. A
+channel 250 to 500 Hz off reads within 125 Hz only on a data transition or on
+a noise excursion of more than 125 Hz, so eight in a row do not occur. Once
+narrow, the two-quadrant FLL pulls every error within 250 Hz to zero. The
+PLL, the only part of the loop that can hold the alias, is off in the wide
+mode. ``loop_false_lock`` starts channels 500 and 480 Hz off, both signs, at
+38 and 50 dB-Hz, and every closed-loop test checks that no dump with phase
+lock has its carrier word more than 250 Hz from the signal.
+
+Because the trial holds the PLL alone for ``N_LOCK`` dumps before lock is
+declared, a trial that slips is not declared, and none of the closed-loop
+tests above loses a declared lock. The price is a longer and more variable
+time to lock at 35 to 37 dB-Hz, where a trial that starts a few hertz off
+fails and the FLL must bring the channel back. In ``multi_twelve`` (``make
+test``), with warm starts about 19 Hz off, the channels locked from 71 ms to
+224 ms, and the 36 dB-Hz channel took longer than 250 ms. In ``multi_cn0``
+the five channels at 35 to 50 dB-Hz locked within 220 ms.
+
+The trial does not cover the whole response to the hand-off. A trial starts
+with ``a`` at 0 and ``f`` at the frequency the narrow FLL reached, which at
+35 dB-Hz can be several hertz off. The recommended third-order PLL has a pair
+of complex poles near 2.1 Hz with a damping ratio of about 0.22 (the roots
+of s^3 + 2.4 omega0 s^2 + 1.1 omega0^2 s + omega0^3). At low C/N0 the slope
+of the discriminator falls, to about 0.8 of its nominal value at 35 dB-Hz,
+and the damping ratio with it, to about 0.19. A frequency error at the
+hand-off therefore rings with a period of about 0.45 s, and its phase error
+peaks about 40 dumps after the trial starts and again, with the opposite
+sign, about 200 dumps after. A trial of ``N_LOCK`` dumps can pass while the
+first peak is still growing, and the lock can then be lost late in the first
+peak or at the second. At 35 dB-Hz a mean phase
+error of 30 to 50 degrees is enough to lose the lock (section Phase-lock
+detector).
+
+In ``multi_twelve`` the 35 dB-Hz channel started its trial at 64.5 ms with
+``f`` 5.2 Hz above the signal and declared lock at 114.6 ms. ``a`` reached
+about -50 Hz/s at 200 ms, the carrier word fell to 3.7 Hz below the signal,
+and the mean phase error rose from about -25 degrees at 120 ms to about
++40 degrees at 240 ms. The ratio test failed for 12 dumps in a row at 250 ms,
+and the run of 20 failures that lost lock at 280.5 ms began at 261.5 ms. The
+first steering frame at 262.1 ms fell inside this excursion and did not cause
+it. The aid at the bank equalled the oscillator's step, the carrier word and
+``a`` continued smoothly through the dump that straddled the frame, and the
+same samples with steering off (measure-only mode, identical up to that
+frame) gave failing runs of 16 and at least 12 dumps before the run ended at
+302 ms. The channel lost lock at the second peak of the ring.
+
+A floating-point model of the PLL alone with the update delay, started 5 Hz
+off with ``a`` at 0, passed a 50-dump trial in 44% of its runs at an
+amplitude of 2.24 times the noise and in 24% at 2.0 times. Of the runs that
+passed, 34% and 70% lost lock within 450 dumps, half of them within 95 dumps
+of the trial's start. Started 2 Hz off, at least 95% passed and under 1% of
+those lost lock. A better damped set of coefficients (2, 2, 1, damping ratio
+0.5 at the same 15 Hz) lowered the losses after 5 Hz only to 25% and 50%, so
+the frequency error left at the hand-off matters more than the damping. These
+runs were made with a monitor of the loop engine's commits and a model
+outside the test suite.
+
+Thermal noise
+~~~~~~~~~~~~~
+
+The PLL phase jitter and the pseudorange noise must lie within 20% of the
+standard thermal-noise formulas. With C/N0 c in Hz, taken at the input of the
+2-bit sampler less its quantization loss, the formulas are::
+
+    sigma_PLL = (180 / pi) sqrt(Bn / c (1 + 1 / (2 T c)))        degrees
+    sigma_DLL = sqrt(Bd D / (2 c) (1 + 2 / (T c (2 - D))))       chips
+
+The DLL formula is the standard one of the noncoherent early-minus-late power
+discriminator, although the engine normalizes the early-minus-late envelope.
+The constants are those of the recommended settings and of the signal model:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Value
+     - Meaning
+   * - Bn
+     - 15 Hz
+     - PLL noise bandwidth as configured
+   * - Bd
+     - 1 Hz
+     - DLL noise bandwidth as configured
+   * - T
+     - 1 ms
+     - coherent integration (one dump)
+   * - D
+     - 1 chip
+     - early-late spacing
+   * - L
+     - 0.55 dB
+     - quantization loss, -10 log10((2 phi(0) + 4 phi(t))^2 / (1 + 16 Q(t))) for
+       levels 1 and 3 and a threshold of t = 1 noise sigma, with phi the normal
+       density and Q its tail probability
+   * - metres a chip
+     - 293.05 m
+     - c / 1.023 MHz
+
+``make noise-figure`` measures both on the loop engine RTL closed around the C
+channel-and-signal model under Verilator, outside CI. Every C/N0 of 35, 38,
+41, 44, 47 and 50 dB-Hz is run at a Doppler of 1,500 Hz and at 0.5 Hz, with
+navigation data, for 100 s of receiver time each. Two runs of six channels
+carry the twelve points, and the channels of one Doppler are placed at code
+phases where the cross-correlation of their codes is -1/1023 over the
+correlators' reach, so no channel disturbs another. Each channel starts up to
+5 Hz and 0.05 chip off. The first 2 s of every channel are left out, which
+covers the FLL pull-in, the hand-off and the DLL settling (time constant 0.25
+s).
+
+The jitter is measured against the truth of the signal model. After every dump
+the carrier phase of the NCO for the next sample is compared with the signal's
+carrier phase at that sample. The difference is taken modulo half a cycle, as
+the Costas loop tracks, and its mean is removed. The pseudorange noise is the
+standard deviation of the code NCO phase against the signal's code phase at
+the same sample. A point passes when both lie within 20% of the formulas,
+phase lock holds at every dump after the first 2 s and no half-cycle slip
+occurs. ``dv/model/gen_noise.py`` writes the runs and checks them, and the
+harness ``tb_loop_noise`` writes the errors of every dump.
+
+The last run of ``make noise-figure`` gave these results, on 98 s of every
+channel:
+
+.. list-table::
+   :header-rows: 1
+
+   * - C/N0 (dB-Hz)
+     - Doppler (Hz)
+     - PLL jitter (deg)
+     - Formula (deg)
+     - Ratio
+     - Code noise (m)
+     - Formula (m)
+     - Ratio
+     - Lock lost (dumps)
+     - Result
+   * - 35
+     - 1,500
+     - 5.67
+     - 4.57
+     - 1.24
+     - 4.16
+     - 5.15
+     - 0.81
+     - 0
+     - fail
+   * - 35
+     - 0.5
+     - 7.77
+     - 4.57
+     - 1.70
+     - 6.73
+     - 5.15
+     - 1.31
+     - 241
+     - fail
+   * - 38
+     - 1,500
+     - 3.80
+     - 3.11
+     - 1.22
+     - 3.17
+     - 3.24
+     - 0.98
+     - 0
+     - fail
+   * - 38
+     - 0.5
+     - 7.98
+     - 3.11
+     - 2.57
+     - 4.31
+     - 3.24
+     - 1.33
+     - 0
+     - fail
+   * - 41
+     - 1,500
+     - 2.56
+     - 2.15
+     - 1.19
+     - 2.73
+     - 2.14
+     - 1.28
+     - 0
+     - fail
+   * - 41
+     - 0.5
+     - 4.82
+     - 2.15
+     - 2.24
+     - 7.28
+     - 2.14
+     - 3.40
+     - 0
+     - fail
+   * - 44
+     - 1,500
+     - 1.72
+     - 1.51
+     - 1.14
+     - 1.58
+     - 1.45
+     - 1.08
+     - 0
+     - pass
+   * - 44
+     - 0.5
+     - 5.12
+     - 1.51
+     - 3.39
+     - 6.81
+     - 1.45
+     - 4.68
+     - 0
+     - fail
+   * - 47
+     - 1,500
+     - 1.20
+     - 1.06
+     - 1.13
+     - 1.23
+     - 1.01
+     - 1.22
+     - 0
+     - fail
+   * - 47
+     - 0.5
+     - 4.25
+     - 1.06
+     - 4.01
+     - 3.06
+     - 1.01
+     - 3.04
+     - 0
+     - fail
+   * - 50
+     - 1,500
+     - 0.85
+     - 0.75
+     - 1.13
+     - 0.80
+     - 0.71
+     - 1.13
+     - 0
+     - pass
+   * - 50
+     - 0.5
+     - 4.21
+     - 0.75
+     - 5.61
+     - 2.88
+     - 0.71
+     - 4.08
+     - 0
+     - fail
+
+At 1,500 Hz the jitter lies 1.13 to 1.24 times the formula. Two causes are
+part of the design. An update governs the second code period after its dump,
+and with this delay the configured PLL has a noise bandwidth of 16.5 Hz rather
+than 15 Hz (the DLL 1.008 Hz), which raises the jitter by 5%. The carrier
+table with its dither correlates 0.47 dB below an ideal replica, which adds
+another 6%. The rest, largest at 35 and 38 dB-Hz, is not accounted for. The
+code noise at 1,500 Hz lies 0.81 to 1.28 times the formula. It lies below the
+formula at 35 dB-Hz, where the squaring term of the power discriminator's
+formula is 1.72, and above it at high C/N0. The chip edges of the signal model
+are sharper than a sample, so at a code Doppler of 0.97 chip/s the DLL also
+follows a sawtooth of one sample at 15.6 Hz, which its 1 Hz bandwidth reduces
+to about 0.2 m rms.
+
+At 0.5 Hz the PLL follows the bias of the carrier table. The table vectors (2,
+1) and (1, 2) lie 4.07 degrees off the centres of their steps, so with the
+dither spanning one step the mean replica leads or lags the NCO by up to 4.1
+degrees (2.53 degrees rms), as a function of the NCO phase within a quarter
+cycle. The IF is a quarter of the sample rate, so every sample of a dump sees
+the same offset, and the offset sweeps at four times the Doppler. From the
+linear loop with its update delay, the NCO follows this bias with 2.5 degrees
+rms at Dopplers below 0.25 Hz, 4.1 degrees at 0.5 Hz (the sweep at 2 Hz falls
+on the loop's response peak of 1.7 at 2.2 Hz), 1.0 degree at 5 Hz, and less
+than 0.1 degree above 50 Hz. The measured 4.21 degrees at 50 dB-Hz agree with
+the prediction. At lower C/N0 the jitter exceeds the root sum of squares of
+the two terms (7.98 degrees against 5.3 at 38 dB-Hz). The bias also varies the
+slope of the replica phase against the NCO phase by up to 27%, which that
+estimate leaves out. The bias is an open finding (Design review, section Third
+review, finding V14). In a closed-loop run over the first 10 s of the 38, 44
+and 50 dB-Hz scenario, with a copy of the C channel model only, offsetting the
+table index by the inverse of the mean bias lowered the jitter at 0.5 Hz from
+4.24 to 1.24 degrees at 50 dB-Hz, from 5.30 to 3.34 at 44 dB-Hz and from 7.87
+to 7.39 at 38 dB-Hz. A second effect near zero Doppler therefore remains, and
+its cause has not been found. The 35 dB-Hz channel at 0.5 Hz declared lock
+only after 1.26 s and was unlocked for 241 dumps after the first 2 s.
+
+At 0.5 Hz the code Doppler is 0.0003 chip/s, so the signal's chip edges stay
+at one position within a sample for tens of seconds. With edges sharper than a
+sample (review finding V15), the signal carries no information on that
+position, the DLL settles on the middle of the sample and its error against
+the truth holds a bias of up to 1/32 chip that jumps when an edge crosses a
+sample. The check also prints the code noise against this sample grid (0.74 to
+1.62 times the formula at 0.5 Hz). The noise run uses the signal model without
+its front-end filter (Tracking bank, section Code bias at zero code Doppler)
+and has not been repeated with the filter, so the code noise at low Doppler
+has not been measured against the truth through the band limit.
+
+The dither register shifts one bit a sample, so successive carrier dither
+values share seven bits. The replica phase of each dump, computed from the
+carrier table with the LFSR sequence of channel 0 over 400 dumps, scatters
+from dump to dump by 0.21 degrees at 1,500 Hz and 0.18 degrees at 0.5 Hz,
+against 0.15 and 0.13 degrees with independent uniform dither values, with the
+same mean. A dump's own thermal phase error is 4.3 degrees at 50 dB-Hz, and
+after the loop the difference is below 0.04 degrees, so the correlation does
+not matter for these targets. A closed-loop run of the 38, 44 and 50 dB-Hz
+scenario over its first 10 s, with the C model's dither register stepped 24
+times a sample instead, changed the jitter by 5% or less and the code noise by
+14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees),
+within the scatter of 8 s of data. That C model was a copy for the experiment
+only.
 
 Implementation
 --------------
@@ -740,10 +1131,10 @@ limbs, the 16-iteration CORDIC and one ``mw_div_iter`` (48-bit numerator,
 32-bit denominator). Every service runs the same steps: both FLL and C/N0
 operations run even where their result is not used, so the service length
 does not depend on the data. No path has more than one multiplier stage or one
-carry chain of 32 bits. The channel state (671 bits a channel, 8,052 bits in
+carry chain of 32 bits. The channel state (672 bits a channel, 8,064 bits in
 all) is held in a two-port RAM behind ``mw_ram_2p``, 256 words of 32 bits in
-the shipped build, 21 words a channel with the state in their upper 671 bits
-and channel c at words 21 c to 21 c + 20. The flags ``valid``, the
+the shipped build, 21 words a channel filled exactly by the state, and
+channel c at words 21 c to 21 c + 20. The flags ``valid``, the
 generations and the values behind ``ch_lock``, ``ch_bitsync`` and ``ch_cn0``
 are kept in flops, so no RAM word is read before it has been written.
 
@@ -811,7 +1202,7 @@ The bound checker ``mw_loop_filter_chk`` asserts that the rate and frequency
 integrators take the saturated exact sum of their addends, clamped to
 [-2^47, 2^47 - 1], and that the DLL step fits its 21 bits. The SymbiYosys
 proof ``loop_windup`` shows the same of ``mw_loop_filter`` alone, with every
-gain product, shift, channel state and lock flag free: each two-clock
+gain product, shift, channel state, mode and hand-off flag free: each two-clock
 addition of the accumulator is exact, ``a`` and ``f`` equal the saturated
 accumulator after their steps, and the DLL step and fraction are the exact
 split of their sum (for a DLL product within the discriminator's range). The

@@ -41,7 +41,10 @@
 `define MW_THRESH_W 32
 
 // channels
+// a layout unit may build the bank with fewer channels
+`ifndef MW_NCH
 `define MW_NCH 12
+`endif
 `define MW_CH_W 4
 `define MW_GEN_W 4
 
@@ -326,8 +329,14 @@
 `ifndef MW_ACQ_MS
 `define MW_ACQ_MS 4
 `endif
+// a layout unit may build the search core with fewer taps, and must then
+// give the tap index width with them
+`ifndef MW_ACQ_TAPS
 `define MW_ACQ_TAPS 128
+`endif
+`ifndef MW_ACQ_TAP_W
 `define MW_ACQ_TAP_W 7
+`endif
 `define MW_ACQ_DECIM 8
 `define MW_ACQ_MS_SAMPLES 2046
 `define MW_ACQ_PHASES 2046
@@ -384,6 +393,18 @@
 `define MW_RST_ACQ_IF 32'h4000_0000
 `define MW_RST_ACQ_RATIO 16'h0100
 `define MW_RST_ACQ_DWELL 16'h03ab
+
+// carrier loop modes of a channel
+`define MW_LMODE_W 2
+`define MW_LMODE_WIDE 2'd0
+`define MW_LMODE_NARROW 2'd1
+`define MW_LMODE_TRIAL 2'd2
+`define MW_LMODE_LOCKED 2'd3
+
+// wide FLL: half a cycle in angle LSBs, and the settle test of its readings
+`define MW_FLL_HALF_CYCLE 21'sd524288
+`define MW_FLL_SETTLE_LIMIT 21'sd131072
+`define MW_FLL_SETTLE_N 8'd8
 
 // loop engine steps of one dump
 `define MW_LSTEP_W 7

@@ -28,9 +28,10 @@ on the nearest tick with a posted picosecond correction.
   late complex correlators, 1 ms dumps and a per-sample replica dither.
 - Steering fed forward to every NCO as global carrier and code aid words,
   the code aid carrying its division remainder.
-- One loop engine for all channels: FLL-assisted third-order PLL,
-  carrier-aided DLL, lock detector, C/N0 estimator, 20 ms bit sync and
-  navigation-bit records to a dump FIFO.
+- One loop engine for all channels: FLL-assisted third-order PLL with a
+  four-quadrant FLL for a pull-in of 400 Hz and a trial of the PLL before
+  lock is declared, carrier-aided DLL, lock detector, C/N0 estimator, 20 ms
+  bit sync and navigation-bit records to a dump FIFO.
 - Time solution with median outlier rejection, weighted bias, single-satellite
   mode and bias continuity across satellite-set changes.
 - Disciplining loop with drift estimation, holdover, bumpless gain switching,
@@ -77,12 +78,13 @@ unit, each under 40,000 cells, from one flow configuration (`syn/config.mk`)
 and one constraint file (`syn/mw_gpsdo.sdc`). The units are listed in
 `syn/units.mk`. The DAC SPI master, dump FIFO, PPS generator, time base,
 registers, loop engine and disciplining loop are taken whole. The time solution
-and the tracking bank are taken by their modules, and the acquisition by its
-modules at the size of its small tests (2 code groups, 3 Doppler bins, 1 ms).
-The tracking bank's own logic, the acquisition's search core and noncoherent
-store and the time solution's own logic are not laid out, as
-`doc/known_issues.rst` explains. `make pnr` also runs `top_regs_reset` on the
-whole synthesized netlist from unknown values.
+is taken by its modules. The tracking bank is taken by its modules and whole
+with two channels (`MW_NCH=2`). The acquisition is taken by its modules at the
+size of its small tests (2 code groups, 3 Doppler bins, 1 ms), the search core
+and noncoherent store also with 32 correlators (`MW_ACQ_TAPS=32`). The
+acquisition's capture RAM and own logic and the time solution's own logic are
+not laid out, as `doc/known_issues.rst` explains. `make pnr` also runs
+`top_regs_reset` on the whole synthesized netlist from unknown values.
 
 ## Measured results
 
@@ -91,14 +93,16 @@ whole synthesized netlist from unknown values.
 | Largest difference of the fixed-point loop from the double-precision model over 20,000 epochs | 0.5 ns | 0.009 ns | `make loop-figure` |
 | Time error after 14,400 epochs of holdover at 5e-10 per day of aging, with the drift learned over 20,000 epochs from a cold pull-in | 300 ns | 26.76 ns | `make holdover-figure` |
 | Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
-| Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.15 ns, 343,863 cells | `make synth` |
-| Layout of the units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 23 of 23 pass: every net routed, no violation, setup +1.05 ns (slow) and +3.17 ns (fast), hold +0.18 ns (slow) and +0.15 ns (fast), all proved; `sol_keep`, added after that run, passes alone with setup +3.16 ns (slow) and +4.02 ns (fast), hold +0.22 ns (slow) and +0.20 ns (fast), proved | `make pnr`, `make pnr-sol_keep` |
+| Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +1.81 ns, 344,933 cells | `make synth` |
+| Layout of the 27 units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 27 of 27 pass: every net routed, no violation, setup +0.96 ns (slow) and +3.17 ns (fast), hold +0.18 ns (slow) and +0.15 ns (fast), all proved | `make pnr` |
 | Top-level test `top_regs_reset` on the whole synthesized netlist, started from unknown values | passes, with every control output known in reset | passes (1,899 checks) | `make pnr` |
-| C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | 1.1 to 2.2 dB below at 38, 42, 46 and 50 dB-Hz; not read at 35 dB-Hz, where the channel does not hold lock | `make test` (`multi_cn0`) |
+| C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | 1.0 to 2.0 dB below at 35, 38, 42, 46 and 50 dB-Hz | `make test` (`multi_cn0`) |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 | Line and branch coverage of `rtl/`, from the unit and register tests without the chain tests; the run fails because `multi_dac_sat` and `multi_signal_loss` time out under Verilator (see Known issues) | 90% of lines and branches | 99.5% of lines, 99.1% of branches | `make coverage` |
 | Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.211 ns (16.44 ns rms with sharp chips) | `make code-bias-figure` |
 | Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.82 to 10.53 mHz here), no lock lost | 2.20 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
+| PLL phase jitter against the thermal-noise formula (15 Hz, 1 ms, 2-bit samples), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 1.13 to 1.24 times; 0.5 Hz: 1.70 to 5.61 times | `make noise-figure` |
+| Pseudorange noise against the thermal-noise formula (1 Hz DLL, one-chip spacing), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 0.81 to 1.28 times; 0.5 Hz without the front-end filter: 1.31 to 4.68 times | `make noise-figure` |
 
 The warm-start chain tests (`make test`, `chain_steer`, `chain_steer_seed5`,
 `chain_measure`, `chain_long` and `chain_fifo_full`) close the whole block
@@ -120,9 +124,15 @@ and the drift against the fixed-point loop while the DAC is held at its limit
 and recovers, and through a holdover after every signal is lost. `multi_cn0`
 reads each channel's C/N0 after its first full window. `make multi-long` runs
 the twelve-channel scenario over 100 epochs, outside CI.
-`cold_wrap` hands over at chip 1,022, across the code wrap. `multi_twelve`,
-`multi_cn0` and `loop_handover_edge` fail, and `make multi-long` fails as
-`multi_twelve` does. They are listed in `doc/known_issues.rst`.
+`cold_wrap` hands over at chip 1,022, across the code wrap. The closed-loop
+pull-in tests (`loop_handover`, `loop_handover_edge`, `loop_pullin` on three
+seeds and `loop_false_lock`) start channels up to 400 Hz off at 38 and
+50 dB-Hz, and on the alias 500 Hz off, and find no lock off the signal.
+`multi_twelve` fails and is listed in `doc/known_issues.rst`.
+`make multi-long` failed as `multi_twelve` did before the loop engine's
+pull-in change and has not been run since.
 
-Not measured yet: the PLL jitter and pseudorange noise against the thermal-noise
-formulas. The open items are listed in `doc/known_issues.rst`.
+The noise figure misses its target at most points. Near zero Doppler the PLL
+follows a bias of the carrier table, and its run used the signal model without
+the front-end filter, so the code noise at low Doppler was not measured
+through the band limit. The open items are listed in `doc/known_issues.rst`.
