@@ -16,6 +16,7 @@ COVERAGE_JOBS ?= 2
 # and unit tests of 20 s or more that hit no line or branch the other tests miss
 COVERAGE_SKIP ?= chain_steer chain_measure chain_steer_seed5 chain_long chain_fifo_full \
   multi_twelve multi_late_write multi_measure multi_single_move multi_single_reuse multi_outage multi_steer \
+  multi_dac_sat multi_signal_loss multi_cn0 \
   cold_basic cold_wrap loop_handover_edge \
   timing_steps_1s timing_periods timing_width_period timing_negative_steps timing_offsets \
   timing_offsets_seed5 timing_half_ticks timing_no_samples timing_early_edge_step timing_cable_sign \
