@@ -205,7 +205,7 @@ no fix yet unless stated, and each open one is in the known-issues list.
    * - V14
      - With the dither spanning one carrier table step, the mean replica is still up to 4.07 degrees off (2.53 degrees rms), which the PLL tracks near zero Doppler: about 33% above the thermal jitter at 38 dB-Hz.
      - medium
-     - none yet. The noise run confirms it: near zero Doppler the jitter is 1.70 to 5.61 times the formula. Offsetting the table index by the inverse of the bias, a constant function of the NCO phase bits 29:20 (at most 47 units of 2^-12 cycle), leaves 0.05 degrees rms in the mean replica with no correlation loss, where a dither spanning two steps leaves 0.6 degrees and loses 0.7 dB more. In the closed loop (a copy of the C channel model only, 10 s) it lowered the jitter at 0.5 Hz from 4.24 to 1.24 degrees at 50 dB-Hz but only from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler remains.
+     - none yet. The noise run confirms it: near zero Doppler the jitter is 1.63 to 5.60 times the formula. Offsetting the table index by the inverse of the bias, a constant function of the NCO phase bits 29:20 (at most 47 units of 2^-12 cycle), leaves 0.05 degrees rms in the mean replica with no correlation loss, where a dither spanning two steps leaves 0.6 degrees and loses 0.7 dB more. In the closed loop (a copy of the C channel model only, 10 s) it lowered the jitter at 0.5 Hz from 4.24 to 1.24 degrees at 50 dB-Hz but only from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler remains.
      - ``make noise-figure`` (the 0.5 Hz points fail)
    * - V15
      - At zero code Doppler a signal with chip edges sharper than a sample carries no information on the edge position within the sample, so the code dither cannot remove that bias.

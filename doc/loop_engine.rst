@@ -946,102 +946,102 @@ channel:
      - Result
    * - 35
      - 1,500
-     - 5.67
+     - 5.53
      - 4.57
-     - 1.24
-     - 4.16
+     - 1.21
+     - 4.28
      - 5.15
-     - 0.81
+     - 0.83
      - 0
      - fail
    * - 35
      - 0.5
-     - 7.77
+     - 7.46
      - 4.57
-     - 1.70
-     - 6.73
+     - 1.63
+     - 7.34
      - 5.15
-     - 1.31
-     - 241
+     - 1.43
+     - 0
      - fail
    * - 38
      - 1,500
-     - 3.80
+     - 3.78
      - 3.11
      - 1.22
-     - 3.17
+     - 3.10
      - 3.24
-     - 0.98
+     - 0.96
      - 0
      - fail
    * - 38
      - 0.5
-     - 7.98
+     - 7.90
      - 3.11
-     - 2.57
-     - 4.31
+     - 2.54
+     - 4.42
      - 3.24
-     - 1.33
+     - 1.36
      - 0
      - fail
    * - 41
      - 1,500
-     - 2.56
+     - 2.57
      - 2.15
      - 1.19
-     - 2.73
+     - 2.75
      - 2.14
-     - 1.28
+     - 1.29
      - 0
      - fail
    * - 41
      - 0.5
-     - 4.82
+     - 4.84
      - 2.15
-     - 2.24
-     - 7.28
+     - 2.25
+     - 7.30
      - 2.14
-     - 3.40
+     - 3.41
      - 0
      - fail
    * - 44
      - 1,500
-     - 1.72
+     - 1.74
      - 1.51
-     - 1.14
-     - 1.58
+     - 1.15
+     - 1.60
      - 1.45
-     - 1.08
+     - 1.10
      - 0
      - pass
    * - 44
      - 0.5
-     - 5.12
+     - 5.14
      - 1.51
-     - 3.39
-     - 6.81
+     - 3.41
+     - 6.72
      - 1.45
-     - 4.68
+     - 4.62
      - 0
      - fail
    * - 47
      - 1,500
-     - 1.20
+     - 1.19
      - 1.06
-     - 1.13
-     - 1.23
+     - 1.12
+     - 1.24
      - 1.01
-     - 1.22
+     - 1.23
      - 0
      - fail
    * - 47
      - 0.5
      - 4.25
      - 1.06
-     - 4.01
-     - 3.06
+     - 4.00
+     - 3.03
      - 1.01
-     - 3.04
+     - 3.00
      - 0
      - fail
    * - 50
@@ -1049,29 +1049,29 @@ channel:
      - 0.85
      - 0.75
      - 1.13
-     - 0.80
+     - 0.76
      - 0.71
-     - 1.13
+     - 1.08
      - 0
      - pass
    * - 50
      - 0.5
-     - 4.21
+     - 4.20
      - 0.75
-     - 5.61
-     - 2.88
+     - 5.60
+     - 2.91
      - 0.71
-     - 4.08
+     - 4.12
      - 0
      - fail
 
-At 1,500 Hz the jitter lies 1.13 to 1.24 times the formula. Two causes are
+At 1,500 Hz the jitter lies 1.12 to 1.22 times the formula. Two causes are
 part of the design. An update governs the second code period after its dump,
 and with this delay the configured PLL has a noise bandwidth of 16.5 Hz rather
 than 15 Hz (the DLL 1.008 Hz), which raises the jitter by 5%. The carrier
 table with its dither correlates 0.47 dB below an ideal replica, which adds
 another 6%. The rest, largest at 35 and 38 dB-Hz, is not accounted for. The
-code noise at 1,500 Hz lies 0.81 to 1.28 times the formula. It lies below the
+code noise at 1,500 Hz lies 0.83 to 1.29 times the formula. It lies below the
 formula at 35 dB-Hz, where the squaring term of the power discriminator's
 formula is 1.72, and above it at high C/N0. The chip edges of the signal model
 are sharper than a sample, so at a code Doppler of 0.97 chip/s the DLL also
@@ -1087,9 +1087,9 @@ the same offset, and the offset sweeps at four times the Doppler. From the
 linear loop with its update delay, the NCO follows this bias with 2.5 degrees
 rms at Dopplers below 0.25 Hz, 4.1 degrees at 0.5 Hz (the sweep at 2 Hz falls
 on the loop's response peak of 1.7 at 2.2 Hz), 1.0 degree at 5 Hz, and less
-than 0.1 degree above 50 Hz. The measured 4.21 degrees at 50 dB-Hz agree with
+than 0.1 degree above 50 Hz. The measured 4.20 degrees at 50 dB-Hz agree with
 the prediction. At lower C/N0 the jitter exceeds the root sum of squares of
-the two terms (7.98 degrees against 5.3 at 38 dB-Hz). The bias also varies the
+the two terms (7.90 degrees against 5.3 at 38 dB-Hz). The bias also varies the
 slope of the replica phase against the NCO phase by up to 27%, which that
 estimate leaves out. The bias is an open finding (Design review, section Third
 review, finding V14). In a closed-loop run over the first 10 s of the 38, 44
@@ -1097,16 +1097,15 @@ and 50 dB-Hz scenario, with a copy of the C channel model only, offsetting the
 table index by the inverse of the mean bias lowered the jitter at 0.5 Hz from
 4.24 to 1.24 degrees at 50 dB-Hz, from 5.30 to 3.34 at 44 dB-Hz and from 7.87
 to 7.39 at 38 dB-Hz. A second effect near zero Doppler therefore remains, and
-its cause has not been found. The 35 dB-Hz channel at 0.5 Hz declared lock
-only after 1.26 s and was unlocked for 241 dumps after the first 2 s.
+its cause has not been found.
 
 At 0.5 Hz the code Doppler is 0.0003 chip/s, so the signal's chip edges stay
 at one position within a sample for tens of seconds. With edges sharper than a
 sample (review finding V15), the signal carries no information on that
 position, the DLL settles on the middle of the sample and its error against
 the truth holds a bias of up to 1/32 chip that jumps when an edge crosses a
-sample. The check also prints the code noise against this sample grid (0.74 to
-1.62 times the formula at 0.5 Hz). The noise run uses the signal model without
+sample. The check also prints the code noise against this sample grid (0.85 to
+1.59 times the formula at 0.5 Hz). The noise run uses the signal model without
 its front-end filter (Tracking bank, section Code bias at zero code Doppler)
 and has not been repeated with the filter, so the code noise at low Doppler
 has not been measured against the truth through the band limit.
