@@ -20,7 +20,7 @@ Targets not measured
 
 - ``make pnr`` does not lay out the acquisition's capture RAM and own logic, or the time solution's own logic. The tracking bank (85,055 cells with twelve channels), the search core (41,071 cells) and the noncoherent store (45,650 cells, both at the smallest acquisition size) are over the 40,000-cell limit, so they are laid out at reduced sizes: the bank whole with two channels (``MW_NCH=2``, 19,661 cells), and the search core and noncoherent store with 32 correlators (``MW_ACQ_TAPS=32``, 11,351 and 13,256 cells). The twelve-channel bank and the 128-correlator search are not laid out. The time solution (57,744 cells) is laid out as its eight modules.
 - The layout stops at the routed netlist. The GDS is not merged, and no DRC or LVS run of the kit's own decks has been made. The design rule count is the router's own check of the final layout.
-- Line and branch coverage (``make coverage``) is not part of CI: it took 31 minutes with two jobs. Its last run gave 99.5% of lines and 99.1% of branches from 104 passing tests, every ``track_*`` test among them, and failed only because ``multi_dac_sat``, ``multi_signal_loss`` and ``multi_cn0`` ran past the runner's 600 s limit under Verilator. These three are now in its skip list with the other whole-block tests.
+- Line and branch coverage (``make coverage``) is not part of CI, because it takes about 28 minutes with two jobs. It leaves out the whole-block tests (chain, multi-satellite and cold start) and the unit tests listed in its skip list, which under Verilator run past the runner's 600 s limit or reach no line the other tests miss.
 - The test plan has no cover points, so ``make coverage`` reports line and branch coverage only.
 
 Open review findings
