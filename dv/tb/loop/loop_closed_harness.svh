@@ -184,3 +184,86 @@
     m_dump_init_code <= reg_init[m_dump_sel][1];
     if (rst_n && m_dump_ack) dump_pending[m_dump_sel] <= 0;
   end
+
+  // channel lines of a scenario file: signals, codes and starts, every channel on sample 0
+  task automatic start_channels(input int fd, input string name, input int nch,
+                                input longint unsigned tick0, output int used[NCH],
+                                output real signal[NCH][7]);
+    longint unsigned tick;
+    int mask;
+    int code;
+    int ch[NCH];
+    int prn[NCH];
+    real s[NCH][7];
+    logic [63:0] start[NCH][6];
+
+    tick = tick0;
+    mask = 0;
+    for (int c = 0; c < NCH; c++) used[c] = 0;
+    for (int k = 0; k < nch; k++) begin
+      code = $fscanf(
+          fd,
+          " %d %d %f %f %f %f %f %f %f %h %h %h %h %h %h",
+          ch[k],
+          prn[k],
+          s[k][0],
+          s[k][1],
+          s[k][2],
+          s[k][3],
+          s[k][4],
+          s[k][5],
+          s[k][6],
+          start[k][0],
+          start[k][1],
+          start[k][2],
+          start[k][3],
+          start[k][4],
+          start[k][5]
+      );
+      if (code != 15) $fatal(1, "%s: bad channel line %0d", name, k);
+      mw_sig_config(ch[k], prn[k], s[k][0], s[k][1], s[k][2], s[k][3], s[k][4], s[k][5], s[k][6]);
+      mw_sig_data(ch[k], start[k][5]);
+      for (int w = 0; w < 32; w++) begin
+        mw_bank_code_write(32 * ch[k] + w, mw_ca_word(prn[k], w));
+        void'(mw_bank_clock(0, 0, tick, 0));
+        tick++;
+      end
+      mask |= 1 << ch[k];
+      used[ch[k]] = 1;
+      signal[ch[k]] = s[k];
+    end
+    mw_bank_enable(mask);
+    void'(mw_bank_clock(0, 0, tick, 0));
+    tick++;
+    for (int k = 0; k < nch; k++) begin
+      mw_bank_start(ch[k], start[k][0], start[k][1], start[k][2], start[k][3], start[k][4],
+                    tick0 + 1000, 0);
+      void'(mw_bank_clock(0, 0, tick, 0));
+      tick++;
+      ch_gen[ch[k]*`MW_GEN_W+:`MW_GEN_W] = 1;
+    end
+    while (tick < tick0 + 1000) begin
+      void'(mw_bank_clock(0, 0, tick, 0));
+      tick++;
+    end
+  endtask
+
+  // one dump into the engine's registers, then the wait for its update
+  task automatic present_dump(input int ch, input longint d[11]);
+    int waited;
+    @(posedge clk);
+    reg_gen[ch]   <= d[0];
+    reg_first[ch] <= d[1];
+    for (int i = 0; i < 6; i++) reg_sums[ch][i] <= d[2+i];
+    reg_tx[ch] <= d[8];
+    reg_init[ch][0] <= d[9];
+    reg_init[ch][1] <= d[10];
+    @(posedge clk);
+    dump_pending[ch] <= 1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > SERVICE_LIMIT) $fatal(1, "watchdog: no update of channel %0d", ch);
+    end while (!m_upd_valid);
+  endtask

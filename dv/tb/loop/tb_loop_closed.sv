@@ -143,12 +143,10 @@ module tb_loop_closed;
     int fd;
     int code;
     longint unsigned tick0;
-    longint unsigned tick;
     int nch;
     int dumps;
     int served[NCH];
     int used[NCH];
-    int mask;
     longint seed;
     real sigma;
     real threshold;
@@ -186,11 +184,8 @@ module tb_loop_closed;
     mw_sig_clear();
     mw_sig_noise(seed, sigma, threshold);
     mw_sig_filter(bandwidth);
-    tick = tick0;
-    mask = 0;
     for (int c = 0; c < NCH; c++) begin
       served[c] = 0;
-      used[c] = 0;
       locked_from[c] = 0;
       frequency_sum[c] = 0.0;
       frequency_count[c] = 0;
@@ -201,58 +196,12 @@ module tb_loop_closed;
       code_error_count[c] = 0;
     end
     begin
-      int ch[NCH];
-      int prn[NCH];
-      real s[NCH][7];
-      logic [63:0] start[NCH][6];
-      for (int k = 0; k < nch; k++) begin
-        code = $fscanf(
-            fd,
-            " %d %d %f %f %f %f %f %f %f %h %h %h %h %h %h",
-            ch[k],
-            prn[k],
-            s[k][0],
-            s[k][1],
-            s[k][2],
-            s[k][3],
-            s[k][4],
-            s[k][5],
-            s[k][6],
-            start[k][0],
-            start[k][1],
-            start[k][2],
-            start[k][3],
-            start[k][4],
-            start[k][5]
-        );
-        if (code != 15) $fatal(1, "closed.txt: bad channel line %0d", k);
-        mw_sig_config(ch[k], prn[k], s[k][0], s[k][1], s[k][2], s[k][3], s[k][4], s[k][5], s[k][6]);
-        mw_sig_data(ch[k], start[k][5]);
-        for (int w = 0; w < 32; w++) begin
-          mw_bank_code_write(32 * ch[k] + w, mw_ca_word(prn[k], w));
-          void'(mw_bank_clock(0, 0, tick, 0));
-          tick++;
-        end
-        mask |= 1 << ch[k];
-        used[ch[k]] = 1;
-        truth_carrier[ch[k]] = s[k][4];
-        truth_cn0[ch[k]] = s[k][6];
-        for (int i = 0; i < 3; i++) truth_code[ch[k]][i] = s[k][i];
-      end
-      mw_bank_enable(mask);
-      void'(mw_bank_clock(0, 0, tick, 0));
-      tick++;
-      for (int k = 0; k < nch; k++) begin
-        mw_bank_start(ch[k], start[k][0], start[k][1], start[k][2], start[k][3], start[k][4],
-                      tick0 + 1000, 0);
-        void'(mw_bank_clock(0, 0, tick, 0));
-        tick++;
-        ch_gen[ch[k]*`MW_GEN_W+:`MW_GEN_W] = 1;
-      end
-      // idle clocks up to the first sample, so every channel starts on sample 0
-      while (tick < tick0 + 1000) begin
-        void'(mw_bank_clock(0, 0, tick, 0));
-        tick++;
+      real signal[NCH][7];
+      start_channels(fd, "closed.txt", nch, tick0, used, signal);
+      for (int c = 0; c < NCH; c++) begin
+        truth_carrier[c] = signal[c][4];
+        truth_cn0[c] = signal[c][6];
+        for (int i = 0; i < 3; i++) truth_code[c][i] = signal[c][i];
       end
     end
     $fclose(fd);
@@ -275,7 +224,6 @@ module tb_loop_closed;
         int ch;
         longint v[8];
         longint d[11];
-        int waited;
         mw_bank_event(e, kind, ch, v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7]);
         if (kind != 0) continue;
         mw_bank_dump(ch, d[0], d[1], d[2], d[3], d[4], d[5], d[6], d[7], d[8], d[9], d[10]);
@@ -290,22 +238,7 @@ module tb_loop_closed;
           code_error_count[ch]++;
         end
 
-        // present the dump and wait for the engine's words
-        @(posedge clk);
-        reg_gen[ch]   <= d[0];
-        reg_first[ch] <= d[1];
-        for (int i = 0; i < 6; i++) reg_sums[ch][i] <= d[2+i];
-        reg_tx[ch] <= d[8];
-        reg_init[ch][0] <= d[9];
-        reg_init[ch][1] <= d[10];
-        @(posedge clk);
-        dump_pending[ch] <= 1;
-        waited = 0;
-        do begin
-          @(posedge clk);
-          waited++;
-          if (waited > SERVICE_LIMIT) $fatal(1, "watchdog: no update of channel %0d", ch);
-        end while (!m_upd_valid);
+        present_dump(ch, d);
         begin
           row_t got;
           row_t want;

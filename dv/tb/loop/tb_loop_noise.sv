@@ -29,13 +29,11 @@ module tb_loop_noise;
     int trace;
     int code;
     longint unsigned tick0;
-    longint unsigned tick;
     int nch;
     int dumps;
     int served[NCH];
     int used[NCH];
     int updates;
-    int mask;
     longint seed;
     real sigma;
     real threshold;
@@ -62,64 +60,13 @@ module tb_loop_noise;
     mw_bank_reset();
     mw_sig_clear();
     mw_sig_noise(seed, sigma, threshold);
-    tick = tick0;
-    mask = 0;
     updates = 0;
     for (int c = 0; c < NCH; c++) begin
       served[c] = 0;
-      used[c]   = 0;
     end
     begin
-      int ch[NCH];
-      int prn[NCH];
-      real s[NCH][7];
-      logic [63:0] start[NCH][6];
-      for (int k = 0; k < nch; k++) begin
-        code = $fscanf(
-            fd,
-            " %d %d %f %f %f %f %f %f %f %h %h %h %h %h %h",
-            ch[k],
-            prn[k],
-            s[k][0],
-            s[k][1],
-            s[k][2],
-            s[k][3],
-            s[k][4],
-            s[k][5],
-            s[k][6],
-            start[k][0],
-            start[k][1],
-            start[k][2],
-            start[k][3],
-            start[k][4],
-            start[k][5]
-        );
-        if (code != 15) $fatal(1, "noise.txt: bad channel line %0d", k);
-        mw_sig_config(ch[k], prn[k], s[k][0], s[k][1], s[k][2], s[k][3], s[k][4], s[k][5], s[k][6]);
-        mw_sig_data(ch[k], start[k][5]);
-        for (int w = 0; w < 32; w++) begin
-          mw_bank_code_write(32 * ch[k] + w, mw_ca_word(prn[k], w));
-          void'(mw_bank_clock(0, 0, tick, 0));
-          tick++;
-        end
-        mask |= 1 << ch[k];
-        used[ch[k]] = 1;
-      end
-      mw_bank_enable(mask);
-      void'(mw_bank_clock(0, 0, tick, 0));
-      tick++;
-      for (int k = 0; k < nch; k++) begin
-        mw_bank_start(ch[k], start[k][0], start[k][1], start[k][2], start[k][3], start[k][4],
-                      tick0 + 1000, 0);
-        void'(mw_bank_clock(0, 0, tick, 0));
-        tick++;
-        ch_gen[ch[k]*`MW_GEN_W+:`MW_GEN_W] = 1;
-      end
-      // idle clocks up to the first sample, so every channel starts on sample 0
-      while (tick < tick0 + 1000) begin
-        void'(mw_bank_clock(0, 0, tick, 0));
-        tick++;
-      end
+      real signal[NCH][7];
+      start_channels(fd, "noise.txt", nch, tick0, used, signal);
     end
     $fclose(fd);
 
@@ -140,7 +87,6 @@ module tb_loop_noise;
         int ch;
         longint v[8];
         longint d[11];
-        int waited;
         real carrier_error;
         real code_error;
         logic lost;
@@ -154,22 +100,7 @@ module tb_loop_noise;
         if (served[ch] >= dumps) continue;
         served[ch]++;
 
-        // present the dump and wait for the engine's words
-        @(posedge clk);
-        reg_gen[ch]   <= d[0];
-        reg_first[ch] <= d[1];
-        for (int i = 0; i < 6; i++) reg_sums[ch][i] <= d[2+i];
-        reg_tx[ch] <= d[8];
-        reg_init[ch][0] <= d[9];
-        reg_init[ch][1] <= d[10];
-        @(posedge clk);
-        dump_pending[ch] <= 1;
-        waited = 0;
-        do begin
-          @(posedge clk);
-          waited++;
-          if (waited > SERVICE_LIMIT) $fatal(1, "watchdog: no update of channel %0d", ch);
-        end while (!m_upd_valid);
+        present_dump(ch, d);
         if (m_upd_ch != ch || m_upd_gen != d[0])
           $fatal(1, "update of channel %0d while serving channel %0d", m_upd_ch, ch);
         lost = lock_lost_evt[ch];
