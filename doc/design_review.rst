@@ -346,3 +346,84 @@ model at every dump through restarts and the modes, were run and pass.
      - low
      - State in the register chapter that bit 2 is set in the wide and narrow modes, bit 1 in the locked mode, both are clear during a trial, and a failed trial raises no ``LOCK_LOST``.
      - open
+
+Carrier replica and carrier mode fixes
+--------------------------------------
+
+The fixes of findings V14, C1, C2 and C3 and the weak-signal hand-off were
+reviewed against the requirements and the tracking bank, loop engine and
+interface chapters by a reviewer who had no part in them, first as proposed
+and then as built in ``mw_track_channel``, ``mw_loop_lock`` and
+``mw_loop_filter`` and in the channel and loop models. Probabilities that rest
+on noise were computed exactly from the phase distribution of a noisy prompt,
+with a data transition at every bit edge with a chance of one half. Loop cases
+were run on the loop engine's Python model, which the loop tests hold to the
+RTL at every dump, closed at dump level or around the C channel model, outside
+the test suite. No RTL simulation was run for this review.
+
+These cases hold. The table offset, recomputed at each of the 1,024 positions
+of a quarter cycle, leaves the mean replica within 0.111 degrees of the middle
+of every position, repeats every quarter cycle, is odd about each step pair
+and has no step across the quarter boundary or the wrap of the 12-bit index.
+Moved by at most 46 units, the dither window of 511 units still covers no more
+than two neighbouring table steps. The carrier and code dithers of one sample
+use different LFSR bits (the code dither of a sample is the carrier dither of
+16 samples before). The index base is registered in the clock after the phase
+changes, samples are at least two clocks apart, and a start sample comes at
+least 64 ticks after its record, so no sample uses a stale base. The offset
+raises the correlation loss from 0.471 to 0.505 dB only where the phase sweeps
+the cycle within a dump.
+
+For the return to the wide mode, a data transition inside the eight dumps
+adds one reading beyond the limit on the signal and clears the count on the
+alias, and the rates below include it. The steering aid follows the DAC from
+the sample where its frame ends, so a steering step leaves the four-quadrant
+reading at most the 0.03 Hz of the gain rounding. A seeding dump clears the
+count and the mode in every mode, a gap dump keeps the count, and a dump or
+result dropped for its generation changes nothing. When the eighth reading
+beyond the limit falls in the dump that starts a trial, declares lock or
+fails a trial, the channel returns to the wide mode with ``a`` at 0, with no
+event unless it was locked before the dump, and the C/N0 window does not
+restart. A lock loss and a trial start never fall in one dump, because the
+first needs the locked mode before the dump and the second the narrow mode.
+The register chapter's table of ``CH_STATUS`` bits 1 and 2 in each mode agrees
+with ``ch_lock`` and ``ch_fll`` as built.
+
+For the second-order trial, the raised products stay below 2^46, because
+``ep`` lies within a quarter cycle and the mantissa below 2^16, and the model
+and the RTL raise the same two products. With the two-dump update delay the
+trial loop has a noise bandwidth of 33.4 Hz, where the chapter gives 27 Hz
+without the delay (the same computation gives the chapter's 16.5 Hz for the
+configured loop), so during a trial the jitter is 1.42 times that of the
+configured loop, far from a slip. A linear
+model with the delay, started 5 Hz off, leaves 10.5 degrees at the end of a
+50-dump trial and a largest error of 13.6 degrees after the switch, against
+30.0 degrees with the third-order trial (27.3 against 60.0 degrees from
+10 Hz). In the dump-level model, 100 starts 10 to 150 Hz off at a prompt
+amplitude of 2.0 times the noise deviation of IP lost none of their first
+locks within 2,000 dumps, against 3 with the third-order trial. The
+weak-signal scenario of ``loop_weak`` on five seeds other than those of the
+tests, closed around the C channel model, locked every channel by dump 1,000
+and lost no lock.
+
+The prompt amplitude at 35 dB-Hz, measured on four locked channels closed
+around the C channel model, is 2.1 to 2.2 times the noise deviation of IP,
+about 1 dB above the 1.8 to 2.0 times assumed in Loop engine, section
+Phase-lock detector. The rates computed at those amplitudes are therefore
+pessimistic for 35 dB-Hz, and the case of 1.8 times stands for about
+33.5 dB-Hz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - As first built, the return to the wide mode counted readings outside 125 Hz, in the locked mode as well. At 35 dB-Hz the prompt amplitude is 2.1 to 2.2 times the noise deviation of IP (measured on four locked channels closed around the C channel model), noise alone puts about a third of the four-quadrant readings outside 125 Hz, and successive readings share a prompt, so eight in a row come at about 2e-4 a dump (1.3e-4 at 2.24 times, 3.7e-4 at 2.0 times). The ratio test alone loses a lock at 35 dB-Hz less than once in 10^5 dumps. A locked channel at 35 dB-Hz then raises ``LOCK_LOST`` about every 5 s: closed around the C channel model, four channels at 35 dB-Hz lost lock 17 times in 20,000 dumps each, and none without the rule. The 35 dB-Hz points of ``make noise-figure`` need lock at every dump for 98 s.
+     - high
+     - The return takes readings beyond a quarter cycle (250 Hz), where the two-quadrant reading folds. Noise alone then completes eight in a row at 3e-8 to 3e-7 a dump at 35 dB-Hz, and the four channels above lost no lock in 20,000 dumps each. Channels at 35 dB-Hz whose carrier was stepped 480 or 500 Hz as they turned narrow declared no lock more than 250 Hz off in 400 runs at dump level.
+     - ``loop_modes`` (readings of 240 Hz keep a narrow channel, 260 Hz return it). The rates are computed, not tested.

@@ -52,6 +52,8 @@ Other weaknesses
 - The carrier loop modes of the loop engine (wide four-quadrant FLL, narrow FLL, PLL trial) were reviewed after they were built, and its three findings are open (Design review, section Loop engine carrier loop modes).
 - The pull-in weakens between 400 and 500 Hz. A start 480 Hz off at 38 dB-Hz in ``loop_false_lock`` was driven away from the signal, and a channel so driven wanders without signal and is never flagged, so the host must restart it. The settle limit, its count and the narrow FLL's half gain are fixed, not registers.
 - The C/N0 bound of the loop engine chapter is met at 38 dB-Hz with little margin: the mean lies about 2.4 dB below the signal, and single 160 ms estimates spread by about 1 dB. On 1,200 dumps one channel of ``loop_handover_edge`` read 3.2 dB low, so that test and ``loop_pullin`` run 2,000 dumps.
+- The second-order trial still loses locks below 35 dB-Hz. At a prompt amplitude of 1.8 times the noise deviation of IP (about 33.5 dB-Hz), 20 of 200 starts 10 to 150 Hz off in the dump-level loop model lost their first lock within 2,000 dumps, most of them within 80 dumps of the declaration with ``f`` 2 to 4 Hz off, where the configured third-order loop takes over. These runs were made outside the test suite (Design review, section Carrier replica and carrier mode fixes).
+- The loop engine chapter takes the prompt amplitude at 35 dB-Hz as 1.8 to 2.0 times the noise deviation of IP, but four locked channels closed around the C channel model showed 2.1 to 2.2 times, so the lock-loss rates that the chapter computes at 35 dB-Hz are pessimistic.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
 - Synthesized alone with twelve channels (``make pnr-track_bank track_bank_DEFINES=``, which stops at the cell limit after synthesis), the tracking bank misses the clock by 0.75 ns at the slow corner on every channel's NCO path, from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``chip_step_reg``. The whole design meets the clock (``make synth``), and so does the bank with two channels after layout (``make pnr``). The path was already 0.62 ns short behind the time-step path, which now has its register stage, and it has not been given one.
 - The reduced layout units are checked only by lint, by the layout and by the proof of each routed netlist against its own reduced RTL. No test runs the bank with two channels or the search with 32 correlators, and the tracking testbench only compiles with ``MW_NCH=2``. ``MW_ACQ_TAP_W`` must be set with ``MW_ACQ_TAPS``, and the decision's tap constants assume 128 correlators, so the whole acquisition cannot be built with fewer.
