@@ -13,16 +13,15 @@ COVERAGE_MIN ?= 90
 COVERAGE_JOBS ?= 2
 # tests left out of coverage, all run by make test (COVERAGE_SKIP= runs them all): the chain
 # tests, which take many minutes each under Verilator, the known failing loop_handover_edge,
-# and unit tests of 20 s or more that hit no line or branch the other tests miss
+# and unit tests of 20 s or more that hit no line, branch or cover point the other tests miss
 COVERAGE_SKIP ?= chain_steer chain_measure chain_steer_seed5 chain_long chain_fifo_full \
   multi_twelve multi_late_write multi_measure multi_single_move multi_single_reuse multi_outage multi_steer \
   multi_dac_sat multi_signal_loss multi_cn0 \
   cold_basic cold_wrap loop_handover_edge \
-  timing_steps_1s timing_periods timing_width_period timing_negative_steps timing_offsets \
-  timing_offsets_seed5 timing_half_ticks timing_no_samples timing_early_edge_step timing_cable_sign \
-  timing_resets timing_late_posting timing_cadence timing_dropped_targets \
+  timing_steps_1s timing_periods timing_offsets \
+  timing_offsets_seed5 timing_early_edge_step timing_cable_sign timing_resets \
   disc_holdover_steer_gain disc_period_change disc_holdover_slew disc_holdover disc_holdover_pullin \
-  disc_loop disc_holdover_cycle loop_cn0 loop_handover loop_closed loop_recommended acq_full
+  disc_loop loop_cn0 loop_handover loop_closed acq_full
 FORMAL_PROOFS ?= $(wildcard dv/formal/*/*.sby)
 
 # units whose mutants run in CI

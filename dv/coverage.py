@@ -10,8 +10,13 @@ import sys
 KNOWN_ISSUE = re.compile(r"^- ``([^`]+)``:")
 
 
+COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*(?:cover\s+property\b.*)?$")
+MODULE = re.compile(r"^\s*module\s+(\w+)")
+ENDMODULE = re.compile(r"^\s*endmodule\b")
+
+
 def read_exclusions(path):
-    rules = []
+    rules, covers = [], []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
@@ -20,13 +25,44 @@ def read_exclusions(path):
             words = line.split(None, 1)
             if len(words) < 2:
                 sys.exit(f"{path}:{number}: an exclusion needs a reason")
+            if words[0].startswith("cover:"):
+                covers.append(words[0][len("cover:"):])
+                continue
             pattern, lines = words[0], None
             if ":" in pattern:
                 pattern, span = pattern.split(":")
                 first, _, last = span.partition("-")
                 lines = (int(first), int(last or first))
             rules.append((pattern, lines))
-    return rules
+    return rules, covers
+
+
+# cover points declared in the checkers, by file and label, so that a point missing from the data fails
+def declared_covers(folder):
+    points = {}
+    for name in sorted(os.listdir(folder)):
+        if not name.endswith(".sv"):
+            continue
+        path = os.path.join(folder, name)
+        module, label = None, None
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                match = MODULE.match(line)
+                if match:
+                    module = match.group(1)
+                elif ENDMODULE.match(line):
+                    module = None
+                match = COVER_LABEL.match(line)
+                if match:
+                    label = match.group(1)
+                if label and "cover property" in line:
+                    if module is None or (path, label) in points:
+                        sys.exit(f"{path}:{number}: cover point {label} outside a module or not unique")
+                    points[(path, label)] = f"{module}.{label}"
+                    label = None
+                elif label and line.strip() and not match:
+                    label = None
+    return points
 
 
 # units by file name, first match wins
@@ -71,6 +107,7 @@ def main():
     parser.add_argument("--min", type=float, required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--known", default="doc/known_issues.rst")
+    parser.add_argument("--checkers", default="rtl/chk")
     args = parser.parse_args()
 
     with open(args.results) as handle:
@@ -94,7 +131,7 @@ def main():
         sys.exit("coverage data missing: no test passed")
     info = os.path.join(args.out, "merged.info")
     subprocess.run(["verilator_coverage", "--write-info", info] + data, check=True)
-    rules = read_exclusions(args.exclude)
+    rules, cover_rules = read_exclusions(args.exclude)
 
     # line counts of rtl/ from the merged data
     lines, branches = {}, {}
@@ -113,7 +150,9 @@ def main():
                     lines[key] = lines.get(key, 0) + int(count)
 
     # branch arms from the raw data, one per file, line, column and kind over every instance,
-    # because the merged listing counts each instance of a statement as a branch of its line
+    # because the merged listing counts each instance of a statement as a branch of its line;
+    # cover points summed over every instance and test, by checker module and label
+    covers = {}
     for path in data:
         with open(path, errors="replace") as handle:
             for record in handle:
@@ -122,6 +161,10 @@ def main():
                 text, _, count = record.rstrip("\n").rpartition("' ")
                 fields = dict(item.split("\x02", 1) for item in text[3:].split("\x01") if item)
                 source = os.path.relpath(fields.get("f", ""))
+                if fields.get("t") == "user" and source.startswith(args.checkers.rstrip("/") + "/"):
+                    key = (source, fields.get("o", ""))
+                    covers[key] = covers.get(key, 0) + int(count)
+                    continue
                 if fields.get("t") != "branch" or not source.startswith("rtl/"):
                     continue
                 if not excluded(rules, source, int(fields["l"])):
@@ -170,6 +213,40 @@ def main():
                 handle.write(f"{key[0]}:{key[1]} branch {key[3]}\n")
     print("missed lines and branches: " + os.path.join(args.out, "missed.txt"))
     print("figures per file: " + os.path.join(args.out, "units.txt"))
+
+    # cover points: every declared point must appear in the data, and a point never hit fails
+    # unless an exclusion names it
+    declared = declared_covers(args.checkers)
+    if not declared:
+        print(f"no cover points declared in {args.checkers}")
+        failed = True
+    report, unread, missed, waived = [], [], [], []
+    for key in sorted(set(declared) | set(covers)):
+        name = declared.get(key, f"{key[0]}:{key[1]}")
+        waiver = any(fnmatch.fnmatch(name, pattern) for pattern in cover_rules)
+        if key not in covers:
+            unread.append(name)
+            report.append(f"{name:<48} {'no data':>10}")
+            continue
+        if key not in declared:
+            unread.append(name)
+        count = covers[key]
+        note = ""
+        if count == 0:
+            (waived if waiver else missed).append(name)
+            note = " excluded" if waiver else " MISSED"
+        report.append(f"{name:<48} {count:>10}{note}")
+    with open(os.path.join(args.out, "covers.txt"), "w") as handle:
+        handle.write("\n".join(report) + "\n")
+    print("\n".join(report))
+    hit = sum(1 for key in declared if covers.get(key, 0) > 0)
+    print(f"cover points hit: {hit}/{len(declared)}, {len(waived)} excluded, {len(missed)} missed, "
+          f"{len(unread)} not read")
+    if unread:
+        print("cover points not read: " + " ".join(unread))
+    if missed:
+        print("cover points never hit: " + " ".join(missed))
+    failed |= bool(unread) or bool(missed)
     if left_out:
         print("known issues, not counted: " + " ".join(left_out))
     if missing:

@@ -93,6 +93,10 @@ module mw_acq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) prop_done |->
       prop_code_word == `MW_ACQ_CODE_NOMINAL + prop_code_dopp - cap_code_aid);
 
+  // cover points
+  c_code_read_in_capture :
+  cover property (@(posedge clk) disable iff (!rst_n) m_code_rd && cap_busy);
+
 endmodule
 
 bind mw_acq mw_acq_chk #(

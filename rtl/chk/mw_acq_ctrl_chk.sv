@@ -281,6 +281,26 @@ module mw_acq_ctrl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_ho_valid || ho_drop_evt != '0 |-> m_ho_tx_tick == ho_base - TickW'(80) * TickW'(m_ho_chip));
 
+  // cover points
+  c_detected :
+  cover property (@(posedge clk) disable iff (!rst_n) done_evt && stat_detected);
+  c_missed :
+  cover property (@(posedge clk) disable iff (!rst_n) done_evt && !stat_detected && !stat_aborted);
+  c_detected_on_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) done_evt && stat_detected && stat_attempts > 1);
+  c_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) done_evt && stat_aborted);
+  c_start_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) start_refused);
+  c_start_at_done :
+  cover property (@(posedge clk) disable iff (!rst_n) done_evt && start_ok);
+  c_handover :
+  cover property (@(posedge clk) disable iff (!rst_n) m_ho_valid);
+  c_handover_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) |ho_drop_evt);
+  c_step_in_search :
+  cover property (@(posedge clk) disable iff (!rst_n) tstep_stb && !idle);
+
 endmodule
 
 bind mw_acq_ctrl mw_acq_ctrl_chk #(

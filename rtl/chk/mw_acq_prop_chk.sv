@@ -114,6 +114,14 @@ module mw_acq_prop_chk (
       tx_tick
   ));
 
+  // cover points
+  c_search_first_phase :
+  cover property (@(posedge clk) disable iff (!rst_n) start && k == '0);
+  c_search_last_phase :
+  cover property (@(posedge clk) disable iff (!rst_n) start && k == `MW_ACQ_PHASES - 1);
+  c_handover_last_chip :
+  cover property (@(posedge clk) disable iff (!rst_n) done && chip == `MW_CHIPS_PER_CODE - 1);
+
 endmodule
 
 bind mw_acq_prop mw_acq_prop_chk u_mw_acq_prop_chk (

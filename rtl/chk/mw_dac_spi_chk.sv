@@ -83,6 +83,12 @@ module mw_dac_spi_chk (
   a_pending_taken :
   assert property (@(posedge clk) disable iff (!rst_n) s_dac_valid && !busy |=> frame_start);
 
+  // cover points
+  c_word_while_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) s_dac_valid && busy);
+  c_word_replaced :
+  cover property (@(posedge clk) disable iff (!rst_n) s_dac_valid && pend_valid_reg);
+
 endmodule
 
 bind mw_dac_spi mw_dac_spi_chk u_mw_dac_spi_chk (

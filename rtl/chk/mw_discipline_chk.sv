@@ -29,7 +29,13 @@ module mw_discipline_chk (
     input logic                  book,
     input logic                  clamp,
     input logic                  integ_write,
-    input logic                  aid_idle
+    input logic                  aid_idle,
+
+    input logic tstep_stb,
+    input logic gain_write,
+    input logic hold,
+    input logic hold_new,
+    input logic measure
 );
 
   localparam logic [63:0] IntegMax = {12'd0, 20'hfffff, 32'd0};
@@ -150,6 +156,24 @@ module mw_discipline_chk (
   a_aid_rem_range :
   assert property (@(posedge clk) disable iff (!rst_n) code_aid_rem < `MW_AID_DIV);
 
+  // cover points
+  c_holdover_auto :
+  cover property (@(posedge clk) disable iff (!rst_n) holdover_evt);
+  c_holdover_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && holdover && !$past(holdover));
+  c_holdover_exit :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !holdover && $past(holdover));
+  c_clamp_high :
+  cover property (@(posedge clk) disable iff (!rst_n) m_dac_valid && sat_hi);
+  c_clamp_low :
+  cover property (@(posedge clk) disable iff (!rst_n) m_dac_valid && sat_lo);
+  c_gain_transition :
+  cover property (@(posedge clk) disable iff (!rst_n) gain_write && !(hold_new && !hold));
+  c_measure_only :
+  cover property (@(posedge clk) disable iff (!rst_n) disc_done && measure);
+  c_step_in_processing :
+  cover property (@(posedge clk) disable iff (!rst_n) tstep_stb && !idle);
+
 endmodule
 
 bind mw_discipline mw_discipline_chk u_mw_discipline_chk (
@@ -179,5 +203,11 @@ bind mw_discipline mw_discipline_chk u_mw_discipline_chk (
     .book          (book_ready),
     .clamp         (loop_clamp),
     .integ_write   (trans_write || (pc_reg == PC_PRESET && preset_armed)),
-    .aid_idle      (u_aid.state_reg == 4'd0)
+    .aid_idle      (u_aid.state_reg == 4'd0),
+
+    .tstep_stb (tstep_stb),
+    .gain_write(trans_write),
+    .hold      (hold_reg),
+    .hold_new  (hold_new_reg),
+    .measure   (measure_reg)
 );

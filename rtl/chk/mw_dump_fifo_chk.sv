@@ -80,6 +80,16 @@ module mw_dump_fifo_chk (
   a_avail_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) avail_evt |=> !avail_evt);
 
+  // cover points
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) level == Depth);
+  c_record_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_evt);
+  c_push_pop_full :
+  cover property (@(posedge clk) disable iff (!rst_n) level == Depth && push && pop_eff);
+  c_pop_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) s_pop && s_pop_empty);
+
 endmodule
 
 bind mw_dump_fifo mw_dump_fifo_chk u_mw_dump_fifo_chk (

@@ -152,3 +152,49 @@ bind mw_loop_engine mw_loop_engine_chk #(
     .ram_rd_en     (ram_rd_en),
     .stored_valid  (stored_valid)
 );
+
+module mw_loop_mode_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   commit,
+    input logic [`MW_LMODE_W-1:0] mode_before,
+    input logic [`MW_LMODE_W-1:0] mode_after,
+    input logic [    `MW_NCH-1:0] lock_lost_evt
+);
+
+  // cover points
+  c_serve_wide :
+  cover property (@(posedge clk) disable iff (!rst_n) commit && mode_before == `MW_LMODE_WIDE);
+  c_serve_narrow :
+  cover property (@(posedge clk) disable iff (!rst_n) commit && mode_before == `MW_LMODE_NARROW);
+  c_serve_trial :
+  cover property (@(posedge clk) disable iff (!rst_n) commit && mode_before == `MW_LMODE_TRIAL);
+  c_serve_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) commit && mode_before == `MW_LMODE_LOCKED);
+  c_wide_to_narrow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit && mode_before == `MW_LMODE_WIDE && mode_after == `MW_LMODE_NARROW);
+  c_narrow_to_trial :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit && mode_before == `MW_LMODE_NARROW && mode_after == `MW_LMODE_TRIAL);
+  c_trial_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit && mode_before == `MW_LMODE_TRIAL && mode_after == `MW_LMODE_NARROW);
+  c_trial_locked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit && mode_before == `MW_LMODE_TRIAL && mode_after == `MW_LMODE_LOCKED);
+  c_lock_lost :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit && mode_before == `MW_LMODE_LOCKED && mode_after == `MW_LMODE_WIDE && |lock_lost_evt);
+
+endmodule
+
+bind mw_loop_engine mw_loop_mode_chk u_mw_loop_mode_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .commit       (m_upd_valid),
+    .mode_before  (u_seq.u_lock.mode_start_reg),
+    .mode_after   (u_seq.u_lock.mode_reg),
+    .lock_lost_evt(lock_lost_evt)
+);

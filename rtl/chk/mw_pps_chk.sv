@@ -124,6 +124,20 @@ module mw_pps_chk (
       rst_n
   ) |-> high_count_reg == pulse_width);
 
+  // cover points
+  localparam int CorrPsNear = 6100;
+
+  c_post_late :
+  cover property (@(posedge clk) disable iff (!rst_n) late_evt);
+  c_corr_high :
+  cover property (@(posedge clk) disable iff (!rst_n) corr_evt && $signed(corr_ps) >= CorrPsNear);
+  c_corr_low :
+  cover property (@(posedge clk) disable iff (!rst_n) corr_evt && $signed(corr_ps) <= -CorrPsNear);
+  c_width_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(
+      pps
+  ) && !pps && pulse_width < width_edge_reg);
+
 endmodule
 
 bind mw_pps mw_pps_chk u_mw_pps_chk (

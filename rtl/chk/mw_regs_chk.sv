@@ -145,6 +145,19 @@ module mw_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       irq_events[`MW_IRQ_HANDOVER_DROP] == |(ho_drop_evt | acq_ho_drop_evt));
 
+  // cover points
+  c_apb_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pslverr);
+  c_irq_raised :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && irq && !$past(irq));
+  c_w1c_own_clock :
+  cover property (@(posedge clk) disable iff (!rst_n) (irq_clear & irq_events) != '0);
+  c_access_after_reset :
+  cover property (@(posedge clk) !rst_n ##1 rst_n && setup);
+  c_code_read_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) code_read_open && !m_code_rvalid);
+
 endmodule
 
 bind mw_regs mw_regs_chk u_mw_regs_chk (

@@ -18,7 +18,11 @@ module mw_time_solution_chk (
     input logic               single_reg,
     input logic [`MW_NCH-1:0] meas_reg,
     input logic [`MW_NCH-1:0] elig_reg,
-    input logic [`MW_NCH-1:0] used_reg
+    input logic [`MW_NCH-1:0] used_reg,
+
+    input logic tstep_stb,
+    input logic [`MW_NCH-1:0] rejected,
+    input logic [`MW_NCH-1:0] gen_wrap
 );
 
   localparam int MaxLatency = 2000;
@@ -66,6 +70,24 @@ module mw_time_solution_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       final_valid && !any_valid_reg |=> sol_toffs == '0);
 
+  // cover points
+  c_solve_all_channels :
+  cover property (@(posedge clk) disable iff (!rst_n) sol_done && sol_count == `MW_NCH);
+  c_outlier_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n) sol_done && |rejected && sol_valid);
+  c_no_solution :
+  cover property (@(posedge clk) disable iff (!rst_n) sol_done && !sol_valid);
+  c_single_solve :
+  cover property (@(posedge clk) disable iff (!rst_n) sol_done && single_reg && sol_valid);
+  c_single_set_change :
+  cover property (@(posedge clk) disable iff (!rst_n) sol_done && single_reg && sol_toffs != '0);
+  c_set_change_offset :
+  cover property (@(posedge clk) disable iff (!rst_n) sol_done && sol_toffs != '0);
+  c_step_in_solve :
+  cover property (@(posedge clk) disable iff (!rst_n) tstep_stb && !idle);
+  c_gen_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) |gen_wrap);
+
 endmodule
 
 bind mw_time_solution mw_time_solution_chk u_mw_time_solution_chk (
@@ -84,5 +106,9 @@ bind mw_time_solution mw_time_solution_chk u_mw_time_solution_chk (
     .single_reg   (solve_single_reg),
     .meas_reg     (meas_reg),
     .elig_reg     (elig_reg),
-    .used_reg     (used_reg)
+    .used_reg     (used_reg),
+
+    .tstep_stb(tstep_stb),
+    .rejected (rej_reg),
+    .gen_wrap (gen_wrap)
 );

@@ -149,6 +149,40 @@ module mw_timebase_chk #(
   a_drop_no_target :
   assert property (@(posedge clk) disable iff (!rst_n) drop_evt |-> !m_target_valid && !target_open_reg);
 
+  // cover points
+  localparam logic [47:0] TicksPerMs = 48'd81840;
+
+  logic [47:0] cover_target_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cover_target_reg <= '0;
+    end else if (m_target_valid) begin
+      cover_target_reg <= m_target_tick;
+    end
+  end
+
+  c_step_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) tstep_stb && $signed(tstep_ticks) > 0);
+  c_step_back :
+  cover property (@(posedge clk) disable iff (!rst_n) tstep_stb && $signed(tstep_ticks) < 0);
+  c_epoch_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) epoch_empty);
+  c_offset_clamp :
+  cover property (@(posedge clk) disable iff (!rst_n) clamp_evt);
+  c_target_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_evt);
+  c_run_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) run_err_evt);
+  c_cadence_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) cadence_evt);
+  c_period_change :
+  cover property (@(posedge clk) disable iff (!rst_n) edge_stb && shd_period_ms != act_period_ms);
+  c_period_write_last_ms :
+  cover property (@(posedge clk) disable iff (!rst_n) target_open_reg && shd_period_ms != $past(
+      shd_period_ms
+  ) && cover_target_reg - tick < TicksPerMs);
+
 endmodule
 
 bind mw_timebase mw_timebase_chk u_mw_timebase_chk (

@@ -33,7 +33,16 @@ module mw_track_bank_chk #(
     input logic [   `MW_NCH-1:0] load_host,
     input logic [   `MW_NCH-1:0] load_ho,
     input logic [`MW_TICK_W-1:0] s_start_tick,
-    input logic [`MW_TICK_W-1:0] s_ho_tick
+    input logic [`MW_TICK_W-1:0] s_ho_tick,
+
+    input logic [`MW_NCH-1:0] overrun_evt,
+    input logic [`MW_NCH-1:0] deadline_evt,
+    input logic [`MW_NCH-1:0] start_err_evt,
+    input logic [`MW_NCH-1:0] txc_refuse_evt,
+    input logic s_txc_valid,
+    input logic [`MW_CH_W-1:0] s_txc_ch,
+    input logic [`MW_GEN_W-1:0] s_txc_gen,
+    input logic [`MW_NCH*`MW_GEN_W-1:0] ch_gen
 );
 
   // longest wait of a requester, in clocks without a grant
@@ -176,6 +185,42 @@ module mw_track_bank_chk #(
     end
   endgenerate
 
+  // cover points
+  localparam int GenW = `MW_GEN_W;
+
+  logic [`MW_NCH*GenW-1:0] cover_gen_reg;
+  logic [     `MW_NCH-1:0] gen_wrap;
+  logic                    txc_current;
+
+  always_ff @(posedge clk) begin
+    cover_gen_reg <= ch_gen;
+  end
+
+  always_comb begin
+    for (int channel = 0; channel < `MW_NCH; channel++) begin
+      gen_wrap[channel] = ch_gen[channel*GenW+:GenW] == '0 && cover_gen_reg[channel*GenW+:GenW] == '1;
+    end
+  end
+
+  assign txc_current = s_txc_valid && s_txc_gen == ch_gen[s_txc_ch*GenW+:GenW];
+
+  c_dump_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n) |overrun_evt);
+  c_txc_accepted :
+  cover property (@(posedge clk) disable iff (!rst_n) txc_current);
+  c_txc_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) |txc_refuse_evt);
+  c_gen_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && |gen_wrap);
+  c_start_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) |start_err_evt);
+  c_deadline_missed :
+  cover property (@(posedge clk) disable iff (!rst_n) |deadline_evt);
+  c_handover_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) |ho_drop_evt);
+  c_code_reads_meet :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_req[NREQ-2] && rd_req[NREQ-1]);
+
 endmodule
 
 bind mw_track_bank mw_track_bank_chk u_mw_track_bank_chk (
@@ -204,5 +249,14 @@ bind mw_track_bank mw_track_bank_chk u_mw_track_bank_chk (
     .load_host    (load_host),
     .load_ho      (load_ho),
     .s_start_tick (s_start_tick),
-    .s_ho_tick    (s_ho_tick)
+    .s_ho_tick    (s_ho_tick),
+
+    .overrun_evt   (overrun_evt),
+    .deadline_evt  (deadline_evt),
+    .start_err_evt (start_err_evt),
+    .txc_refuse_evt(txc_refuse_evt),
+    .s_txc_valid   (s_txc_valid),
+    .s_txc_ch      (s_txc_ch),
+    .s_txc_gen     (s_txc_gen),
+    .ch_gen        (ch_gen)
 );
