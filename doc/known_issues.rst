@@ -14,14 +14,17 @@ Targets not met
 - PLL jitter near zero Doppler (``make noise-figure``): at 0.5 Hz the jitter is 1.63 to 5.60 times the thermal-noise formula from 35 to 50 dB-Hz (4.20 degrees at 50 dB-Hz against 0.75), far outside the 20% limit, because the PLL follows the carrier table's bias (review finding V14).
 - PLL jitter at 1,500 Hz (``make noise-figure``): 1.21 and 1.22 times the thermal-noise formula at 35 and 38 dB-Hz, outside the 20% limit, and 1.12 to 1.19 times from 41 to 50 dB-Hz. The two-dump update delay widens the configured 15 Hz loop to 16.5 Hz and the replica loses 0.47 dB, which together account for about 11%.
 - Pseudorange noise (``make noise-figure``): at 1,500 Hz it is 0.83 times the formula at 35 dB-Hz, 1.29 times at 41 dB-Hz and 1.23 times at 47 dB-Hz, outside the 20% limit, and 0.96 to 1.10 times at 38, 44 and 50 dB-Hz. At 0.5 Hz it is 1.36 to 4.62 times the formula against the truth and 0.85 to 1.59 times against the sample grid, because the run used the signal model without the front-end filter, whose sharp chip edges leave the code phase within a sample unobservable (review finding V15). The noise run has not been repeated through the 2.0 MHz front-end filter.
+- Cover points of the test plan (``make coverage``): 67 of 70 are hit, so ``make coverage`` fails. The three points below are missed and are not excluded.
+- Cover point ``mw_regs_chk.c_w1c_own_clock``: no test writes a W1C bit of ``IRQ_STATUS`` in the clock in which its own event fires.
+- Cover point ``mw_dump_fifo_chk.c_push_pop_full``: ``fifo_traffic`` fills the FIFO (1,895 full clocks over both seeds) and pops it while records arrive, but never pushes and pops in one clock while it is full.
+- Cover point ``mw_acq_prop_chk.c_search_first_phase``: no acquisition test places its peak at half-chip 0. ``acq_wrap_low`` places it at half-chip 1 and ``acq_wrap_high`` at 2,045.
 
 Targets not measured
 --------------------
 
 - ``make pnr`` does not lay out the acquisition's capture RAM and own logic, or the time solution's own logic. The tracking bank (85,055 cells with twelve channels), the search core (41,071 cells) and the noncoherent store (45,650 cells, both at the smallest acquisition size) are over the 40,000-cell limit, so they are laid out at reduced sizes: the bank whole with two channels (``MW_NCH=2``, 19,661 cells), and the search core and noncoherent store with 32 correlators (``MW_ACQ_TAPS=32``, 11,351 and 13,256 cells). The twelve-channel bank and the 128-correlator search are not laid out. The time solution (57,744 cells) is laid out as its eight modules.
 - The layout stops at the routed netlist. The GDS is not merged, and no DRC or LVS run of the kit's own decks has been made. The design rule count is the router's own check of the final layout.
-- Line and branch coverage (``make coverage``) is not part of CI, because it takes about 28 minutes with two jobs. It leaves out the whole-block tests (chain, multi-satellite and cold start) and the unit tests listed in its skip list, which under Verilator run past the runner's 600 s limit or reach no line the other tests miss.
-- The test plan has no cover points, so ``make coverage`` reports line and branch coverage only.
+- Line and branch coverage (``make coverage``) is not part of CI, because it takes about 30 minutes with two jobs (41 minutes on a loaded machine). It leaves out the whole-block tests (chain, multi-satellite and cold start) and the unit tests listed in its skip list, which under Verilator run past the runner's 600 s limit or reach no line the other tests miss. A cover point that only those tests reach is not counted.
 
 Open review findings
 --------------------

@@ -98,7 +98,7 @@ not laid out, as `doc/known_issues.rst` explains. `make pnr` also runs
 | Top-level test `top_regs_reset` on the whole synthesized netlist, started from unknown values | passes, with every control output known in reset | passes (1,899 checks) | `make pnr` |
 | C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | 1.0 to 2.0 dB below at 35, 38, 42, 46 and 50 dB-Hz | `make test` (`multi_cn0`) |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
-| Line and branch coverage of `rtl/`, from 108 unit, register and closed-loop tests without the whole-block tests (outside CI, about 28 minutes with two jobs) | 90% of lines and branches | 99.5% of lines, 99.1% of branches | `make coverage` |
+| Line and branch coverage of `rtl/` and the cover points of the test plan, from 117 unit, register and closed-loop tests without the whole-block tests (outside CI, about 30 minutes with two jobs) | 90% of lines and branches, every cover point hit | 99.5% of lines (4,484 of 4,506), 99.1% of branches (1,292 of 1,304); 67 of 70 cover points hit | `make coverage` |
 | Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.211 ns (16.44 ns rms with sharp chips) | `make code-bias-figure` |
 | Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.82 to 10.53 mHz here), no lock lost | 2.20 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
 | PLL phase jitter against the thermal-noise formula (15 Hz, 1 ms, 2-bit samples), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 1.12 to 1.22 times; 0.5 Hz: 1.63 to 5.60 times | `make noise-figure` |
