@@ -423,7 +423,7 @@ pessimistic for 35 dB-Hz, and the case of 1.8 times stands for about
      - Fix
      - Covered by
    * - K1
-     - As first built, the return to the wide mode counted readings outside 125 Hz, in the locked mode as well. At 35 dB-Hz the prompt amplitude is 2.1 to 2.2 times the noise deviation of IP (measured on four locked channels closed around the C channel model), noise alone puts about a third of the four-quadrant readings outside 125 Hz, and successive readings share a prompt, so eight in a row come at about 2e-4 a dump (1.3e-4 at 2.24 times, 3.7e-4 at 2.0 times). The ratio test alone loses a lock at 35 dB-Hz less than once in 10^5 dumps. A locked channel at 35 dB-Hz then raises ``LOCK_LOST`` about every 5 s: closed around the C channel model, four channels at 35 dB-Hz lost lock 17 times in 20,000 dumps each, and none without the rule. The 35 dB-Hz points of ``make noise-figure`` need lock at every dump for 98 s.
+     - As first built, the return to the wide mode counted readings outside 125 Hz, in the locked mode as well. At 35 dB-Hz the prompt amplitude is 2.1 to 2.2 times the noise deviation of IP (measured on four locked channels closed around the C channel model), noise alone puts more than a quarter of the four-quadrant readings outside 125 Hz, and successive readings share a prompt, so eight in a row come at about 2e-4 a dump (1.3e-4 at 2.24 times, 3.7e-4 at 2.0 times). The ratio test alone loses a lock at 35 dB-Hz less than once in 10^5 dumps. A locked channel at 35 dB-Hz then raises ``LOCK_LOST`` about every 5 s: closed around the C channel model, four channels at 35 dB-Hz lost lock 17 times in 20,000 dumps each, and none without the rule. The 35 dB-Hz points of ``make noise-figure`` need lock at every dump for 98 s.
      - high
      - The return takes readings beyond a quarter cycle (250 Hz), where the two-quadrant reading folds. Noise alone then completes eight in a row at 3e-8 to 3e-7 a dump at 35 dB-Hz, and the four channels above lost no lock in 20,000 dumps each. Channels at 35 dB-Hz whose carrier was stepped 480 or 500 Hz as they turned narrow declared no lock more than 250 Hz off in 400 runs at dump level.
      - ``loop_modes`` (readings of 240 Hz keep a narrow channel, 260 Hz return it). The rates are computed, not tested.
