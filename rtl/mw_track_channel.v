@@ -126,6 +126,7 @@ module mw_track_channel #(
   reg [NCO_W-1:0] carr_word_reg;
   reg [NCO_W-1:0] code_word_reg;
   reg [30:0] lfsr_reg;
+  reg [11:0] carr_base_reg;
   reg [TICK_W-1:0] start_tick_reg;
   reg [NCO_W-1:0] init_carr_reg;
   reg [NCO_W-1:0] init_code_reg;
@@ -186,6 +187,20 @@ module mw_track_channel #(
   wire [NCO_W-1:0] code_inc = code_word_reg + code_aid + {{(NCO_W - 1) {1'b0}}, code_carry};
   wire [NCO_W:0] code_sum = {1'b0, code_frac_reg} + {1'b0, code_inc};
 
+  // carrier table offset
+  `include "mw_carr_offset.vh"
+
+  // The index base is taken from the phase a clock late, off the sample path.
+  // Samples are two clocks apart or more, so the phase has always settled.
+  wire step_odd = carr_phase_reg[NCO_W-3];
+  wire [8:0] phase_in_step = carr_phase_reg[NCO_W-4:NCO_W-12];
+  wire [5:0] offset_magnitude = carr_offset_magnitude(step_odd ? ~phase_in_step : phase_in_step);
+  wire [11:0] carr_offset = step_odd ? {6'b000000, offset_magnitude} :
+      12'd0 - {6'b000000, offset_magnitude};
+  always @(posedge clk) begin
+    carr_base_reg <= carr_phase_reg[NCO_W-1:NCO_W-12] + carr_offset + DITHER_CENTRE[11:0];
+  end
+
   // second clock of a sample
   wire at_last_chip = chip_reg == LAST_CHIP;
   wire chip_move = stage2_reg && chip_step_reg;
@@ -196,8 +211,7 @@ module mw_track_channel #(
   wire [7:0] carr_dither = lfsr_reg[7:0];
   wire [7:0] code_dither = lfsr_reg[23:16];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [11:0] carr_index_sum = carr_phase_reg[NCO_W-1:NCO_W-12] + {3'b000, carr_dither, 1'b0} +
-      DITHER_CENTRE[11:0];
+  wire [11:0] carr_index_sum = carr_base_reg + {3'b000, carr_dither, 1'b0};
   wire [13:0] code_pos = {1'b0, code_frac_reg[NCO_W-1:NCO_W-13]} + {5'b00000, code_dither, 1'b0} +
       DITHER_CENTRE;
   /* verilator lint_on UNUSEDSIGNAL */

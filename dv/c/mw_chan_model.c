@@ -2,6 +2,8 @@
 #include <stdint.h>
 #include <string.h>
 
+#include "mw_carr_offset.h"
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -103,6 +105,13 @@ static void emit(int kind, int ch, const uint64_t *values, int count) {
   memset(events[event_count].values, 0, sizeof(events[event_count].values));
   for (int i = 0; i < count; i++) events[event_count].values[i] = values[i];
   event_count++;
+}
+
+/* carrier table offset of phase bits 29:20, folded about the step pair */
+static int carr_offset(uint32_t phase) {
+  int position = (int)((phase >> 20) & 511u);
+  if ((phase >> 29) & 1u) return carr_offset_table[511 - position];
+  return -carr_offset_table[position];
 }
 
 static uint32_t lfsr_step(uint32_t value) {
@@ -312,7 +321,7 @@ static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch) {
       /* centred dither: odd values from -255 to +255 */
       int dc = (int)(c->R & 0xffu);
       int dk = (int)((c->R >> 16) & 0xffu);
-      int j = (((int)(c->P >> 20) + 2 * dc - 255) & 4095) >> 9;
+      int j = (((int)(c->P >> 20) + carr_offset(c->P) + 2 * dc - 255) & 4095) >> 9;
       int v = (int)(c->F >> 19) + 2 * dk - 255;
       int h = v < 0 ? -1 : v / 4096;
       for (int k = 0; k < 3; k++) {

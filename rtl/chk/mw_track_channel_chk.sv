@@ -62,6 +62,7 @@ module mw_track_channel_chk #(
     input logic              enter_word,
     input logic              word_last,
     input logic [ NCO_W-1:0] carr_phase_reg,
+    input logic [      11:0] carr_base_reg,
     input logic [ CYC_W-1:0] carr_cyc_reg,
     input logic              carr_cyc_carry_reg,
     input logic [ NCO_W-1:0] code_frac_reg,
@@ -204,6 +205,25 @@ module mw_track_channel_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       shadow_valid && !stage2_reg |-> carr_word_reg == carr_word && code_word_reg == code_word);
 
+  // carrier table index base, looked up a clock after the phase moves
+  `include "mw_carr_offset.vh"
+
+  logic [11:0] phase_units;
+  logic [11:0] base_expected;
+  always_comb begin
+    phase_units = carr_phase_reg[NCO_W-1:NCO_W-12];
+    if (phase_units[9]) begin
+      base_expected = phase_units + {6'd0, carr_offset_magnitude(~phase_units[8:0])} - 12'd255;
+    end else begin
+      base_expected = phase_units - {6'd0, carr_offset_magnitude(phase_units[8:0])} - 12'd255;
+    end
+  end
+
+  a_phase_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) advance |-> $stable(carr_phase_reg));
+  a_index_base :
+  assert property (@(posedge clk) disable iff (!rst_n) advance |-> carr_base_reg == base_expected);
+
   // samples reach the channel at least two clocks apart
   a_sample_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) smp_valid |=> !smp_valid);
@@ -331,6 +351,7 @@ bind mw_track_channel mw_track_channel_chk #(
     .enter_word        (enter_word),
     .word_last         (word_last),
     .carr_phase_reg    (carr_phase_reg),
+    .carr_base_reg     (carr_base_reg),
     .carr_cyc_reg      (carr_cyc_reg),
     .carr_cyc_carry_reg(carr_cyc_carry_reg),
     .code_frac_reg     (code_frac_reg),

@@ -15,3 +15,4 @@ prep -top nco_integral_tb
 nco_integral_tb.sv
 ../../../rtl/mw_track_channel.v
 ../../../rtl/mw_defs.vh
+../../../rtl/mw_carr_offset.vh

@@ -1,5 +1,7 @@
 """Sample-level model of the tracking bank."""
 
+from .carr_offset import TABLE as CARR_OFFSET
+
 NCH = 12
 CHIPS = 1023
 TICKS_PER_MS = 81840
@@ -24,6 +26,13 @@ def lfsr_seed(ch):
 def lfsr_step(value):
     bit = ((value >> 30) ^ (value >> 27)) & 1
     return ((value << 1) | bit) & 0x7FFFFFFF
+
+
+def carr_offset(phase):
+    position = (phase >> 20) & 511
+    if (phase >> 29) & 1:
+        return CARR_OFFSET[511 - position]
+    return -CARR_OFFSET[position]
 
 
 def word_of(chip):
@@ -177,7 +186,7 @@ class TrackBank:
             dc = R & 0xFF
             dk = (R >> 16) & 0xFF
             # centred dither: odd values from -255 to +255
-            j = (((channel.P >> 20) + 2 * dc - 255) % 4096) >> 9
+            j = (((channel.P >> 20) + carr_offset(channel.P) + 2 * dc - 255) % 4096) >> 9
             h = ((channel.F >> 19) + 2 * dk - 255) // 4096
             offsets = REPLICA[h]
             if (channel.K & 31) in (0, 30, 31) or channel.K == CHIPS - 1:
