@@ -195,7 +195,8 @@ def main():
     plain = bias_figures(lambda position: 0)
     fixed = bias_figures(lambda position: folded_offset(table, position))
     print(f"largest offset: {max(table)} units of 2^-12 cycle")
-    print(f"without offset: mean replica within {plain[0]:.3f} deg, {plain[1]:.3f} deg rms")
+    print(f"without offset: mean replica within {plain[0]:.3f} deg, {plain[1]:.3f} deg rms, "
+          f"{plain[2]:.3f} deg rms at the unit middles")
     print(f"with offset:    mean replica within {fixed[0]:.3f} deg, {fixed[1]:.3f} deg rms, "
           f"{fixed[2]:.3f} deg rms at the unit middles")
     spread = (loss_db(lambda position: 0), loss_db(lambda position: folded_offset(table, position)))
