@@ -205,8 +205,8 @@ no fix yet unless stated, and each open one is in the known-issues list.
    * - V14
      - With the dither spanning one carrier table step, the mean replica is still up to 4.07 degrees off (2.53 degrees rms), which the PLL tracks near zero Doppler: about 33% above the thermal jitter at 38 dB-Hz.
      - medium
-     - none yet. The noise run confirms it: near zero Doppler the jitter is 1.63 to 5.60 times the formula. Offsetting the table index by the inverse of the bias, a constant function of the NCO phase bits 29:20 (at most 47 units of 2^-12 cycle), leaves 0.05 degrees rms in the mean replica with no correlation loss, where a dither spanning two steps leaves 0.6 degrees and loses 0.7 dB more. In the closed loop (a copy of the C channel model only, 10 s) it lowered the jitter at 0.5 Hz from 4.24 to 1.24 degrees at 50 dB-Hz but only from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler remains.
-     - ``make noise-figure`` (the 0.5 Hz points fail)
+     - The carrier table index is offset by a constant function of the NCO phase bits 29:20 (at most 46 units of 2^-12 cycle), generated with its figures, in the RTL and in both channel models (Tracking bank, section Carrier table offset). The mean replica then lies within 0.155 degrees of the NCO phase (0.059 degrees rms). A loop at rest loses no correlation, while a phase that sweeps the cycle within a dump loses 0.034 dB more. A dither spanning two steps was rejected because it leaves 0.6 degrees and loses 0.7 dB more. Before the fix the noise run gave 1.63 to 5.60 times the formula near zero Doppler, and a closed-loop run with a copy of the C channel model and the offset (10 s) lowered the jitter at 0.5 Hz from 4.24 to 1.24 degrees at 50 dB-Hz but only from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler may remain.
+     - ``track_carrier_offset`` (mean replica against a floating-point mean of the table vectors at every phase position), every ``track_*`` test (the RTL against both channel models), and ``make noise-figure``, which has not been run with the offset
    * - V15
      - At zero code Doppler a signal with chip edges sharper than a sample carries no information on the edge position within the sample, so the code dither cannot remove that bias.
      - medium

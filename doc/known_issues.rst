@@ -26,9 +26,8 @@ Targets not measured
 Open review findings
 --------------------
 
-The findings below come from the third review and from the review of the loop engine's carrier loop modes in the design review, and have no fix yet.
+The findings below come from the review of the loop engine's carrier loop modes in the design review, and have no fix yet.
 
-- V14: the carrier table's vectors lie 4.07 degrees off their step centres, so the mean replica leads or lags the NCO by up to 4.1 degrees with the NCO phase. Near zero Doppler every sample of a dump sees the same offset and the PLL follows it (``make noise-figure``, above). Offsetting the table index by the inverse of this bias, a constant function of the NCO phase bits 29:20, leaves 0.05 degrees rms in the mean replica without a correlation loss, but in a closed-loop run with a copy of the C channel model only it lowered the jitter at 0.5 Hz only from 4.24 to 1.24 degrees at 50 dB-Hz and from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler remains, its cause not found. The offset is not built, so the RTL, the C model and the Python model still carry the bias.
 - C1: the narrow mode is left only for a trial and a failed trial returns to it, so a channel that loses its signal in the narrow mode never returns to the wide mode. There the two-quadrant FLL and the Costas PLL both read zero at 500 Hz, and in the Python model a channel whose signal was blanked for 10 s after it entered the narrow mode declared lock on the alias 500 Hz away in 6 of 12 runs (1 of 12 after 5 s). The carrier aiding then leaves the first-order DLL about 79 ns off (computed, not run) with lock shown.
 - C2: a lock loss keeps the rate integrator ``a``, which nothing changes in the wide mode with ``FLL_K2`` = 0, so it is added to ``f`` at every dump (0.05 Hz a dump with ``a`` at -50 Hz/s, as ``multi_twelve`` reached before its loss, or 500 Hz in 10 s if the signal is gone).
 - C3: ``CH_STATUS`` bits 1 and 2 are both clear during a PLL trial and bit 2 sets again after a failed trial with no event, and the register chapter does not say so.
@@ -58,6 +57,8 @@ Other weaknesses
 - The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample. The specification states it, and such a sample sets ``CADENCE``, but the running channels then lag the signal by one sample until they are restarted, and the first sample after ``CTRL.RUN`` is ignored the same way without ``CADENCE``.
 - The loop engine keeps each channel's loop state with the 4-bit generation it was stored with, and shows the lock of that state while the tag equals ``ch_gen``. After a multiple of 16 starts and enable clears with no dump served in between, the old satellite's lock shows again on ``ch_lock`` and the first dump of the new satellite continues the old loop state. A pending dump and a loop update in flight carry the generation in the same way, across one service (239 clocks) or while the dump waits. The time solution clears its tags at a wrap, the loop engine and the tracking bank do not.
 - The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
+- The carrier table offset (review finding V14) has been checked against the table vectors and against both channel models, but ``make noise-figure`` has not been run with it. Before it was built, a closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with a copy of the C channel model that carried the offset, lowered the jitter at 0.5 Hz from 4.24 to 1.24 degrees at 50 dB-Hz, from 5.30 to 3.34 at 44 dB-Hz and only from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler may remain, its cause not found.
+- The carrier table offset raises the correlation loss of the replica from 0.471 to 0.505 dB where the phase sweeps the cycle within a dump (a Doppler well above the loop bandwidth), because it gives more of the cycle to the indices near the boundary between two table step pairs, where the mean table vector is shortest. A loop at rest keeps its loss of 0.505 dB. The figures are computed by the table generator and have not been measured in the closed loop.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. A computation of each dump's replica phase from the LFSR sequence gives 0.21 degrees of scatter from dump to dump against 0.15 with independent dither values and the same mean, below 0.04 degrees after the loop, so the register is kept (Loop engine, section Thermal noise). A closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with the C model's dither register stepped 24 times a sample instead, changed the jitter by 5% or less and the code noise by 14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees), within the scatter of 8 s of data. That C model was a copy for the experiment only.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
 - Only the C channel-and-signal model and the Python signal model have the front-end filter. The chain and multi-satellite signal models still send chips with sharp edges, so a chain scenario within a few Hz of zero code Doppler would carry a code bias of up to 30.5 ns from the model, not from the design.

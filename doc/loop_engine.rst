@@ -1091,10 +1091,11 @@ than 0.1 degree above 50 Hz. The measured 4.20 degrees at 50 dB-Hz agree with
 the prediction. At lower C/N0 the jitter exceeds the root sum of squares of
 the two terms (7.90 degrees against 5.3 at 38 dB-Hz). The bias also varies the
 slope of the replica phase against the NCO phase by up to 27%, which that
-estimate leaves out. The bias is an open finding (Design review, section Third
-review, finding V14). In a closed-loop run over the first 10 s of the 38, 44
-and 50 dB-Hz scenario, with a copy of the C channel model only, offsetting the
-table index by the inverse of the mean bias lowered the jitter at 0.5 Hz from
+estimate leaves out. The results above were taken before the table offset was
+built (Tracking bank, section Carrier table offset, and Design review, section
+Third review, finding V14). In a closed-loop run over the first 10 s of the
+38, 44 and 50 dB-Hz scenario, with a copy of the C channel model only, offsetting
+the table index by the inverse of the mean bias lowered the jitter at 0.5 Hz from
 4.24 to 1.24 degrees at 50 dB-Hz, from 5.30 to 3.34 at 44 dB-Hz and from 7.87
 to 7.39 at 38 dB-Hz. A second effect near zero Doppler therefore remains, and
 its cause has not been found.

@@ -138,7 +138,9 @@ x^31 + x^28 + 1. One step computes b = R[30] xor R[27] and sets R to
 R steps once per processed sample, after the replica has used it. The carrier
 dither is DC = R[7:0] and the code dither is DK = R[23:16]. Each is applied as
 the odd value 2 DC - 255 (or 2 DK - 255), from -255 to +255, so that the
-dither is centred on zero and the replica has no mean lead or lag on the NCO.
+dither is centred on zero. The carrier table alone would still leave the mean
+replica ahead of or behind the NCO, which the table offset corrects (see
+Carrier table offset).
 The dither values are whole units of the phase bits they are added to, so
 comparing the truncated phase plus the dither with a boundary gives the same
 result as comparing the full phase plus the dither, and truncation adds no
@@ -148,10 +150,11 @@ below 2^-22 of a dither unit.
 
 The carrier table index is
 
-    j = ((P[31:20] + 2 DC - 255) mod 4096) >> 9
+    j = ((P[31:20] + o + 2 DC - 255) mod 4096) >> 9
 
-so the dither is added in units of 2^20 and spans one table step (2^29),
-half a step either side. The table is
+with o the table offset of the phase (see Carrier table offset), so the
+dither is added in units of 2^20 and spans one table step (2^29), half a
+step either side. The table is
 
 .. list-table::
    :header-rows: 1
@@ -224,6 +227,77 @@ in the channel.
 Chip n of channel c is bit (n mod 32) of code RAM word 32 c + (n >> 5). A bit
 of 0 is the chip value +1 and a bit of 1 is -1. Bit 31 of word 31 is never
 used.
+
+Carrier table offset
+--------------------
+
+The table vectors lie 4.07 degrees off the middles of their 45-degree steps
+((2, 1) is at 26.57 degrees in the step centred on 22.5 degrees). With the
+dither spanning one step, the replica averaged over the dither would lead or
+lag the NCO by up to 4.1 degrees (2.53 degrees rms), as a function of the NCO
+phase within a quarter cycle. At an IF of a quarter of the sample rate and a
+low Doppler every sample of a dump sees the same error, and the PLL follows
+it. The offset o moves the table index so that the mean replica meets the
+NCO phase.
+
+The offset is a constant function of P[29:20] in units of 2^-12 cycle. For
+every phase position p (P[31:20]), o(p) is the whole number that brings the
+angle of the mean table vector at index p + o, over the 256 dither values,
+closest to p + 1/2, the middle of the position. A tie takes the smaller
+magnitude. The table turns by 90 degrees every two steps, so o repeats every
+1,024 positions, and o(1023 - p) = -o(p). It is therefore stored as 512
+magnitudes M from 0 to 46, indexed by P[28:20]:
+
+    o = -M[P[28:20]] when P[29] is 0, o = M[511 - P[28:20]] when P[29] is 1
+
+M is generated with its figures by ``rtl/gen/mw_carr_offset.py``, which
+writes the same table for the RTL and for both channel models and fails when
+a figure misses its bound. The error of the mean replica is taken at every
+NCO phase, so it includes the change of the phase within a position, which
+the index does not see.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Without offset
+     - With offset
+     - Bound
+   * - largest mean replica error
+     - 4.153 degrees
+     - 0.155 degrees
+     - 0.16 degrees
+   * - rms mean replica error over the cycle
+     - 2.528 degrees
+     - 0.059 degrees
+     - 0.06 degrees
+   * - rms error at the middles of the positions
+     - 2.528 degrees
+     - 0.053 degrees
+     - 0.055 degrees
+   * - correlation loss, loop at rest
+     - 0.505 dB
+     - 0.505 dB
+     - no increase
+   * - correlation loss, phase spread evenly over the cycle
+     - 0.471 dB
+     - 0.505 dB
+     -
+
+A loop at rest holds the NCO where the mean replica meets the signal, so it
+correlates with the same table mix with or without the offset, and its loss
+does not change. Where the phase sweeps the cycle within a dump (a Doppler
+well above the loop bandwidth), the offset gives more of the cycle to the
+indices near the boundary between two step pairs, where the mean vector is
+shortest (2.0 against 2.24 in the middle of a step), and the loss grows by
+0.034 dB.
+
+The channel registers P[31:20] + o - 255 in the clock after every change of
+P, which keeps the lookup off the path into the products. Samples are at
+least two clocks apart, so the register always holds the value for the phase
+that the next sample uses. The test ``track_carrier_offset`` checks the
+register of the RTL against a floating-point mean of the table vectors at
+more than 12,000 phases, which reach every position.
 
 Code bias at zero code Doppler
 ------------------------------
