@@ -971,14 +971,14 @@ module tb_multi;
     if (valid) model_bias = bias;
 
     // saturation: once the need is back in range the word leaves DAC_MAX as soon as the
-    // proportional term on the held integrator allows it
+    // proportional term on the held integrator, with that epoch's own increment, allows it
     if (kind == KIND_DAC_SAT && valid) begin
       if (sent && flags[0] && sat_first_epoch < 0) sat_first_epoch = k;
       if (need_in_epoch < 0 && bound[k] >= need_in_tick) need_in_epoch = k;
       if (need_in_epoch < 0 && sent && word == dac_max) sat_before_in++;
       if (need_in_epoch >= 0 && exit_epoch < 0) begin
         if (exit_bound_epoch < 0 &&
-            kp * real'(bias) / 4294967296.0 + real'(integ_before) / 4294967296.0 <
+            (kp + ki) * real'(bias) / 4294967296.0 + real'(integ_before) / 4294967296.0 <
             real'(dac_max - 'h80000) - 1.0)
           exit_bound_epoch = k;
         if (sent && word < dac_max) begin
