@@ -6,7 +6,8 @@ Tests that fail, targets not met and open findings are listed here, one line eac
 Failing tests
 -------------
 
-- ``multi_twelve``: channel 6 (36 dB-Hz, warm-started about 19 Hz off) does not reach phase lock within the test's 250 ms, and channel 1 (35 dB-Hz), locked at 115 ms, raises ``LOCK_LOST`` at 280.5 ms. The loss is the ring of the third-order PLL after its hand-off, not the first steering frame at 262 ms (Loop engine, section Pull-in range). The trial started 5.2 Hz off with ``a`` at 0, and 150 to 250 dumps later the ring held a mean phase error of 30 to 50 degrees, which fails the ratio test at 35 dB-Hz. The same samples with steering off gave failing runs of 16 and at least 12 dumps before the run ended. Noise alone on a channel with no mean phase error loses lock about once in 10^5 to 10^7 dumps at 35 dB-Hz (Loop engine, section Phase-lock detector). No change to the loop has been made. Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs) failed in the same way before the pull-in change (a 35 dB-Hz channel locked late and lost lock once) and has not been run since.
+- ``multi_twelve``: channel 6 (36 dB-Hz, warm-started about 19 Hz off) does not reach phase lock within the test's 250 ms. With the carrier table offset (review finding V14) this is the only failed check of the one run made (1 of 3,821). Before the offset, channel 1 (35 dB-Hz), locked at 115 ms, also raised ``LOCK_LOST`` at 280.5 ms. That loss was the ring of the third-order PLL after its hand-off, not the first steering frame at 262 ms (Loop engine, section Pull-in range). The trial started 5.2 Hz off with ``a`` at 0, and 150 to 250 dumps later the ring held a mean phase error of 30 to 50 degrees, which fails the ratio test at 35 dB-Hz. The same samples with steering off gave failing runs of 16 and at least 12 dumps before the run ended. Noise alone on a channel with no mean phase error loses lock about once in 10^5 to 10^7 dumps at 35 dB-Hz (Loop engine, section Phase-lock detector). No change to the loop has been made. Every other check passes: the range error is rejected at every epoch, the bias is within 0.5 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs) failed in the same way before the pull-in change (a 35 dB-Hz channel locked late and lost lock once) and has not been run since.
+- ``multi_cn0``: channel 2 (38 dB-Hz, 1,410 Hz) reaches phase lock only between 260 and 280 ms, after the test's 250 ms bound, so the run ends before its first full C/N0 window (2 of 3,070 checks fail). Until the lock its carrier word wandered up to 9.4 Hz off the signal, as a copy of the testbench that printed it every 5 ms showed. The test passed before the carrier table offset, which changes the replica and therefore the noise of every dump and the course of the pull-in. In the closed-loop tests the offset left the lock times at 38 dB-Hz within the spread they had without it (139 to 403 dumps against 139 to 601 in ``loop_handover`` and ``loop_pullin``), so the late lock is taken as a draw from that spread (see the time to phase lock under Other weaknesses) and not as a loss from the offset. Every other check passes, and every dump equals the C bank model.
 
 Targets not met
 ---------------

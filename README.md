@@ -96,7 +96,7 @@ not laid out, as `doc/known_issues.rst` explains. `make pnr` also runs
 | Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +1.81 ns, 344,933 cells | `make synth` |
 | Layout of the 27 units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 27 of 27 pass: every net routed, no violation, setup +0.96 ns (slow) and +3.17 ns (fast), hold +0.18 ns (slow) and +0.15 ns (fast), all proved | `make pnr` |
 | Top-level test `top_regs_reset` on the whole synthesized netlist, started from unknown values | passes, with every control output known in reset | passes (1,899 checks) | `make pnr` |
-| C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | 1.0 to 2.0 dB below at 35, 38, 42, 46 and 50 dB-Hz | `make test` (`multi_cn0`) |
+| C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | 0.8 to 2.3 dB below at 35, 42, 46 and 50 dB-Hz. The 38 dB-Hz channel locked after the test's 250 ms and was not read (known issue) | `make test` (`multi_cn0`) |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 | Line and branch coverage of `rtl/`, from 108 unit, register and closed-loop tests without the whole-block tests (outside CI, about 28 minutes with two jobs) | 90% of lines and branches | 99.5% of lines, 99.1% of branches | `make coverage` |
 | Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.211 ns (16.44 ns rms with sharp chips) | `make code-bias-figure` |
@@ -133,6 +133,7 @@ seeds and `loop_false_lock`) start channels up to 400 Hz off at 38 and
 pull-in change and has not been run since.
 
 The noise figure misses its target at most points. Near zero Doppler the PLL
-follows a bias of the carrier table, and its run used the signal model without
-the front-end filter, so the code noise at low Doppler was not measured
-through the band limit. The open items are listed in `doc/known_issues.rst`.
+followed a bias of the carrier table, which an offset of the table index now
+removes, and `make noise-figure` has not been run since. Its run used the
+signal model without the front-end filter, so the code noise at low Doppler
+was not measured through the band limit. The open items are listed in `doc/known_issues.rst`.
