@@ -88,15 +88,27 @@ module mw_loop_filter #(
   wire fll_off = (mode_start == `MW_LMODE_TRIAL) || (mode_start == `MW_LMODE_LOCKED);
   wire fll_narrow = mode_start == `MW_LMODE_NARROW;
 
+  // the trial runs a second-order PLL of twice the natural frequency, so the rate term waits for lock
+  wire trial = mode_start == `MW_LMODE_TRIAL;
+  wire rate_off = pll_off || trial;
+
   // gain and addend of the step
   reg [`MW_SHIFT_W:0] gain_shift;
+  reg [1:0] gain_boost;
   reg signed [SUM_W-1:0] addend;
   always @(*) begin
     gain_shift = {1'b0, shift_k3};
+    gain_boost = 2'd0;
     addend = {{(SUM_W - FILT_W) {p_k3_reg[FILT_W-1]}}, p_k3_reg};
     case (step)
-      `MW_LSTEP_TAKE_K2: gain_shift = {1'b0, shift_k2};
-      `MW_LSTEP_TAKE_K1: gain_shift = {1'b0, shift_k1};
+      `MW_LSTEP_TAKE_K2: begin
+        gain_shift = {1'b0, shift_k2};
+        gain_boost = {trial, 1'b0};
+      end
+      `MW_LSTEP_TAKE_K1: begin
+        gain_shift = {1'b0, shift_k1};
+        gain_boost = {1'b0, trial};
+      end
       `MW_LSTEP_TAKE_F1: gain_shift = {1'b0, shift_f1} + {{`MW_SHIFT_W{1'b0}}, fll_narrow};
       `MW_LSTEP_TAKE_F2: gain_shift = {1'b0, shift_f2} + {{`MW_SHIFT_W{1'b0}}, fll_narrow};
       `MW_LSTEP_A_F2_LO, `MW_LSTEP_A_F2_HI:
@@ -114,10 +126,12 @@ module mw_loop_filter #(
     endcase
   end
 
-  // gain product, floor(e * M * 2^8 / 2^S)
-  wire signed [FILT_W-1:0] gain_scaled = $signed(
+  // gain product, floor(e * M * 2^(8+b) / 2^S)
+  // the boosted PLL products fit, because the phase error times the mantissa is below 2^36
+  wire signed [FILT_W-1:0] gain_base = $signed(
       {{(FILT_W - PROD_W - 8) {product[PROD_W-1]}}, product, 8'd0}
-  ) >>> gain_shift;
+  ) <<< gain_boost;
+  wire signed [FILT_W-1:0] gain_scaled = gain_base >>> gain_shift;
 
   // accumulator in two limbs
   wire [LIMB_W:0] limb_lo = {1'b0, sum_reg[LIMB_W-1:0]} + {1'b0, addend[LIMB_W-1:0]};
@@ -139,7 +153,7 @@ module mw_loop_filter #(
       end
 
       // PLL products
-      `MW_LSTEP_GAIN_K1: p_k3_reg <= pll_off ? {FILT_W{1'b0}} : gain_scaled;
+      `MW_LSTEP_GAIN_K1: p_k3_reg <= rate_off ? {FILT_W{1'b0}} : gain_scaled;
       `MW_LSTEP_TAKE_K2: p_k2_reg <= pll_off ? {FILT_W{1'b0}} : gain_scaled;
       `MW_LSTEP_TAKE_K1: p_k1_reg <= pll_off ? {FILT_W{1'b0}} : gain_scaled;
 

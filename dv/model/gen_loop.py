@@ -89,6 +89,8 @@ class Run:
         self.bandwidth = 0.0
         self.bias_from = 0
         self.bias_limit_ns = 0.0
+        # closed loop: every declared lock must hold to the end of the run
+        self.hold_lock = 0
         self.event(1, EV_RESET, 5)
 
     def event(self, cycle, kind, *args):
@@ -414,7 +416,7 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
         handle.write(" ".join(f"{v:x}" for v in (c.pll_k1, c.pll_k2, c.pll_k3, c.fll_k1, c.fll_k2, c.dll_k,
                                                   c.lock, c.cn0, c.nav_raw)) + "\n")
         handle.write(f"{run.noise_seed} 1.0 {run.threshold:.17g}\n")
-        handle.write(" ".join(str(v) for v in run.checks) + "\n")
+        handle.write(" ".join(str(v) for v in run.checks) + f" {run.hold_lock}\n")
         handle.write(f"{run.bandwidth:.17g} {run.bias_from} {run.bias_limit_ns:.17g}\n")
         for spec in channels:
             handle.write(" ".join(str(v) for v in (spec["ch"], spec["prn"])) + " " +
@@ -645,6 +647,30 @@ def scenario_cn0(run, dumps=2000):
     run.checks = (1000, FREQUENCY_TOLERANCE_HZ, 600, CN0_LOW_DB, CN0_HIGH_DB, FALSE_LOCK_HZ)
 
 
+# lock bound at 35 to 37 dB-Hz for starts within WEAK_START_HZ, and the time a lock is then held
+WEAK_LOCK_BY = 1000
+WEAK_START_HZ = 150.0
+WEAK_HOLD_DUMPS = 2000
+
+
+def scenario_weak(run):
+    """Weak signals after a handover: lock by dump 1,000 and no declared lock lost for 2 s after it."""
+    run.set_config()
+    run.noise_seed = int(run.rng.integers(1, 1 << 31))
+    run.threshold = 1.0
+    run.trace = []
+    run.hold_lock = 1
+    channels = []
+    for index, (ch, prn, cn0) in enumerate(((0, 2, 35.0), (2, 7, 35.0), (4, 13, 36.0), (6, 19, 36.0),
+                                            (8, 24, 37.0), (10, 30, 37.0))):
+        doppler = float(run.rng.uniform(-3000, 3000))
+        error = float(run.rng.uniform(10.0, WEAK_START_HZ)) * (1 if index % 2 == 0 else -1)
+        channels.append(closed_channel(run, ch, prn, doppler, cn0, error, float(run.rng.uniform(-0.1, 0.1)),
+                                       (3 + 7 * index) % 20))
+    run.closed = (channels, WEAK_LOCK_BY + WEAK_HOLD_DUMPS)
+    run.checks = (WEAK_LOCK_BY, FREQUENCY_TOLERANCE_HZ, WEAK_LOCK_BY + 200, CN0_LOW_DB, CN0_HIGH_DB, FALSE_LOCK_HZ)
+
+
 # The requirements allow pseudorange noise 20% above the thermal-noise formula. A code bias b that
 # changes with the code phase against the sample grid adds to that noise, so its rms over a sample
 # may reach sqrt(1.2^2 - 1) of the formula, and each offset is held to that. It is taken at 50 dB-Hz,
@@ -709,8 +735,8 @@ def bias_scenario(name):
 
 SCENARIOS = dict(closed=scenario_closed, random=scenario_random, track=scenario_track, restart=scenario_restart,
                  recommended=scenario_recommended, gap=scenario_gap, handover=scenario_handover, handover_edge=scenario_handover_edge,
-                 pullin=scenario_pullin, false_lock=scenario_false_lock, cn0=scenario_cn0)
-CLOSED = ("closed", "handover", "handover_edge", "pullin", "false_lock", "cn0")
+                 pullin=scenario_pullin, false_lock=scenario_false_lock, cn0=scenario_cn0, weak=scenario_weak)
+CLOSED = ("closed", "handover", "handover_edge", "pullin", "false_lock", "cn0", "weak")
 
 
 def main():

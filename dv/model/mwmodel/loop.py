@@ -51,10 +51,10 @@ def cordic(x0, y0):
     return z, x
 
 
-def gain(register, error):
+def gain(register, error, boost=0):
     mantissa = register & 0xFFFF
     shift = (register >> 16) & 0x1F
-    return (error * mantissa * 256) >> shift
+    return (error * mantissa * (256 << boost)) >> shift
 
 
 def floor_div(a, b):
@@ -254,10 +254,14 @@ def step(state, dump, ch, cfg):
     if mode == NARROW:
         pf1 >>= 1
         pf2 >>= 1
-    if mode != WIDE:
+    if mode in (NARROW, LOCKED):
         pk1 = gain(cfg.pll_k1, ep)
         pk2 = gain(cfg.pll_k2, ep)
         pk3 = gain(cfg.pll_k3, ep)
+    if mode == TRIAL:
+        # a second-order PLL of twice the natural frequency pulls in the hand-off without ringing
+        pk1 = gain(cfg.pll_k1, ep, 1)
+        pk2 = gain(cfg.pll_k2, ep, 2)
     # at the hand-off the rate integrator holds the FLL's pull-in transient, not a Doppler rate
     state.a = 0 if hand_off else sat(state.a + pk3 + pf2, 48)
     state.f = sat(state.f + pk2 + pf1 + state.a, 48)

@@ -35,9 +35,11 @@ module tb_loop_closed;
   real cn0_low;
   real cn0_high;
   real false_lock_hz;
+  int hold_lock;
   real truth_carrier[NCH];
   real truth_cn0[NCH];
   int locked_from[NCH];
+  int lock_losses[NCH];
   real frequency_sum[NCH];
   int frequency_count[NCH];
   real cn0_sum[NCH];
@@ -168,15 +170,16 @@ module tb_loop_closed;
     if (code != 3) $fatal(1, "closed.txt: bad noise line");
     code = $fscanf(
         fd,
-        " %d %f %d %f %f %f",
+        " %d %f %d %f %f %f %d",
         lock_by,
         frequency_tolerance,
         cn0_from,
         cn0_low,
         cn0_high,
-        false_lock_hz
+        false_lock_hz,
+        hold_lock
     );
-    if (code != 6) $fatal(1, "closed.txt: bad bounds line");
+    if (code != 7) $fatal(1, "closed.txt: bad bounds line");
     code = $fscanf(fd, " %f %d %f", bandwidth, bias_from, bias_limit);
     if (code != 3) $fatal(1, "closed.txt: bad front-end line");
 
@@ -187,6 +190,7 @@ module tb_loop_closed;
     for (int c = 0; c < NCH; c++) begin
       served[c] = 0;
       locked_from[c] = 0;
+      lock_losses[c] = 0;
       frequency_sum[c] = 0.0;
       frequency_count[c] = 0;
       cn0_sum[c] = 0.0;
@@ -256,6 +260,7 @@ module tb_loop_closed;
           got[5] = ch_bitsync[m_upd_ch];
           got[6] = ch_cn0[ch*`MW_CN0_W+:`MW_CN0_W];
           if (!ch_lock[ch]) locked_from[ch] = served[ch] + 1;
+          if (got[7] != 0) lock_losses[ch]++;
 
           // no phase lock nearer the alias than the signal
           if (false_lock_hz > 0.0 && ch_lock[ch]) begin
@@ -312,9 +317,19 @@ module tb_loop_closed;
       frequency_error = frequency_sum[c] / real'(frequency_count[c] > 0 ? frequency_count[c] : 1);
       cn0_mean = cn0_sum[c] / real'(cn0_count[c] > 0 ? cn0_count[c] : 1);
       $display(
-          "channel %0d: %.1f dB-Hz, locked from dump %0d, carrier %.2f Hz off, C/N0 %.1f dB-Hz", c,
-          truth_cn0[c], locked_from[c], frequency_error, cn0_mean);
+          "channel %0d: %.1f dB-Hz, locked from dump %0d, carrier %.2f Hz off, C/N0 %.1f dB-Hz, %0d lock losses",
+          c, truth_cn0[c], locked_from[c], frequency_error, cn0_mean, lock_losses[c]);
       checks += 3;
+
+      // the signal stays, so a declared lock must hold to the end
+      if (hold_lock != 0) begin
+        checks++;
+        if (lock_losses[c] != 0) begin
+          errors++;
+          $display("ERROR: channel %0d lost a declared lock %0d times with its signal present", c,
+                   lock_losses[c]);
+        end
+      end
       if (locked_from[c] > lock_by) begin
         errors++;
         $display("ERROR: channel %0d locked only from dump %0d, bound %0d", c, locked_from[c],
