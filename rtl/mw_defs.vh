@@ -406,6 +406,10 @@
 `define MW_FLL_SETTLE_LIMIT 21'sd131072
 `define MW_FLL_SETTLE_N 8'd8
 
+// readings outside the settle limit in a row that return a channel to the wide FLL
+`define MW_FLL_OUTSIDE_W 3
+`define MW_FLL_OUTSIDE_N 4'd8
+
 // loop engine steps of one dump
 `define MW_LSTEP_W 7
 `define MW_LSTEP_IDLE 7'd0

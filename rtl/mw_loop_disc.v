@@ -20,6 +20,7 @@ module mw_loop_disc (
     output wire signed [20:0] ep,
     output wire signed [20:0] ef_now,
     output wire signed [20:0] ef,
+    output wire signed [20:0] ef_four,
     output wire signed [17:0] d
 );
 
@@ -55,16 +56,18 @@ module mw_loop_disc (
   // phase and frequency errors
   reg signed [ANGLE_W-1:0] ep_reg;
   reg signed [ANGLE_W-1:0] ef_reg;
+  reg signed [ANGLE_W-1:0] ef_four_reg;
 
   // cross and dot, low limb
   wire [XLO_W:0] cross_lo = {1'b0, prod_a_reg[XLO_W-1:0]} - {1'b0, prod_b_reg[XLO_W-1:0]};
   wire [XLO_W:0] dot_lo = {1'b0, prod_c_reg[XLO_W-1:0]} + {1'b0, prod_d_reg[XLO_W-1:0]};
 
-  // four-quadrant frequency error while the FLL is wide
+  // four-quadrant frequency error, which drives the FLL only while it is wide
   wire dot_negative = dot_norm_reg[CORDIC_IN_W-1];
   wire signed [ANGLE_W-1:0] angle_folded = angle[ANGLE_W-1] ? angle + HALF_CYCLE
       : angle - HALF_CYCLE;
-  assign ef_now = (wide && dot_negative) ? angle_folded : angle;
+  wire signed [ANGLE_W-1:0] angle_four = dot_negative ? angle_folded : angle;
+  assign ef_now = wide ? angle_four : angle;
 
   // smallest shift that brings cross and dot into the CORDIC input
   reg [3:0] norm_shift;
@@ -120,7 +123,12 @@ module mw_loop_disc (
 
       // phase and frequency errors
       `MW_LSTEP_WAIT_P: if (!cordic_busy) ep_reg <= angle;
-      `MW_LSTEP_WAIT_F: if (!cordic_busy) ef_reg <= ef_now;
+      `MW_LSTEP_WAIT_F: begin
+        if (!cordic_busy) begin
+          ef_reg <= ef_now;
+          ef_four_reg <= angle_four;
+        end
+      end
 
       // DLL discriminator
       `MW_LSTEP_WAIT_DLL: begin
@@ -140,6 +148,7 @@ module mw_loop_disc (
   assign dot_norm = dot_norm_reg;
   assign ep = ep_reg;
   assign ef = ef_reg;
+  assign ef_four = ef_four_reg;
   assign d = d_reg;
 
   function fits_cordic;

@@ -57,6 +57,7 @@ module mw_loop_engine #(
   localparam LAST_INDEX = NCH - 1;
   localparam [CH_W-1:0] LAST_CH = LAST_INDEX[CH_W-1:0];
   localparam ACC_W = `MW_ACC_W;
+  localparam OUTSIDE_W = `MW_FLL_OUTSIDE_W;
   localparam REC_WORDS = `MW_REC_MAX_WORDS;
   localparam [3:0] REC_NAV = 4'd1;
   localparam [3:0] REC_RAW = 4'd2;
@@ -122,6 +123,9 @@ module mw_loop_engine #(
   reg     [           NCH-1:0] bitsync_mem;
   reg     [     `MW_CN0_W-1:0] cn0_mem       [0:NCH-1];
 
+  // the count of readings outside the settle limit has no room in the state words
+  reg     [     OUTSIDE_W-1:0] outside_mem   [0:NCH-1];
+
   // round-robin choice from the search start
   // the pending flags are read padded to 2^CH_W entries, so a start past the last channel reads 0
   reg     [     (1<<CH_W)-1:0] pending_slots;
@@ -163,16 +167,19 @@ module mw_loop_engine #(
 
   reg stored_valid;
   reg [GEN_W-1:0] stored_gen;
+  reg [OUTSIDE_W-1:0] stored_outside;
   reg raw_now;
   integer read_index;
   always @(*) begin
     stored_valid = 1'b0;
     stored_gen = {GEN_W{1'b0}};
+    stored_outside = {OUTSIDE_W{1'b0}};
     raw_now = 1'b0;
     for (read_index = 0; read_index < NCH; read_index = read_index + 1) begin
       if (channel_onehot[read_index]) begin
         stored_valid = valid_reg[read_index];
         stored_gen = gen_mem[read_index];
+        stored_outside = outside_mem[read_index];
         raw_now = cfg_nav_raw[read_index];
       end
     end
@@ -184,6 +191,7 @@ module mw_loop_engine #(
 
   wire seq_done;
   wire [STATE_W-1:0] seq_state;
+  wire [OUTSIDE_W-1:0] seq_outside;
   wire [`MW_NCO_W-1:0] seq_carr;
   wire [`MW_NCO_W-1:0] seq_code;
   wire seq_locked;
@@ -219,6 +227,7 @@ module mw_loop_engine #(
       .init_code    (init_code_reg),
       .dump_tx_low  (tx_reg[7:0]),
       .state_in     (state_buf_reg),
+      .outside_in   (stored_outside),
       .cfg_pll_k1   (pll_k1_reg),
       .cfg_pll_k2   (pll_k2_reg),
       .cfg_pll_k3   (pll_k3_reg),
@@ -230,6 +239,7 @@ module mw_loop_engine #(
       .cfg_bitsync_n(bitsync_n_reg),
       .done         (seq_done),
       .state_out    (seq_state),
+      .outside_out  (seq_outside),
       .upd_carr     (seq_carr),
       .upd_code     (seq_code),
       .locked       (seq_locked),
@@ -413,6 +423,7 @@ module mw_loop_engine #(
       if (commit && channel_onehot[channel]) begin
         gen_mem[channel]     <= gen_reg;
         cn0_mem[channel]     <= seq_cn0;
+        outside_mem[channel] <= seq_outside;
         locked_mem[channel]  <= seq_locked;
         fll_mem[channel]     <= seq_fll;
         bitsync_mem[channel] <= seq_bitsync;

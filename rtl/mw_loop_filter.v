@@ -11,6 +11,7 @@ module mw_loop_filter #(
     input wire                   div_busy,
     input wire [`MW_LMODE_W-1:0] mode_start,
     input wire                   hand_off,
+    input wire                   to_wide,
 
     input  wire [STATE_W-1:0] state_in,
     output wire [STATE_W-1:0] state_out,
@@ -161,8 +162,9 @@ module mw_loop_filter #(
         sum_reg[SUM_W-1:LIMB_W] <= limb_hi;
       end
       // the rate integrator holds the pull-in transient at the hand-off, so it restarts
+      // the wide FLL never changes it with FLL_K2 at 0, so it restarts at a return to the wide mode too
       `MW_LSTEP_A_SAT: begin
-        a_reg   <= hand_off ? {FILT_W{1'b0}} : sum_sat;
+        a_reg   <= (hand_off || to_wide) ? {FILT_W{1'b0}} : sum_sat;
         sum_reg <= {{(SUM_W - FILT_W) {f_reg[FILT_W-1]}}, f_reg};
       end
       `MW_LSTEP_F_SAT: begin

@@ -1,7 +1,8 @@
 `include "mw_defs.vh"
 
 module mw_loop_lock #(
-    parameter STATE_W = 62
+    parameter STATE_W   = 62,
+    parameter OUTSIDE_W = `MW_FLL_OUTSIDE_W
 ) (
     input wire clk,
 
@@ -10,8 +11,10 @@ module mw_loop_lock #(
     input wire                   seed,
     input wire                   prev_valid,
 
-    input  wire [STATE_W-1:0] state_in,
-    output wire [STATE_W-1:0] state_out,
+    input  wire [  STATE_W-1:0] state_in,
+    output wire [  STATE_W-1:0] state_out,
+    input  wire [OUTSIDE_W-1:0] outside_in,
+    output wire [OUTSIDE_W-1:0] outside_out,
 
     input wire [3:0] lock_alpha,
     input wire [7:0] lock_n_lock,
@@ -28,6 +31,7 @@ module mw_loop_lock #(
     output wire                   locked,
     output wire                   fll,
     output wire                   hand_off,
+    output wire                   to_wide,
     output wire                   lock_lost
 );
 
@@ -58,6 +62,7 @@ module mw_loop_lock #(
   reg [COUNT_W-1:0] lcount_reg;
   reg [MODE_W-1:0] mode_reg;
   reg [MODE_W-1:0] mode_start_reg;
+  reg [OUTSIDE_W-1:0] outside_reg;
   reg hand_off_reg;
   reg lock_lost_reg;
 
@@ -73,6 +78,7 @@ module mw_loop_lock #(
   wire signed [LOCKF_W:0] li_step = li_delta_reg >>> lock_alpha;
   wire signed [LOCKF_W:0] lq_step = lq_delta_reg >>> lock_alpha;
   wire [COUNT_W:0] lcount_inc = {1'b0, lcount_reg} + 1'b1;
+  wire [OUTSIDE_W:0] outside_inc = {1'b0, outside_reg} + 1'b1;
   wire [COUNT_W:0] hand_off_count = {3'd0, lock_n_lock[COUNT_W-1:2]};
   wire [25:0] li_scaled = {4'd0, li_reg[LOCKF_W-1:8], 4'd0};
   wire settled = (ef > -`MW_FLL_SETTLE_LIMIT) && (ef < `MW_FLL_SETTLE_LIMIT);
@@ -89,6 +95,7 @@ module mw_loop_lock #(
           lq_reg <= seed ? {LOCKF_W{1'b0}} : in_lq;
           lcount_reg <= seed ? {COUNT_W{1'b0}} : in_lcount;
           mode_reg <= seed ? `MW_LMODE_WIDE : in_mode;
+          outside_reg <= seed ? {OUTSIDE_W{1'b0}} : outside_in;
         end
       end
 
@@ -143,6 +150,7 @@ module mw_loop_lock #(
             end else if (lcount_inc >= {1'b0, lock_n_loss}) begin
               mode_reg <= `MW_LMODE_WIDE;
               lcount_reg <= {COUNT_W{1'b0}};
+              outside_reg <= {OUTSIDE_W{1'b0}};
               lock_lost_reg <= 1'b1;
             end else begin
               lcount_reg <= lcount_inc[COUNT_W-1:0];
@@ -164,6 +172,21 @@ module mw_loop_lock #(
             lcount_reg <= lcount_inc[COUNT_W-1:0];
           end
         end
+
+        // return to the wide FLL
+        // the narrow FLL and the PLL both hold the alias 500 Hz away, so only this reading sees it
+        if (mode_start_reg != `MW_LMODE_WIDE && mode_reg != `MW_LMODE_WIDE && prev_valid) begin
+          if (settled) begin
+            outside_reg <= {OUTSIDE_W{1'b0}};
+          end else if (outside_inc >= `MW_FLL_OUTSIDE_N) begin
+            mode_reg <= `MW_LMODE_WIDE;
+            lcount_reg <= {COUNT_W{1'b0}};
+            outside_reg <= {OUTSIDE_W{1'b0}};
+            lock_lost_reg <= mode_start_reg == `MW_LMODE_LOCKED;
+          end else begin
+            outside_reg <= outside_inc[OUTSIDE_W-1:0];
+          end
+        end
       end
       default: ;
     endcase
@@ -176,6 +199,8 @@ module mw_loop_lock #(
   assign locked = mode_reg == `MW_LMODE_LOCKED;
   assign fll = (mode_reg == `MW_LMODE_WIDE) || (mode_reg == `MW_LMODE_NARROW);
   assign hand_off = hand_off_reg;
+  assign to_wide = (mode_start_reg != `MW_LMODE_WIDE) && (mode_reg == `MW_LMODE_WIDE);
+  assign outside_out = outside_reg;
   assign lock_lost = lock_lost_reg;
 
 endmodule

@@ -2,7 +2,8 @@
 
 module mw_loop_seq #(
     parameter STATE_W   = 672,
-    parameter GAIN_USED = 21
+    parameter GAIN_USED = 21,
+    parameter OUTSIDE_W = `MW_FLL_OUTSIDE_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,6 +20,7 @@ module mw_loop_seq #(
     input wire        [`MW_NCO_W-1:0] init_code,
     input wire        [          7:0] dump_tx_low,
     input wire        [  STATE_W-1:0] state_in,
+    input wire        [OUTSIDE_W-1:0] outside_in,
     input wire        [GAIN_USED-1:0] cfg_pll_k1,
     input wire        [GAIN_USED-1:0] cfg_pll_k2,
     input wire        [GAIN_USED-1:0] cfg_pll_k3,
@@ -31,6 +33,7 @@ module mw_loop_seq #(
 
     output wire                        done,
     output wire        [  STATE_W-1:0] state_out,
+    output wire        [OUTSIDE_W-1:0] outside_out,
     output wire        [`MW_NCO_W-1:0] upd_carr,
     output wire        [`MW_NCO_W-1:0] upd_code,
     output wire                        locked,
@@ -189,6 +192,7 @@ module mw_loop_seq #(
   wire signed [ANGLE_W-1:0] ep;
   wire signed [ANGLE_W-1:0] ef_now;
   wire signed [ANGLE_W-1:0] ef;
+  wire signed [ANGLE_W-1:0] ef_four;
   wire signed [D_W-1:0] d;
   wire [`MW_LMODE_W-1:0] mode_start;
 
@@ -209,6 +213,7 @@ module mw_loop_seq #(
       .ep         (ep),
       .ef_now     (ef_now),
       .ef         (ef),
+      .ef_four    (ef_four),
       .d          (d)
   );
 
@@ -217,9 +222,11 @@ module mw_loop_seq #(
   wire locked_start;
   wire [17:0] lq_upper;
   wire hand_off;
+  wire to_wide;
 
   mw_loop_lock #(
-      .STATE_W(LOCK_W)
+      .STATE_W  (LOCK_W),
+      .OUTSIDE_W(OUTSIDE_W)
   ) u_lock (
       .clk         (clk),
       .step        (step_reg),
@@ -228,19 +235,22 @@ module mw_loop_seq #(
       .prev_valid  (prev_valid_reg),
       .state_in    (in_lock),
       .state_out   (lock_state),
+      .outside_in  (outside_in),
+      .outside_out (outside_out),
       .lock_alpha  (cfg_lock[3:0]),
       .lock_n_lock (cfg_lock[19:12]),
       .lock_n_loss (cfg_lock[27:20]),
       .dump_ip     (dump_ip),
       .dump_qp     (dump_qp),
       .product     (mul_product[25:0]),
-      .ef          (ef),
+      .ef          (ef_four),
       .mode_start  (mode_start),
       .locked_start(locked_start),
       .lq_upper    (lq_upper),
       .locked      (locked),
       .fll         (fll),
       .hand_off    (hand_off),
+      .to_wide     (to_wide),
       .lock_lost   (lock_lost)
   );
 
@@ -261,6 +271,7 @@ module mw_loop_seq #(
       .div_busy  (div_busy),
       .mode_start(mode_start),
       .hand_off  (hand_off),
+      .to_wide   (to_wide),
       .state_in  (in_filter),
       .state_out (filter_state),
       .shift_k1  (cfg_pll_k1[20:16]),

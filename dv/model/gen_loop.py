@@ -367,6 +367,244 @@ def scenario_recommended(run):
         run.batch()
 
 
+class Phasor:
+    """A prompt without noise that turns by a set rate a dump, for readings the test chooses."""
+
+    def __init__(self, amplitude=20000, offset=0.125):
+        self.amplitude = amplitude
+        self.offset = offset
+        self.phase = 0.0
+        self.rate = 0.0
+        self.bit = 1
+
+    def feedback(self, offset):
+        pass
+
+    def next(self):
+        self.phase += self.rate
+        angle = 2 * np.pi * (self.phase + self.offset)
+        i = self.bit * self.amplitude * np.cos(angle)
+        q = self.bit * self.amplitude * np.sin(angle)
+        return dict(ie=clip(i / 2), qe=clip(q / 2), ip=clip(i), qp=clip(q), il=clip(i / 2), ql=clip(q / 2))
+
+
+# readings of a turning prompt, in cycles a dump: 0.5 is the alias 500 Hz away
+ALIAS = 0.5
+MODES_LOCK = (30 << 20) | (40 << 12) | (24 << 4) | 2
+MODES_N_LOCK = 40
+
+
+def expect(condition, text):
+    if not condition:
+        raise AssertionError(f"modes scenario: {text}")
+
+
+def scenario_modes(run):
+    """Returns to the wide mode from the narrow, trial and locked modes on prompts that turn at a chosen
+    rate, with data transitions, a gap, a reseed and the rate integrator after each return."""
+    run.set_config(lock=MODES_LOCK)
+    phasors = {}
+    for ch in range(NCH):
+        run.restart(ch)
+        phasors[ch] = Phasor()
+        run.sources[ch] = phasors[ch]
+    # a prompt 45 degrees off fails the ratio test, so such a channel stays narrow once settled
+    for ch in (1, 2, 3, 5, 9):
+        phasors[ch].offset = 0.0
+    updates = {ch: [] for ch in range(NCH)}
+
+    def dump(ch, rate=0.0, flip=False, gap=False):
+        phasors[ch].rate = rate
+        if flip:
+            phasors[ch].bit = -phasors[ch].bit
+        if gap:
+            # one code period lost to an overrun
+            phasors[ch].next()
+            run.tx[ch] = (run.tx[ch] + 81840) & ((1 << 48) - 1)
+        return ch
+
+    def mode(ch):
+        return run.states[ch].mode
+
+    def settle(ch, target):
+        for _ in range(200):
+            if mode(ch) == target:
+                return
+            yield dump(ch)
+        expect(False, f"channel {ch} never reached mode {target}")
+
+    def narrow_alias(ch):
+        yield from settle(ch, loop.NARROW)
+        for _ in range(10):
+            yield dump(ch)
+        for index in range(8):
+            yield dump(ch, ALIAS)
+            expect(mode(ch) == (loop.WIDE if index == 7 else loop.NARROW), f"channel {ch} alias run {index}")
+            expect(updates[ch][-1][7] == 0, f"channel {ch} event at a silent return")
+        # the wide mode ignores readings of the alias, then settles again
+        for _ in range(20):
+            yield dump(ch, ALIAS)
+            expect(mode(ch) == loop.WIDE, f"channel {ch} settled on the alias")
+        yield from settle(ch, loop.NARROW)
+        # a data transition on the alias reads inside the limit and clears the count
+        for index in range(7):
+            yield dump(ch, ALIAS)
+        yield dump(ch, ALIAS, flip=True)
+        for index in range(7):
+            yield dump(ch, ALIAS)
+            expect(mode(ch) == loop.NARROW, f"channel {ch} counted across a data transition")
+        yield dump(ch, ALIAS)
+        expect(mode(ch) == loop.WIDE, f"channel {ch} did not return after a transition")
+
+    def trial_alias(ch):
+        yield from settle(ch, loop.TRIAL)
+        for index in range(8):
+            yield dump(ch, ALIAS)
+            expect(mode(ch) == (loop.WIDE if index == 7 else loop.TRIAL), f"channel {ch} trial run {index}")
+        expect(updates[ch][-1][7] == 0 and updates[ch][-1][4] == 1, f"channel {ch} return from a trial")
+        expect(run.states[ch].a == 0, f"channel {ch} rate kept at the return")
+
+    def locked_alias(ch):
+        yield from settle(ch, loop.LOCKED)
+        # data transitions alone, one reading each, never lose the lock
+        for index in range(100):
+            yield dump(ch, flip=index % 20 == 0)
+            expect(mode(ch) == loop.LOCKED, f"channel {ch} lost lock at a transition")
+        for index in range(7):
+            yield dump(ch, ALIAS)
+        yield dump(ch, ALIAS, flip=True)
+        for index in range(8):
+            yield dump(ch, ALIAS)
+            expect(mode(ch) == (loop.WIDE if index == 7 else loop.LOCKED), f"channel {ch} locked run {index}")
+            expect(updates[ch][-1][7] == int(index == 7), f"channel {ch} lock-lost event")
+
+    def held_after(ch, dumps):
+        # with readings of zero and a first-order FLL, only the rate integrator moves the word
+        words = []
+        for _ in range(dumps):
+            yield dump(ch)
+            expect(mode(ch) == loop.WIDE, f"channel {ch} settled early")
+            words.append(updates[ch][-1][1])
+        expect(len(set(words)) == 1, f"channel {ch} carrier word moved after the return: {words}")
+
+    def lock_loss_rate(ch):
+        yield from settle(ch, loop.LOCKED)
+        # 30 degrees of phase error still pass the ratio test and build up the rate integrator
+        phasors[ch].offset = 30 / 360
+        for _ in range(40):
+            yield dump(ch)
+        expect(run.states[ch].a != 0, f"channel {ch} has no rate to clear")
+        phasors[ch].offset = 0.125
+        for _ in range(200):
+            yield dump(ch)
+            if mode(ch) == loop.WIDE:
+                break
+        expect(updates[ch][-1][7] == 1 and run.states[ch].a == 0, f"channel {ch} lock loss")
+        yield from held_after(ch, 7)
+
+    def gap_alias(ch):
+        yield from settle(ch, loop.NARROW)
+        for _ in range(5):
+            yield dump(ch)
+        for _ in range(4):
+            yield dump(ch, ALIAS)
+        # the dump after a gap has no reading and keeps the count
+        yield dump(ch, ALIAS, gap=True)
+        for index in range(4):
+            yield dump(ch, ALIAS)
+            expect(mode(ch) == (loop.WIDE if index == 3 else loop.NARROW), f"channel {ch} gap run {index}")
+
+    def declared_alias(ch):
+        yield from settle(ch, loop.TRIAL)
+        while run.states[ch].lcount < MODES_N_LOCK - 8:
+            yield dump(ch)
+        # the eighth reading falls on the dump whose ratio test would declare lock
+        for index in range(8):
+            yield dump(ch, ALIAS)
+            expect(updates[ch][-1][3] == 0, f"channel {ch} showed lock")
+        expect(mode(ch) == loop.WIDE and updates[ch][-1][7] == 0, f"channel {ch} declared on the alias")
+
+    def limit_alias(ch):
+        yield from settle(ch, loop.NARROW)
+        # 0.12 cycle (120 Hz) lies inside the limit of 0.125, 0.13 outside
+        for _ in range(30):
+            yield dump(ch, 0.12)
+            expect(mode(ch) == loop.NARROW, f"channel {ch} left inside the limit")
+        for _ in range(8):
+            yield dump(ch, -0.13)
+        expect(mode(ch) == loop.WIDE, f"channel {ch} stayed outside the limit")
+
+    def transitions_alias(ch):
+        yield from settle(ch, loop.NARROW)
+        for index in range(100):
+            yield dump(ch, flip=index % 20 == 3)
+            expect(mode(ch) == loop.NARROW, f"channel {ch} left at a transition")
+        for _ in range(8):
+            yield dump(ch, -0.48)
+        expect(mode(ch) == loop.WIDE, f"channel {ch} stayed near the alias")
+
+    def reseed_alias(ch):
+        yield from settle(ch, loop.NARROW)
+        for _ in range(5):
+            yield dump(ch, ALIAS)
+        # a new generation seeds the state, count included
+        run.restart(ch, carr=run.init[ch][0], code=run.init[ch][1])
+        yield dump(ch)
+        yield from settle(ch, loop.NARROW)
+        for _ in range(3):
+            yield dump(ch, ALIAS)
+        expect(mode(ch) == loop.NARROW, f"channel {ch} kept the count across a seeding")
+        for _ in range(5):
+            yield dump(ch, ALIAS)
+        expect(mode(ch) == loop.WIDE, f"channel {ch} did not return after the seeding")
+
+    def trial_fail_alias(ch):
+        yield from settle(ch, loop.TRIAL)
+        for _ in range(4):
+            yield dump(ch, ALIAS)
+        # the trial fails on the alias turned by a quarter cycle, and the count goes on in the narrow mode
+        phasors[ch].offset = 0.25
+        seen_narrow = False
+        for index in range(4):
+            yield dump(ch, ALIAS)
+            seen_narrow = seen_narrow or mode(ch) == loop.NARROW
+            expect(mode(ch) != loop.WIDE or index == 3, f"channel {ch} left early")
+        expect(seen_narrow and mode(ch) == loop.WIDE, f"channel {ch} after the failed trial")
+
+    def narrow_rate(ch):
+        yield from settle(ch, loop.NARROW)
+        # 45 degrees of phase error build the rate integrator in the narrow mode
+        for _ in range(40):
+            yield dump(ch)
+        expect(run.states[ch].a != 0, f"channel {ch} has no rate to clear")
+        for _ in range(8):
+            yield dump(ch, ALIAS)
+        expect(mode(ch) == loop.WIDE and run.states[ch].a == 0, f"channel {ch} return from narrow")
+        yield from held_after(ch, 7)
+
+    programs = {0: narrow_alias, 1: trial_alias, 2: locked_alias, 3: lock_loss_rate, 4: gap_alias,
+                5: declared_alias, 6: limit_alias, 7: transitions_alias, 8: reseed_alias,
+                9: trial_fail_alias, 10: narrow_rate}
+    scripts = {ch: program(ch) for ch, program in programs.items()}
+    finished = set()
+    while len(finished) < len(scripts):
+        channels = []
+        for ch, script in scripts.items():
+            if ch in finished:
+                continue
+            try:
+                channels.append(next(script))
+            except StopIteration:
+                finished.add(ch)
+        # channel 11 turns slowly all along
+        channels.append(dump(11, 0.01))
+        before = len(run.expected)
+        run.batch(channels=channels)
+        for kind, ch, values in run.expected[before:]:
+            if kind == 0:
+                updates[ch].append(values)
+
+
 def load_channel_model(directory):
     """The C channel-and-signal model, built as a shared library for the closed loop."""
     root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -709,7 +947,7 @@ def bias_scenario(name):
 
 SCENARIOS = dict(closed=scenario_closed, random=scenario_random, track=scenario_track, restart=scenario_restart,
                  recommended=scenario_recommended, gap=scenario_gap, handover=scenario_handover, handover_edge=scenario_handover_edge,
-                 pullin=scenario_pullin, false_lock=scenario_false_lock, cn0=scenario_cn0)
+                 pullin=scenario_pullin, false_lock=scenario_false_lock, cn0=scenario_cn0, modes=scenario_modes)
 CLOSED = ("closed", "handover", "handover_edge", "pullin", "false_lock", "cn0")
 
 

@@ -5,6 +5,7 @@ rtl/chk/mw_div_iter_chk.sv
 rtl/chk/mw_dump_fifo_chk.sv
 rtl/chk/mw_loop_engine_chk.sv
 rtl/chk/mw_loop_filter_chk.sv
+rtl/chk/mw_loop_lock_chk.sv
 rtl/chk/mw_pps_chk.sv
 rtl/chk/mw_regs_chk.sv
 rtl/chk/mw_time_solution_chk.sv

@@ -4,6 +4,7 @@ module mw_loop_filter_chk (
     input logic                   clk,
     input logic [`MW_LSTEP_W-1:0] step,
     input logic                   hand_off,
+    input logic                   to_wide,
 
     input logic signed [47:0] a_reg,
     input logic signed [47:0] f_reg,
@@ -33,10 +34,10 @@ module mw_loop_filter_chk (
   assign a_exact = widen(a_reg) + widen(p_k3_reg) + widen(p_f2_reg);
   assign f_exact = widen(f_reg) + widen(p_k2_reg) + widen(p_f1_reg) + widen(a_reg);
 
-  // integrators saturate at +-2^47 and never wrap
+  // integrators saturate at +-2^47 and never wrap, and the rate restarts at a mode change
   a_pll_rate_integrator :
   assert property (@(posedge clk) step == `MW_LSTEP_A_SAT |=> a_reg == $past(
-      hand_off ? 48'sd0 : sat48(a_exact)
+      (hand_off || to_wide) ? 48'sd0 : sat48(a_exact)
   ));
   a_frequency_integrator :
   assert property (@(posedge clk) step == `MW_LSTEP_F_SAT |=> f_reg == $past(sat48(f_exact)));
@@ -51,6 +52,7 @@ bind mw_loop_filter mw_loop_filter_chk u_mw_loop_filter_chk (
     .clk     (clk),
     .step    (step),
     .hand_off(hand_off),
+    .to_wide (to_wide),
     .a_reg   (a_reg),
     .f_reg   (f_reg),
     .p_k2_reg(p_k2_reg),

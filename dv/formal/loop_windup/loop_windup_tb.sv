@@ -8,6 +8,7 @@ module loop_windup_tb (
     input wire                   div_busy,
     input wire [`MW_LMODE_W-1:0] mode_start,
     input wire                   hand_off,
+    input wire                   to_wide,
     input wire [          130:0] state_in,
 
     input wire [`MW_SHIFT_W-1:0] shift_k1,
@@ -49,6 +50,7 @@ module loop_windup_tb (
       .div_busy  (div_busy),
       .mode_start(mode_start),
       .hand_off  (hand_off),
+      .to_wide   (to_wide),
       .state_in  (state_in),
       .state_out (state_out),
       .shift_k1  (shift_k1),
@@ -103,7 +105,7 @@ module loop_windup_tb (
     check_f   <= step == `MW_LSTEP_F_SAT;
     check_d   <= step == `MW_LSTEP_DLL_SPLIT;
     if (low_step) want_sum <= sum_now + addend_now;
-    if (step == `MW_LSTEP_A_SAT) want_a <= hand_off ? 64'sd0 : sat48(sum_now);
+    if (step == `MW_LSTEP_A_SAT) want_a <= (hand_off || to_wide) ? 64'sd0 : sat48(sum_now);
     if (step == `MW_LSTEP_F_SAT) want_f <= sat48(sum_now);
     if (step == `MW_LSTEP_DLL_SPLIT) want_t <= sum_now;
   end

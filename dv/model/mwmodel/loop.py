@@ -11,6 +11,8 @@ WIDE, NARROW, TRIAL, LOCKED = 0, 1, 2, 3
 HALF_CYCLE = 1 << 19
 SETTLE_LIMIT = 1 << 17
 SETTLE_N = 8
+# readings in a row outside the settle limit that return a channel to the wide mode
+OUTSIDE_N = 8
 
 ATAN = (131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
         652, 326, 163, 81, 41, 20, 10, 5)
@@ -81,6 +83,7 @@ class ChannelState:
         self.lq = 0
         self.lcount = 0
         self.mode = WIDE
+        self.ocount = 0
         self.ms = 0
         self.hist = [0] * 20
         self.hmax = 0
@@ -181,11 +184,15 @@ def step(state, dump, ch, cfg):
                    -(1 << 21) <= (dot >> shift) <= (1 << 21) - 1):
             shift += 1
         ef, _ = cordic(dot >> shift, cross >> shift)
-        # four quadrants while the FLL is wide
-        if mode == WIDE and dot < 0:
-            ef = ef - HALF_CYCLE if ef >= 0 else ef + HALF_CYCLE
+        # the four-quadrant reading drives the FLL only while it is wide
+        ef_four = ef
+        if dot < 0:
+            ef_four = ef - HALF_CYCLE if ef >= 0 else ef + HALF_CYCLE
+        if mode == WIDE:
+            ef = ef_four
     else:
         ef = 0
+        ef_four = 0
     _, early = cordic(16 * ie, 16 * qe)
     _, late = cordic(16 * il, 16 * ql)
     if early + late == 0:
@@ -232,19 +239,35 @@ def step(state, dump, ch, cfg):
         elif state.lcount + 1 >= n_loss:
             state.mode = WIDE
             state.lcount = 0
+            state.ocount = 0
             lock_lost = 1
         else:
             state.lcount += 1
 
     # settle count of the wide FLL
+    settled = -SETTLE_LIMIT < ef_four < SETTLE_LIMIT
     if mode == WIDE and state.prev_valid:
-        if not -SETTLE_LIMIT < ef < SETTLE_LIMIT:
+        if not settled:
             state.lcount = 0
         elif state.lcount + 1 >= SETTLE_N:
             state.mode = NARROW
             state.lcount = 0
         else:
             state.lcount += 1
+    # in the other modes a run of readings outside the limit returns the channel to the wide mode,
+    # because the narrow FLL and the PLL both hold the alias 500 Hz away
+    elif mode != WIDE and state.mode != WIDE and state.prev_valid:
+        if settled:
+            state.ocount = 0
+        elif state.ocount + 1 >= OUTSIDE_N:
+            state.mode = WIDE
+            state.lcount = 0
+            state.ocount = 0
+            declared_lock = 0
+            lock_lost = int(mode == LOCKED)
+        else:
+            state.ocount += 1
+    to_wide = mode != WIDE and state.mode == WIDE
 
     # carrier filter
     pf1 = pf2 = pk1 = pk2 = pk3 = 0
@@ -258,8 +281,9 @@ def step(state, dump, ch, cfg):
         pk1 = gain(cfg.pll_k1, ep)
         pk2 = gain(cfg.pll_k2, ep)
         pk3 = gain(cfg.pll_k3, ep)
-    # at the hand-off the rate integrator holds the FLL's pull-in transient, not a Doppler rate
-    state.a = 0 if hand_off else sat(state.a + pk3 + pf2, 48)
+    # at the hand-off the rate integrator holds the FLL's pull-in transient, not a Doppler rate, and
+    # the wide FLL would add it to f at every dump
+    state.a = 0 if hand_off or to_wide else sat(state.a + pk3 + pf2, 48)
     state.f = sat(state.f + pk2 + pf1 + state.a, 48)
     v = sat(state.f + pk1, 48)
     cw = v >> 24

@@ -15,6 +15,7 @@ rtl/mw_loop_record.v
 rtl/mw_loop_engine.v
 rtl/chk/mw_loop_engine_chk.sv
 rtl/chk/mw_loop_filter_chk.sv
+rtl/chk/mw_loop_lock_chk.sv
 dv/macros/RM_IHPSG13_2P_256x32_c2_bm_bist.v
 dv/macros/RM_IHPSG13_2P_512x32_c2_bm_bist.v
 dv/macros/mw_sram_2p_model.v

@@ -1,0 +1,71 @@
+`include "mw_defs.vh"
+
+module mw_loop_lock_chk (
+    input logic                         clk,
+    input logic [      `MW_LSTEP_W-1:0] step,
+    input logic                         prev_valid,
+    input logic                         settled,
+    input logic [      `MW_LMODE_W-1:0] mode_start_reg,
+    input logic [      `MW_LMODE_W-1:0] mode_reg,
+    input logic [                  7:0] lcount_reg,
+    input logic [`MW_FLL_OUTSIDE_W-1:0] outside_reg,
+    input logic                         lock_lost_reg,
+    input logic                         to_wide
+);
+
+  localparam logic [`MW_FLL_OUTSIDE_W-1:0] OutsideLast = `MW_FLL_OUTSIDE_N - 1;
+
+  logic reading;
+  logic outside;
+  assign reading = step == `MW_LSTEP_GAIN_F2 && prev_valid && mode_start_reg !=
+      `MW_LMODE_WIDE
+      && mode_reg != `MW_LMODE_WIDE;
+  assign outside = reading && !settled;
+
+  // readings outside the limit in a row, counted across the narrow, trial and locked modes
+  a_outside_count :
+  assert property (@(posedge clk) outside && outside_reg != OutsideLast |=> outside_reg == $past(
+      outside_reg
+  ) + 1'b1 && mode_reg == $past(
+      mode_reg
+  ));
+  a_outside_clear :
+  assert property (@(posedge clk) reading && settled |=> outside_reg == '0 && mode_reg == $past(
+      mode_reg
+  ));
+  a_outside_no_reading :
+  assert property (@(posedge clk) step == `MW_LSTEP_GAIN_F2 && !prev_valid
+      && mode_start_reg != `MW_LMODE_WIDE |=> outside_reg == $past(
+      outside_reg
+  ));
+
+  // the last one returns the channel to the wide mode, with an event only from phase lock
+  a_outside_return :
+  assert property (@(posedge clk) outside && outside_reg == OutsideLast |=>
+      mode_reg == `MW_LMODE_WIDE && lcount_reg == '0 && outside_reg == '0
+      && lock_lost_reg == ($past(
+      mode_start_reg
+  ) == `MW_LMODE_LOCKED));
+
+  // after the mode rules of a dump
+  a_wide_count_clear :
+  assert property (@(posedge clk)
+      step == `MW_LSTEP_A_SAT && mode_reg == `MW_LMODE_WIDE |-> outside_reg == '0);
+  a_lost_from_lock :
+  assert property (@(posedge clk) step == `MW_LSTEP_A_SAT && lock_lost_reg |->
+      mode_start_reg == `MW_LMODE_LOCKED && mode_reg == `MW_LMODE_WIDE && to_wide);
+
+endmodule
+
+bind mw_loop_lock mw_loop_lock_chk u_mw_loop_lock_chk (
+    .clk           (clk),
+    .step          (step),
+    .prev_valid    (prev_valid),
+    .settled       (settled),
+    .mode_start_reg(mode_start_reg),
+    .mode_reg      (mode_reg),
+    .lcount_reg    (lcount_reg),
+    .outside_reg   (outside_reg),
+    .lock_lost_reg (lock_lost_reg),
+    .to_wide       (to_wide)
+);
