@@ -89,6 +89,9 @@ class Run:
         self.bandwidth = 0.0
         self.bias_from = 0
         self.bias_limit_ns = 0.0
+        # closed loop: signal changes by channel and dump, and a hook that plans them from the model
+        self.signal_plan = {}
+        self.signal_hook = None
         self.event(1, EV_RESET, 5)
 
     def event(self, cycle, kind, *args):
@@ -701,6 +704,9 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
     event_values = [ctypes.c_longlong() for _ in range(8)]
     errors = []
     truth = {spec["ch"]: spec["signal"][:3] for spec in channels}
+    signals = {spec["ch"]: (spec["prn"], spec["data"], list(spec["signal"])) for spec in channels}
+    changes = []
+    run.signals = signals
     code_errors = {spec["ch"]: [] for spec in channels}
     while min(served.values()) < dumps_per_channel:
         used = model.mw_bank_run(sample, 100000, tick0 + 1000 + 5 * sample)
@@ -722,6 +728,8 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
             if served[ch] >= dumps_per_channel:
                 continue
             served[ch] += 1
+            for change in run.signal_plan.pop((ch, served[ch]), []):
+                apply_signal_change(model, run, ch, served[ch], sample, change, changes)
             if run.bias_from and served[ch] > run.bias_from:
                 code_errors[ch].append(code_error_ns(model.mw_bank_code_phase(ch), truth[ch], sample))
             carr, code, lost, record = loop.step(run.states[ch], dump, ch, run.config)
@@ -730,12 +738,21 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
             if record is not None:
                 run.expected.append((1, ch, [len(record)] + record))
             run.trace.append((ch, sample, ip, qp, carr, code))
+            if run.signal_hook is not None:
+                run.signal_hook(run, ch, served[ch])
             model.mw_bank_update(ch, gen, carr, code)
             model.mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0)
             idle = True
         # the bank drops a sample in the clock after a used one, so the frame gets an idle clock
         if not idle:
             model.mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0)
+    if run.signal_plan:
+        raise AssertionError(f"signal changes never applied: {sorted(run.signal_plan)}")
+    with open(os.path.join(directory, "signal_changes.txt"), "w") as handle:
+        handle.write(f"{len(changes)}\n")
+        for ch, dump, kind, prn, data, values, lock_after, range_hz in changes:
+            handle.write(f"{ch} {dump} {kind} {prn} {data:x} " + " ".join(f"{v:.17g}" for v in values) +
+                         f" {lock_after} {range_hz:.17g}\n")
     if run.bias_from:
         means = []
         for spec in channels:
@@ -746,6 +763,34 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
         print(f"model: rms of the mean code errors {np.sqrt(np.mean(np.square(means))):.3f} ns, "
               f"bound {run.bias_limit_ns:.3f} ns")
     return errors
+
+
+BLANK, SIGNAL = 0, 1
+
+
+def apply_signal_change(model, run, ch, dump, sample, change, changes):
+    """Blank a channel's signal, or restore it with its carrier moved by a step, phase continuous.
+
+    The step is given in Hz, or as the offset that the channel's last carrier word is to have from the
+    moved carrier. A restored signal may carry a pull-in check: if the channel's carrier word lies within
+    the range of the new carrier when it returns, it must hold phase lock from the given number of dumps
+    later.
+    """
+    kind, step_hz, target_hz, lock_after, range_hz = change
+    prn, data, values = run.signals[ch]
+    if kind == BLANK:
+        model.mw_sig_config(ch, 0, *values)
+        changes.append((ch, dump, BLANK, 0, 0, values, 0, 0.0))
+        return
+    if target_hz is not None:
+        carr = [entry[4] for entry in run.trace if entry[0] == ch][-1]
+        step_hz = carr * 16.368e6 / 2 ** 32 - values[4] - target_hz
+    t = sample / signal.SAMPLE_RATE
+    values[3] -= step_hz * t
+    values[4] += step_hz
+    model.mw_sig_config(ch, prn, *values)
+    model.mw_sig_data(ch, data)
+    changes.append((ch, dump, SIGNAL, prn, data, list(values), lock_after, range_hz))
 
 
 def code_error_ns(phase, truth, sample):
@@ -883,6 +928,75 @@ def scenario_cn0(run, dumps=2000):
     run.checks = (1000, FREQUENCY_TOLERANCE_HZ, 600, CN0_LOW_DB, CN0_HIGH_DB, FALSE_LOCK_HZ)
 
 
+# channels that return to the wide mode find their signal again within the pull-in range
+BLANK_CN0_DBHZ = 40.0
+BLANK_DUMPS = 400
+STEP_CN0_DBHZ = 45.0
+
+
+def first_narrow(run, ch, served, plan):
+    """Plan a channel's signal changes from the dump after it first enters the narrow mode."""
+    state = run.states[ch]
+    if state.mode == loop.NARROW and ch not in run.narrow_at:
+        run.narrow_at[ch] = served
+        for offset, change in plan(ch):
+            run.signal_plan.setdefault((ch, served + offset), []).append(change)
+
+
+def scenario_blank(run, dumps=1400):
+    """Signals blanked for 0.4 s once their channel is narrow. Six return on their carrier, two 480 to
+    520 Hz away, as if the channel had drifted onto the alias: no lock off the signal, and lock on it
+    whenever the channel is within the pull-in range at the return."""
+    run.set_config()
+    run.noise_seed = int(run.rng.integers(1, 1 << 31))
+    run.threshold = 1.0
+    run.trace = []
+    run.narrow_at = {}
+    channels = []
+    steps = {}
+    for index in range(8):
+        ch = 1 + index
+        error = float(run.rng.uniform(20, 40)) * (1 if index % 2 == 0 else -1)
+        steps[ch] = 0.0 if index < 6 else float(run.rng.uniform(480, 520)) * (1 if index == 6 else -1)
+        doppler = float(run.rng.uniform(-3000, 3000))
+        channels.append(closed_channel(run, ch, 2 + 3 * index, doppler, BLANK_CN0_DBHZ, error, 0.05,
+                                       (3 + 7 * index) % 20))
+
+    def plan(ch):
+        return [(2, (BLANK, 0.0, None, 0, 0.0)),
+                (2 + BLANK_DUMPS, (SIGNAL, steps[ch], None, LOCK_BY, PULL_IN_HZ))]
+
+    run.signal_hook = lambda run, ch, served: first_narrow(run, ch, served, plan)
+    run.closed = (channels, dumps)
+    run.checks = (0, FREQUENCY_TOLERANCE_HZ, -1, 0.0, 0.0, FALSE_LOCK_HZ)
+
+
+def scenario_alias_step(run, dumps=1000):
+    """Carriers stepped once their channel is narrow, so that its carrier word lies 480 to 520 Hz off,
+    both signs, at 45 dB-Hz: no lock nearer the alias than the signal."""
+    run.set_config()
+    run.noise_seed = int(run.rng.integers(1, 1 << 31))
+    run.threshold = 1.0
+    run.trace = []
+    run.narrow_at = {}
+    channels = []
+    offsets = {}
+    for index in range(8):
+        ch = 2 + index
+        offsets[ch] = float(run.rng.uniform(480, 520)) * (1 if index % 2 == 0 else -1)
+        error = float(run.rng.uniform(20, 40)) * (1 if index % 4 < 2 else -1)
+        doppler = float(run.rng.uniform(-3000, 3000))
+        channels.append(closed_channel(run, ch, 4 + 3 * index, doppler, STEP_CN0_DBHZ, error, 0.05,
+                                       (5 + 7 * index) % 20))
+
+    def plan(ch):
+        return [(1, (SIGNAL, 0.0, offsets[ch], LOCK_BY, PULL_IN_HZ))]
+
+    run.signal_hook = lambda run, ch, served: first_narrow(run, ch, served, plan)
+    run.closed = (channels, dumps)
+    run.checks = (0, FREQUENCY_TOLERANCE_HZ, -1, 0.0, 0.0, FALSE_LOCK_HZ)
+
+
 # The requirements allow pseudorange noise 20% above the thermal-noise formula. A code bias b that
 # changes with the code phase against the sample grid adds to that noise, so its rms over a sample
 # may reach sqrt(1.2^2 - 1) of the formula, and each offset is held to that. It is taken at 50 dB-Hz,
@@ -947,8 +1061,9 @@ def bias_scenario(name):
 
 SCENARIOS = dict(closed=scenario_closed, random=scenario_random, track=scenario_track, restart=scenario_restart,
                  recommended=scenario_recommended, gap=scenario_gap, handover=scenario_handover, handover_edge=scenario_handover_edge,
-                 pullin=scenario_pullin, false_lock=scenario_false_lock, cn0=scenario_cn0, modes=scenario_modes)
-CLOSED = ("closed", "handover", "handover_edge", "pullin", "false_lock", "cn0")
+                 pullin=scenario_pullin, false_lock=scenario_false_lock, cn0=scenario_cn0, modes=scenario_modes,
+                 blank=scenario_blank, alias_step=scenario_alias_step)
+CLOSED = ("closed", "handover", "handover_edge", "pullin", "false_lock", "cn0", "blank", "alias_step")
 
 
 def main():

@@ -43,6 +43,19 @@ module tb_loop_closed;
   real cn0_sum[NCH];
   int cn0_count[NCH];
 
+  // signal changes by channel and dump, and the lock bound each channel is held to
+  int change_count;
+  int change_ch[$];
+  int change_dump[$];
+  int change_kind[$];
+  int change_prn[$];
+  longint change_data[$];
+  real change_signal[$][7];
+  int change_lock_after[$];
+  real change_range[$];
+  int lock_bound[NCH];
+  logic [`MW_NCO_W-1:0] last_carr[NCH];
+
   // code error against the signal's truth, from dump bias_from on
   real bandwidth;
   int bias_from;
@@ -137,6 +150,85 @@ module tb_loop_closed;
     end
   endfunction
 
+  task automatic load_changes(string out_dir);
+    int fd;
+    int code;
+    fd = $fopen({out_dir, "/signal_changes.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/signal_changes.txt", out_dir);
+    code = $fscanf(fd, "%d", change_count);
+    if (code != 1) $fatal(1, "signal_changes.txt: no count");
+    for (int i = 0; i < change_count; i++) begin
+      int ch;
+      int dump;
+      int kind;
+      int prn;
+      longint data;
+      real v[7];
+      int lock_after;
+      real range_hz;
+      code = $fscanf(
+          fd,
+          " %d %d %d %d %h %f %f %f %f %f %f %f %d %f",
+          ch,
+          dump,
+          kind,
+          prn,
+          data,
+          v[0],
+          v[1],
+          v[2],
+          v[3],
+          v[4],
+          v[5],
+          v[6],
+          lock_after,
+          range_hz
+      );
+      if (code != 14) $fatal(1, "signal_changes.txt: bad line %0d", i);
+      change_ch.push_back(ch);
+      change_dump.push_back(dump);
+      change_kind.push_back(kind);
+      change_prn.push_back(prn);
+      change_data.push_back(data);
+      change_signal.push_back(v);
+      change_lock_after.push_back(lock_after);
+      change_range.push_back(range_hz);
+    end
+    $fclose(fd);
+  endtask
+
+  // a blank, or the signal restored with a carrier step; a pull-in check holds the channel to lock
+  // only if its carrier word lies within the pull-in range of the signal when it returns
+  task automatic apply_changes(int ch, int dump, longint sample);
+    for (int i = 0; i < change_ch.size(); i++) begin
+      real v[7];
+      real offset;
+      if (change_ch[i] != ch || change_dump[i] != dump) continue;
+      v = change_signal[i];
+      if (change_kind[i] == 0) begin
+        mw_sig_config(ch, 0, v[0], v[1], v[2], v[3], v[4], v[5], v[6]);
+        $display("channel %0d: signal blanked at dump %0d", ch, dump);
+        continue;
+      end
+      mw_sig_config(ch, change_prn[i], v[0], v[1], v[2], v[3], v[4], v[5], v[6]);
+      mw_sig_data(ch, change_data[i]);
+      truth_carrier[ch] = v[4];
+      if (change_lock_after[i] == 0) continue;
+      offset = real'(last_carr[ch]) * 16.368e6 / 4294967296.0 - v[4];
+      if (offset <= change_range[i] && offset >= -change_range[i]) begin
+        lock_bound[ch] = dump + change_lock_after[i];
+        $display(
+            "channel %0d: signal at %.1f Hz from dump %0d, carrier %.1f Hz off, lock bound %0d",
+            ch, v[4], dump, offset, lock_bound[ch]);
+      end else begin
+        lock_bound[ch] = 0;
+        $display(
+            "channel %0d: signal at %.1f Hz from dump %0d, carrier %.1f Hz off, outside the pull-in range",
+            ch, v[4], dump, offset);
+      end
+    end
+  endtask
+
   // closed loop: run the C channel to its next dump, let the engine serve it, feed the words back
   initial begin
     string out_dir;
@@ -179,6 +271,7 @@ module tb_loop_closed;
     if (code != 6) $fatal(1, "closed.txt: bad bounds line");
     code = $fscanf(fd, " %f %d %f", bandwidth, bias_from, bias_limit);
     if (code != 3) $fatal(1, "closed.txt: bad front-end line");
+    load_changes(out_dir);
 
     mw_bank_reset();
     mw_sig_clear();
@@ -194,6 +287,8 @@ module tb_loop_closed;
       code_error_sum[c] = 0.0;
       code_error_square[c] = 0.0;
       code_error_count[c] = 0;
+      lock_bound[c] = lock_by;
+      last_carr[c] = 0;
     end
     begin
       real signal[NCH][7];
@@ -230,6 +325,7 @@ module tb_loop_closed;
         mw_bank_ack(ch);
         if (served[ch] >= dumps) continue;
         served[ch]++;
+        apply_changes(ch, served[ch], sample);
         if (bias_from > 0 && served[ch] > bias_from) begin
           real error;
           error = code_error_ns(ch, sample);
@@ -247,6 +343,7 @@ module tb_loop_closed;
           got[1] = m_upd_carr;
           got[2] = m_upd_code;
           got[7] = lock_lost_evt[m_upd_ch];
+          last_carr[ch] = m_upd_carr;
           mw_bank_update(m_upd_ch, m_upd_gen, m_upd_carr, m_upd_code);
           void'(mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0));
           idle = 1;
@@ -277,7 +374,7 @@ module tb_loop_closed;
             frequency_sum[ch] += real'(m_upd_carr) * 16.368e6 / 4294967296.0 - truth_carrier[ch];
             frequency_count[ch]++;
           end
-          if (served[ch] > cn0_from && ch_cn0[ch*`MW_CN0_W+:`MW_CN0_W] != 0) begin
+          if (cn0_from >= 0 && served[ch] > cn0_from && ch_cn0[ch*`MW_CN0_W+:`MW_CN0_W] != 0) begin
             cn0_sum[ch] += real'(ch_cn0[ch*`MW_CN0_W+:`MW_CN0_W]) / 10.0;
             cn0_count[ch]++;
           end
@@ -308,17 +405,17 @@ module tb_loop_closed;
     for (int c = 0; c < NCH; c++) begin
       real frequency_error;
       real cn0_mean;
-      if (!used[c] || lock_by == 0) continue;
+      if (!used[c] || lock_bound[c] == 0) continue;
       frequency_error = frequency_sum[c] / real'(frequency_count[c] > 0 ? frequency_count[c] : 1);
       cn0_mean = cn0_sum[c] / real'(cn0_count[c] > 0 ? cn0_count[c] : 1);
       $display(
           "channel %0d: %.1f dB-Hz, locked from dump %0d, carrier %.2f Hz off, C/N0 %.1f dB-Hz", c,
           truth_cn0[c], locked_from[c], frequency_error, cn0_mean);
-      checks += 3;
-      if (locked_from[c] > lock_by) begin
+      checks += 2;
+      if (locked_from[c] > lock_bound[c]) begin
         errors++;
         $display("ERROR: channel %0d locked only from dump %0d, bound %0d", c, locked_from[c],
-                 lock_by);
+                 lock_bound[c]);
       end
       if (frequency_count[c] == 0 || frequency_error > frequency_tolerance ||
           frequency_error < -frequency_tolerance) begin
@@ -326,6 +423,8 @@ module tb_loop_closed;
         $display("ERROR: channel %0d carrier %.2f Hz off, bound %.2f Hz", c, frequency_error,
                  frequency_tolerance);
       end
+      if (cn0_from < 0) continue;
+      checks++;
       if (cn0_count[c] == 0 || cn0_mean - truth_cn0[c] < cn0_low ||
           cn0_mean - truth_cn0[c] > cn0_high) begin
         errors++;
