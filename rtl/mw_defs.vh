@@ -406,7 +406,8 @@
 `define MW_FLL_SETTLE_LIMIT 21'sd131072
 `define MW_FLL_SETTLE_N 8'd8
 
-// readings outside the settle limit in a row that return a channel to the wide FLL
+// readings in a row beyond a quarter cycle that return a channel to the wide FLL
+`define MW_FLL_OUTSIDE_LIMIT 21'sd262144
 `define MW_FLL_OUTSIDE_W 3
 `define MW_FLL_OUTSIDE_N 4'd8
 

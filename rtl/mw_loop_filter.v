@@ -161,8 +161,9 @@ module mw_loop_filter #(
           `MW_LSTEP_F_A_HI, `MW_LSTEP_V_K1_HI, `MW_LSTEP_DLL_HI: begin
         sum_reg[SUM_W-1:LIMB_W] <= limb_hi;
       end
-      // the rate integrator holds the pull-in transient at the hand-off, so it restarts
-      // the wide FLL never changes it with FLL_K2 at 0, so it restarts at a return to the wide mode too
+      // restart the rate integrator at the hand-off and at every return to the wide mode
+      // it holds the pull-in transient at the hand-off, and the wide FLL never changes it with
+      // FLL_K2 at 0, so a kept rate would move f at every dump
       `MW_LSTEP_A_SAT: begin
         a_reg   <= (hand_off || to_wide) ? {FILT_W{1'b0}} : sum_sat;
         sum_reg <= {{(SUM_W - FILT_W) {f_reg[FILT_W-1]}}, f_reg};

@@ -82,6 +82,7 @@ module mw_loop_lock #(
   wire [COUNT_W:0] hand_off_count = {3'd0, lock_n_lock[COUNT_W-1:2]};
   wire [25:0] li_scaled = {4'd0, li_reg[LOCKF_W-1:8], 4'd0};
   wire settled = (ef > -`MW_FLL_SETTLE_LIMIT) && (ef < `MW_FLL_SETTLE_LIMIT);
+  wire within_quarter = (ef > -`MW_FLL_OUTSIDE_LIMIT) && (ef < `MW_FLL_OUTSIDE_LIMIT);
   wire unused_step = &{1'b0, li_step[LOCKF_W], lq_step[LOCKF_W]};
 
   always @(posedge clk) begin
@@ -176,7 +177,7 @@ module mw_loop_lock #(
         // return to the wide FLL
         // the narrow FLL and the PLL both hold the alias 500 Hz away, so only this reading sees it
         if (mode_start_reg != `MW_LMODE_WIDE && mode_reg != `MW_LMODE_WIDE && prev_valid) begin
-          if (settled) begin
+          if (within_quarter) begin
             outside_reg <= {OUTSIDE_W{1'b0}};
           end else if (outside_inc >= `MW_FLL_OUTSIDE_N) begin
             mode_reg <= `MW_LMODE_WIDE;

@@ -529,12 +529,15 @@ def scenario_modes(run):
 
     def limit_alias(ch):
         yield from settle(ch, loop.NARROW)
-        # 0.12 cycle (120 Hz) lies inside the limit of 0.125, 0.13 outside
+        # 0.24 cycle (240 Hz) lies inside the quarter cycle, 0.26 outside
         for _ in range(30):
-            yield dump(ch, 0.12)
+            yield dump(ch, 0.24)
+            expect(mode(ch) == loop.NARROW, f"channel {ch} left inside the limit")
+        for _ in range(30):
+            yield dump(ch, -0.24)
             expect(mode(ch) == loop.NARROW, f"channel {ch} left inside the limit")
         for _ in range(8):
-            yield dump(ch, -0.13)
+            yield dump(ch, -0.26)
         expect(mode(ch) == loop.WIDE, f"channel {ch} stayed outside the limit")
 
     def transitions_alias(ch):

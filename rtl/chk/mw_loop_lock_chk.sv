@@ -4,7 +4,7 @@ module mw_loop_lock_chk (
     input logic                         clk,
     input logic [      `MW_LSTEP_W-1:0] step,
     input logic                         prev_valid,
-    input logic                         settled,
+    input logic                         within_quarter,
     input logic [      `MW_LMODE_W-1:0] mode_start_reg,
     input logic [      `MW_LMODE_W-1:0] mode_reg,
     input logic [                  7:0] lcount_reg,
@@ -15,37 +15,43 @@ module mw_loop_lock_chk (
 
   localparam logic [`MW_FLL_OUTSIDE_W-1:0] OutsideLast = `MW_FLL_OUTSIDE_N - 1;
 
+  // values of the clock before
+  logic [`MW_FLL_OUTSIDE_W-1:0] outside_last_reg;
+  logic [      `MW_LMODE_W-1:0] mode_last_reg;
+  logic                         from_lock_reg;
+  always_ff @(posedge clk) begin
+    outside_last_reg <= outside_reg;
+    mode_last_reg    <= mode_reg;
+    from_lock_reg    <= mode_start_reg == `MW_LMODE_LOCKED;
+  end
+
+  logic not_wide;
   logic reading;
   logic outside;
-  assign reading = step == `MW_LSTEP_GAIN_F2 && prev_valid && mode_start_reg !=
-      `MW_LMODE_WIDE
-      && mode_reg != `MW_LMODE_WIDE;
-  assign outside = reading && !settled;
+  logic counting;
+  logic returning;
+  assign not_wide  = mode_start_reg != `MW_LMODE_WIDE && mode_reg != `MW_LMODE_WIDE;
+  assign reading   = step == `MW_LSTEP_GAIN_F2 && prev_valid && not_wide;
+  assign outside   = reading && !within_quarter;
+  assign counting  = outside && outside_reg != OutsideLast;
+  assign returning = outside && outside_reg == OutsideLast;
 
-  // readings outside the limit in a row, counted across the narrow, trial and locked modes
+  // readings beyond a quarter cycle in a row, counted across the narrow, trial and locked modes
   a_outside_count :
-  assert property (@(posedge clk) outside && outside_reg != OutsideLast |=> outside_reg == $past(
-      outside_reg
-  ) + 1'b1 && mode_reg == $past(
-      mode_reg
-  ));
+  assert property (@(posedge clk) counting |=>
+      outside_reg == outside_last_reg + 1'b1 && mode_reg == mode_last_reg);
   a_outside_clear :
-  assert property (@(posedge clk) reading && settled |=> outside_reg == '0 && mode_reg == $past(
-      mode_reg
-  ));
+  assert property (@(posedge clk) reading && within_quarter |=>
+      outside_reg == '0 && mode_reg == mode_last_reg);
   a_outside_no_reading :
-  assert property (@(posedge clk) step == `MW_LSTEP_GAIN_F2 && !prev_valid
-      && mode_start_reg != `MW_LMODE_WIDE |=> outside_reg == $past(
-      outside_reg
-  ));
+  assert property (@(posedge clk) step == `MW_LSTEP_GAIN_F2 && !prev_valid && not_wide |=>
+      outside_reg == outside_last_reg);
 
-  // the last one returns the channel to the wide mode, with an event only from phase lock
+  // the eighth returns the channel to the wide mode, with an event only from phase lock
   a_outside_return :
-  assert property (@(posedge clk) outside && outside_reg == OutsideLast |=>
+  assert property (@(posedge clk) returning |=>
       mode_reg == `MW_LMODE_WIDE && lcount_reg == '0 && outside_reg == '0
-      && lock_lost_reg == ($past(
-      mode_start_reg
-  ) == `MW_LMODE_LOCKED));
+      && lock_lost_reg == from_lock_reg);
 
   // after the mode rules of a dump
   a_wide_count_clear :
@@ -61,7 +67,7 @@ bind mw_loop_lock mw_loop_lock_chk u_mw_loop_lock_chk (
     .clk           (clk),
     .step          (step),
     .prev_valid    (prev_valid),
-    .settled       (settled),
+    .within_quarter(within_quarter),
     .mode_start_reg(mode_start_reg),
     .mode_reg      (mode_reg),
     .lcount_reg    (lcount_reg),

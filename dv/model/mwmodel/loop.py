@@ -11,7 +11,8 @@ WIDE, NARROW, TRIAL, LOCKED = 0, 1, 2, 3
 HALF_CYCLE = 1 << 19
 SETTLE_LIMIT = 1 << 17
 SETTLE_N = 8
-# readings in a row outside the settle limit that return a channel to the wide mode
+# readings in a row beyond a quarter cycle that return a channel to the wide mode
+OUTSIDE_LIMIT = 1 << 18
 OUTSIDE_N = 8
 
 ATAN = (131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
@@ -254,10 +255,10 @@ def step(state, dump, ch, cfg):
             state.lcount = 0
         else:
             state.lcount += 1
-    # in the other modes a run of readings outside the limit returns the channel to the wide mode,
+    # in the other modes a run of readings beyond a quarter cycle returns the channel to the wide mode,
     # because the narrow FLL and the PLL both hold the alias 500 Hz away
     elif mode != WIDE and state.mode != WIDE and state.prev_valid:
-        if settled:
+        if -OUTSIDE_LIMIT < ef_four < OUTSIDE_LIMIT:
             state.ocount = 0
         elif state.ocount + 1 >= OUTSIDE_N:
             state.mode = WIDE
