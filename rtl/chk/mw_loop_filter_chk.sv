@@ -5,6 +5,7 @@ module mw_loop_filter_chk (
     input logic [`MW_LSTEP_W-1:0] step,
     input logic                   hand_off,
     input logic                   to_wide,
+    input logic [`MW_LMODE_W-1:0] mode_start,
 
     input logic signed [47:0] a_reg,
     input logic signed [47:0] f_reg,
@@ -39,6 +40,9 @@ module mw_loop_filter_chk (
   assert property (@(posedge clk) step == `MW_LSTEP_A_SAT |=> a_reg == $past(
       (hand_off || to_wide) ? 48'sd0 : sat48(a_exact)
   ));
+  a_trial_second_order :
+  assert property (@(posedge clk) step == `MW_LSTEP_A_SAT && mode_start == `MW_LMODE_TRIAL |->
+      p_k3_reg == 48'sd0);
   a_frequency_integrator :
   assert property (@(posedge clk) step == `MW_LSTEP_F_SAT |=> f_reg == $past(sat48(f_exact)));
 
@@ -49,15 +53,16 @@ module mw_loop_filter_chk (
 endmodule
 
 bind mw_loop_filter mw_loop_filter_chk u_mw_loop_filter_chk (
-    .clk     (clk),
-    .step    (step),
-    .hand_off(hand_off),
-    .to_wide (to_wide),
-    .a_reg   (a_reg),
-    .f_reg   (f_reg),
-    .p_k2_reg(p_k2_reg),
-    .p_k3_reg(p_k3_reg),
-    .p_f1_reg(p_f1_reg),
-    .p_f2_reg(p_f2_reg),
-    .sum_reg (sum_reg)
+    .clk       (clk),
+    .step      (step),
+    .hand_off  (hand_off),
+    .to_wide   (to_wide),
+    .mode_start(mode_start),
+    .a_reg     (a_reg),
+    .f_reg     (f_reg),
+    .p_k2_reg  (p_k2_reg),
+    .p_k3_reg  (p_k3_reg),
+    .p_f1_reg  (p_f1_reg),
+    .p_f2_reg  (p_f2_reg),
+    .sum_reg   (sum_reg)
 );
