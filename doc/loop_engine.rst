@@ -13,7 +13,8 @@ The carrier loop is a third-order PLL with a Costas two-quadrant arctangent
 discriminator, assisted by an FLL (first or second order, by its gains) until
 phase lock is declared. A channel pulls in through four modes: a wide FLL with
 a four-quadrant discriminator alone, a narrow FLL with the two-quadrant
-discriminator together with the PLL, a trial of the PLL alone, and phase lock.
+discriminator together with the PLL, a trial of a wider second-order PLL
+alone, and phase lock.
 The code loop is a first-order DLL with a normalized early-minus-late envelope
 discriminator, aided by the carrier loop's frequency change divided by 1540.
 
@@ -371,7 +372,12 @@ The other bits are ignored. The gain product of an error e is::
     P(K, e) = floor(e * M * 2^8 / 2^S)
 
 an exact integer in units of 2^-24 word LSB (below 2^44 in magnitude). A gain
-of M 2^(8-S) therefore moves the word by M 2^(-16-S) LSB per error LSB.
+of M 2^(8-S) therefore moves the word by M 2^(-16-S) LSB per error LSB. The
+trial raises two PLL gains by b bits (b = 1 or 2)::
+
+    P(K, e, b) = floor(e * M * 2^(8+b) / 2^S)
+
+which stays below 2^46 in magnitude because ``ep`` lies within +-2^18.
 
 Carrier filter
 ~~~~~~~~~~~~~~
@@ -390,7 +396,10 @@ The terms of each loop depend on the mode before the dump:
    * - 1 narrow
      - P(FLL_K1, ef) >>> 1, P(FLL_K2, ef) >>> 1
      - P(PLL_K1, ep), P(PLL_K2, ep), P(PLL_K3, ep)
-   * - 2 trial, 3 locked
+   * - 2 trial
+     - 0
+     - P(PLL_K1, ep, 1), P(PLL_K2, ep, 2), 0
+   * - 3 locked
      - 0
      - P(PLL_K1, ep), P(PLL_K2, ep), P(PLL_K3, ep)
 
@@ -417,6 +426,14 @@ transient rather than a Doppler rate. Kept, a rate of a few hundred Hz per
 second drove the PLL out of lock within tens of milliseconds of the hand-off.
 The FLL terms stop from the next dump and return from the next dump after a
 failed trial or a lock loss.
+
+During the trial the PLL is second order, with twice the natural frequency of
+the configured loop: the proportional gain is doubled, the integral gain is
+multiplied by four and the rate term is 0, so ``a`` stays at 0. The configured
+third-order loop takes over at the dump after the one that declares lock, with
+``a`` starting from 0. With the recommended gains the trial loop has a damping
+ratio of 1.14 and a noise bandwidth of about 27 Hz, and its slower pole has a
+time constant of 42 ms. Section Pull-in range gives the reason.
 
 Carrier aiding
 ~~~~~~~~~~~~~~
@@ -507,12 +524,13 @@ known, and only if ``prev_valid`` is set, a reading with
 and the mode becomes narrow when that is at least 8. Any other reading clears
 ``lcount``. A seeded channel starts in the wide mode.
 
-Phase lock is declared only after the PLL has held the ratio test alone, with
-the FLL terms stopped and ``a`` restarted, for ``N_LOCK`` dumps in a row. A
-hand-off that leaves the PLL a few hertz off slips within the trial, which
-then fails silently and returns to the narrow FLL. At 35 to 38 dB-Hz the
-narrow FLL leaves a frequency noise of several hertz, enough for such slips,
-and a lock declared at the hand-off itself could be lost again soon after.
+Phase lock is declared only after the PLL has held the ratio test alone, in
+its second-order trial form with the FLL terms stopped and ``a`` at 0, for
+``N_LOCK`` dumps in a row. A hand-off that leaves the PLL too far off slips
+within the trial, which then fails silently and returns to the narrow FLL. At
+35 to 38 dB-Hz the narrow FLL leaves a frequency noise of several hertz,
+enough for such slips, and a lock declared at the hand-off itself could be
+lost again soon after.
 
 With the recommended ``LOCK_CFG`` and no mean phase error, noise alone seldom
 loses a lock. For Gaussian prompts with 6 degrees rms of phase jitter, a
@@ -819,52 +837,165 @@ section Loop engine carrier loop modes, finding C1). ``loop_false_lock`` starts 
 lock has its carrier word more than 250 Hz from the signal.
 
 Because the trial holds the PLL alone for ``N_LOCK`` dumps before lock is
-declared, a trial that slips is not declared, and none of the closed-loop
-tests above loses a declared lock. The price is a longer and more variable
-time to lock at 35 to 37 dB-Hz, where a trial that starts a few hertz off
-fails and the FLL must bring the channel back. In ``multi_twelve`` (``make
-test``), with warm starts about 19 Hz off, the channels locked from 71 ms to
-224 ms, and the 36 dB-Hz channel took longer than 250 ms. In ``multi_cn0``
-the five channels at 35 to 50 dB-Hz locked within 220 ms.
+declared, a trial that slips is not declared. The price is a longer and more
+variable time to lock at 35 to 37 dB-Hz, where a trial that starts a few hertz
+off fails and the FLL must bring the channel back.
 
-The trial does not cover the whole response to the hand-off. A trial starts
-with ``a`` at 0 and ``f`` at the frequency the narrow FLL reached, which at
-35 dB-Hz can be several hertz off. The recommended third-order PLL has a pair
-of complex poles near 2.1 Hz with a damping ratio of about 0.22 (the roots
-of s^3 + 2.4 omega0 s^2 + 1.1 omega0^2 s + omega0^3). At low C/N0 the slope
-of the discriminator falls, to about 0.8 of its nominal value at 35 dB-Hz,
-and the damping ratio with it, to about 0.19. A frequency error at the
-hand-off therefore rings with a period of about 0.45 s, and its phase error
-peaks about 40 dumps after the trial starts and again, with the opposite
-sign, about 200 dumps after. A trial of ``N_LOCK`` dumps can pass while the
-first peak is still growing, and the lock can then be lost late in the first
-peak or at the second. At 35 dB-Hz a mean phase
-error of 30 to 50 degrees is enough to lose the lock (section Phase-lock
-detector).
+Hand-off at low C/N0
+~~~~~~~~~~~~~~~~~~~~
 
-In ``multi_twelve`` the 35 dB-Hz channel started its trial at 64.5 ms with
-``f`` 5.2 Hz above the signal and declared lock at 114.6 ms. ``a`` reached
-about -50 Hz/s at 200 ms, the carrier word fell to 3.7 Hz below the signal,
-and the mean phase error rose from about -25 degrees at 120 ms to about
-+40 degrees at 240 ms. The ratio test failed for 12 dumps in a row at 250 ms,
-and the run of 20 failures that lost lock at 280.5 ms began at 261.5 ms. The
-first steering frame at 262.1 ms fell inside this excursion and did not cause
-it. The aid at the bank equalled the oscillator's step, the carrier word and
-``a`` continued smoothly through the dump that straddled the frame, and the
-same samples with steering off (measure-only mode, identical up to that
-frame) gave failing runs of 16 and at least 12 dumps before the run ended at
-302 ms. The channel lost lock at the second peak of the ring.
+At 35 dB-Hz the narrow FLL hands over with ``f`` several hertz off the signal
+(a median of about 3 Hz and a 90th percentile of about 8 Hz in the runs
+below), because its discriminator is noisy at 1 ms and the ratio test cannot
+see a slow phase turn within 12 dumps. The PLL holds the phase meanwhile with
+a standing error that makes up the difference through its proportional term,
+about 40 degrees for 5 Hz. The trial must pull this error in.
 
-A floating-point model of the PLL alone with the update delay, started 5 Hz
-off with ``a`` at 0, passed a 50-dump trial in 44% of its runs at an
-amplitude of 2.24 times the noise and in 24% at 2.0 times. Of the runs that
-passed, 34% and 70% lost lock within 450 dumps, half of them within 95 dumps
-of the trial's start. Started 2 Hz off, at least 95% passed and under 1% of
-those lost lock. A better damped set of coefficients (2, 2, 1, damping ratio
-0.5 at the same 15 Hz) lowered the losses after 5 Hz only to 25% and 50%, so
-the frequency error left at the hand-off matters more than the damping. These
-runs were made with a monitor of the loop engine's commits and a model
-outside the test suite.
+The configured third-order loop is poorly suited to that. It has a pair of
+complex poles near 2.1 Hz with a damping ratio of about 0.22 (the roots of
+s^3 + 2.4 omega0 s^2 + 1.1 omega0^2 s + omega0^3), and of about 0.19 at
+35 dB-Hz, where the slope of the discriminator falls to about 0.8 of its
+nominal value. Started from such a hand-off with ``a`` at 0, it rings with a
+period of about 0.45 s. A trial of ``N_LOCK`` dumps can pass before the
+second peak of the phase error, about 200 dumps after the hand-off, and at
+35 dB-Hz a mean phase error of 30 to 50 degrees for a few tens of dumps is
+enough to lose the lock (section Phase-lock detector). The trial's
+second-order loop at twice the natural frequency pulls the error in without
+overshoot, so the rate integrator starts, at the declaration, with little
+error left to excite the ring.
+
+A linear model of the loop with its two-dump update delay, started 5 Hz off
+with the standing error and ``a`` at 0, gives these largest phase errors after
+lock is declared at the 50th dump of the trial. The two figures are for the
+nominal slope of the discriminator and for 0.8 of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trial loop
+     - Largest phase error after the declaration (degrees)
+   * - third order, configured gains
+     - 25.6, 34.3
+   * - second order, configured gains
+     - 29.0, 37.5
+   * - third order, twice the natural frequency
+     - 50.7, 68.5
+   * - second order, twice the natural frequency (the design)
+     - 7.8, 9.8
+
+The table below compares the third-order trial (before) with the design
+(after), closed around two signal models. The C channel-and-signal model ran
+12 channels per run (four each at 35, 36 and 37 dB-Hz) over 1,500 dumps, five
+seeded runs for each loop on the same seeds, so every row has 20 starts. The
+dump-level model of ``dv/model/gen_loop.py`` (``Source``, with data bits, the
+update delay and the code held aligned, an amplitude of 1 dB below the
+signal's C/N0 for the quantization and replica losses) ran one channel per
+start over 2,500 dumps, with 100 starts per row (150 after the change at 34
+and 35 dB-Hz). Every start was drawn up to 150 Hz off the signal. The lock
+time is the first dump with phase lock, and a loss is any lock lost after it.
+The largest 20-dump mean of the phase error after lock (dump-level model, 90th
+percentile over the starts) shows the ring. Both models and the monitor were
+copies outside the test suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - C/N0 (dB-Hz)
+     - Lock time, median and 90th percentile (dumps), before
+     - After
+     - Losses after lock, before
+     - After
+     - 20-dump phase error, 90th percentile (degrees), before
+     - After
+   * - C model
+     - 35
+     - 367, 524
+     - 290, 449
+     - 0 of 20
+     - 0 of 20
+     -
+     -
+   * - C model
+     - 36
+     - 288, 520
+     - 268, 396
+     - 0 of 20
+     - 0 of 20
+     -
+     -
+   * - C model
+     - 37
+     - 265, 355
+     - 265, 354
+     - 0 of 20
+     - 0 of 20
+     -
+     -
+   * - dump level
+     - 34
+     - 440, 759
+     - 330, 635
+     - 2 of 100
+     - 1 of 150
+     - 29.7
+     - 28.2
+   * - dump level
+     - 35
+     - 327, 502
+     - 283, 420
+     - 2 of 100
+     - 1 of 150
+     - 30.8
+     - 27.6
+   * - dump level
+     - 36
+     - 307, 426
+     - 267, 390
+     - 0 of 100
+     - 0 of 100
+     - 28.7
+     - 24.4
+   * - dump level
+     - 37
+     - 284, 361
+     - 260, 325
+     - 0 of 100
+     - 0 of 100
+     -
+     - 21.9
+   * - dump level
+     - 38
+     - 278, 335
+     - 258, 329
+     - 0 of 100
+     - 0 of 100
+     - 25.7
+     - 19.1
+   * - dump level
+     - 45
+     - 286, 320
+     - 276, 315
+     - 0 of 100
+     - 0 of 100
+     -
+     - 15.7
+
+The wider trial passes more of its trials (1.35 trials a lock at 35 dB-Hz in
+the C model against 1.9, and 1.2 against 1.7 at 36 dB-Hz), so the lock comes
+sooner. Losses are too rare in 20 starts to separate the two loops, and in the
+dump-level model they fall from about 2% to under 1% at 34 and 35 dB-Hz. The
+``multi_twelve`` channel at 35 dB-Hz, which lost its lock at 280.5 ms at the
+second peak of the ring, keeps it with the design (lock at 114.6 ms, no
+``LOCK_LOST``).
+
+With the recommended settings, a channel at 35 to 37 dB-Hz started up to
+150 Hz off reaches phase lock by dump 1,000 and keeps it. ``loop_weak``,
+``loop_weak_seed2`` and ``loop_weak_seed3`` check this in the closed loop with
+two channels at each of 35, 36 and 37 dB-Hz over 3,000 dumps: every channel
+locked at every dump from dump 1,000, no ``lock_lost_evt`` at any dump, the
+carrier of the last 200 dumps within 2 Hz and the C/N0 bound from dump 1,200.
+On their seeds the channels locked between dump 93 and dump 362.
 
 Thermal noise
 ~~~~~~~~~~~~~

@@ -29,8 +29,8 @@ on the nearest tick with a posted picosecond correction.
 - Steering fed forward to every NCO as global carrier and code aid words,
   the code aid carrying its division remainder.
 - One loop engine for all channels: FLL-assisted third-order PLL with a
-  four-quadrant FLL for a pull-in of 400 Hz and a trial of the PLL before
-  lock is declared, carrier-aided DLL, lock detector, C/N0 estimator, 20 ms
+  four-quadrant FLL for a pull-in of 400 Hz and a trial of a wider
+  second-order PLL before lock is declared, carrier-aided DLL, lock detector, C/N0 estimator, 20 ms
   bit sync and navigation-bit records to a dump FIFO.
 - Time solution with median outlier rejection, weighted bias, single-satellite
   mode and bias continuity across satellite-set changes.
@@ -100,6 +100,7 @@ not laid out, as `doc/known_issues.rst` explains. `make pnr` also runs
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 | Line and branch coverage of `rtl/`, from 108 unit, register and closed-loop tests without the whole-block tests (outside CI, about 28 minutes with two jobs) | 90% of lines and branches | 99.5% of lines, 99.1% of branches | `make coverage` |
 | Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.211 ns (16.44 ns rms with sharp chips) | `make code-bias-figure` |
+| Phase lock at 35 to 37 dB-Hz after a start up to 150 Hz off, closed loop, 18 channels on three seeds | lock by dump 1,000 and no lock lost over the 2,000 dumps after it (Loop engine chapter) | locked from dump 93 to 362, no lock lost | `make test` (`loop_weak`, `loop_weak_seed2`, `loop_weak_seed3`) |
 | Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.82 to 10.53 mHz here), no lock lost | 2.20 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
 | PLL phase jitter against the thermal-noise formula (15 Hz, 1 ms, 2-bit samples), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 1.12 to 1.22 times; 0.5 Hz: 1.63 to 5.60 times | `make noise-figure` |
 | Pseudorange noise against the thermal-noise formula (1 Hz DLL, one-chip spacing), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 0.83 to 1.29 times; 0.5 Hz without the front-end filter: 1.36 to 4.62 times | `make noise-figure` |
@@ -128,6 +129,8 @@ the twelve-channel scenario over 100 epochs, outside CI.
 pull-in tests (`loop_handover`, `loop_handover_edge`, `loop_pullin` on three
 seeds and `loop_false_lock`) start channels up to 400 Hz off at 38 and
 50 dB-Hz, and on the alias 500 Hz off, and find no lock off the signal.
+`loop_weak` on three seeds starts channels at 35 to 37 dB-Hz up to 150 Hz
+off and requires every declared lock to hold.
 `multi_twelve` fails and is listed in `doc/known_issues.rst`.
 `make multi-long` failed as `multi_twelve` did before the loop engine's
 pull-in change and has not been run since.
