@@ -334,15 +334,15 @@ model at every dump through restarts and the modes, were run and pass.
    * - C1
      - The narrow mode is left only for a trial, and a failed trial returns to it, so only a declared lock can return a channel to the wide mode. In the narrow mode the two-quadrant FLL and the Costas PLL both read zero at 500 Hz. A channel 30 Hz off at 40 dB-Hz whose signal was blanked from the dump after it entered the narrow mode drifted on noise and, when the signal returned, declared lock on the alias 500 Hz away in 1 of 12 runs after a 5 s blank and in 6 of 12 after 10 s (one more stayed narrow 1,160 Hz off). A narrow channel started 480 to 520 Hz off at 45 dB-Hz locked on the alias in 40 runs of 40. The carrier aiding then leaves the first-order DLL about 0.08 chip (79 ns) off with lock shown, a figure computed from the gains and not run.
      - high
-     - Keep the four-quadrant reading in the narrow and trial modes and return to the wide mode, with the count cleared and no event, when it lies outside 125 Hz for eight dumps in a row. A channel on the alias reads about 500 Hz at every dump without a data transition. With this rule added to a copy of the Python model (its reading taken in floating point), the blanked runs and the starts 480 to 520 Hz off declared no lock on the alias, and the lock times of 20 starts each 30 and 400 Hz off at 35 and 38 dB-Hz did not change.
-     - open
+     - Proposed: keep the four-quadrant reading in the narrow and trial modes and return to the wide mode, with the count cleared and no event, when it lies outside 125 Hz for eight dumps in a row. Built with a limit of a quarter cycle (250 Hz), where the two-quadrant reading folds, and in the locked mode as well, where the return is a lock loss with ``LOCK_LOST``. Beyond 125 Hz the reading falls at 34% to 39% of the dumps at 35 dB-Hz, and a computation for Gaussian prompts gave a return every 1,100 to 2,500 dumps on the signal, against 4e-7 to 2e-6 returns a dump beyond 250 Hz. A data transition gives one reading beyond the limit on the signal and clears the count on the alias. The count of each channel is kept in flops beside the state RAM, whose words are full.
+     - ``loop_modes`` (returns from the narrow, trial and locked modes, data transitions, a gap, a reseed, the limit), ``loop_alias_step``, ``loop_blank``, ``mw_loop_lock_chk``
    * - C2
      - A lock loss keeps the rate integrator ``a``. In the wide mode with the recommended first-order FLL (``FLL_K2`` = 0) nothing changes ``a``, and it is added to ``f`` at every dump. ``multi_twelve`` reached about -50 Hz/s of ``a`` before its loss, and such a rate moves ``f`` by 0.05 Hz a dump. With the signal present the wide FLL then holds about 1.9 Hz off, and with the signal gone ``f`` runs away by 500 Hz in 10 s, beyond the four-quadrant range.
      - low
-     - Clear ``a`` at a lock loss, as at the hand-off.
-     - open
+     - Clear ``a`` at a lock loss, as at the hand-off. Built for every return to the wide mode, the return of C1 included.
+     - ``loop_modes`` (carrier word held after a lock loss and after a return from the narrow mode), ``mw_loop_filter_chk``, ``loop_windup``
    * - C3
      - ``CH_STATUS`` bit 2 (FLL active) and bit 1 (phase lock) are both clear during a trial of up to ``N_LOCK`` dumps, and bit 2 sets again after every failed trial with no event. The register chapter defines bit 2 only by its name and does not mention the modes, so a host cannot tell from it that a channel in a trial is being tracked.
      - low
-     - State in the register chapter that bit 2 is set in the wide and narrow modes, bit 1 in the locked mode, both are clear during a trial, and a failed trial raises no ``LOCK_LOST``.
-     - open
+     - State in the register chapter that bit 2 is set in the wide and narrow modes, bit 1 in the locked mode, both are clear during a trial, and a failed trial raises no ``LOCK_LOST``. Done (Interface, section Channel loop status, and Loop engine, section Phase-lock detector). The bits are kept, because a trial runs the PLL alone and has not declared lock, so neither bit would be true of it.
+     - documentation only; ``loop_modes`` compares both bits and the event with the model at every dump

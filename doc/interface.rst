@@ -899,7 +899,7 @@ Channel c (0 to 11) has a window at 0x1000 + 0x100 c. Offsets:
      - ``CH_STATUS``
      - RO
      - 0
-     - bit 0 running, bit 1 phase lock, bit 2 FLL active, bit 3 bit sync, bits 7:4 generation, bit 8 start rejected, bit 9 deadline missed, bit 10 dump overrun, bit 11 handover dropped, bit 12 prediction committed, bit 13 correction refused; bits 11:8 and 13 are sticky and clear in the clock where a ``CH_CMD.START`` write completes, and an event in that clock leaves its bit set
+     - bit 0 running, bit 1 phase lock and bit 2 FLL active (see Channel loop status), bit 3 bit sync, bits 7:4 generation, bit 8 start rejected, bit 9 deadline missed, bit 10 dump overrun, bit 11 handover dropped, bit 12 prediction committed, bit 13 correction refused; bits 11:8 and 13 are sticky and clear in the clock where a ``CH_CMD.START`` write completes, and an event in that clock leaves its bit set
    * - 0x2C
      - ``CH_CN0``
      - RO
@@ -945,6 +945,42 @@ Channel c (0 to 11) has a window at 0x1000 + 0x100 c. Offsets:
      - RW
      - 0
      - signed ticks added to the channel's transmit-epoch tick by ``CH_CMD.TXCORR`` (see Transmit-epoch correction)
+
+Channel loop status
+~~~~~~~~~~~~~~~~~~~
+
+``CH_STATUS`` bits 1 and 2 show the carrier loop mode of the channel's loop
+state (Loop engine, section Phase-lock detector):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Bit 2 FLL active
+     - Bit 1 phase lock
+   * - wide FLL
+     - 1
+     - 0
+   * - narrow FLL
+     - 1
+     - 0
+   * - PLL trial
+     - 0
+     - 0
+   * - locked
+     - 0
+     - 1
+
+Both bits are clear during a PLL trial, which lasts at most ``N_LOCK`` dumps
+while the channel is tracked, because the trial runs the PLL alone and has not
+declared lock. A running channel (bit 0) with bits 1 and 2 clear is in a
+trial, or its first dump has not been served yet. A failed trial returns the channel to the narrow
+mode and sets bit 2 again, and a narrow or trial channel whose frequency
+reading stays beyond a quarter cycle for eight dumps returns to the wide mode.
+Neither raises ``LOCK_LOST``. ``LOCK_LOST`` is raised exactly when a channel
+leaves the locked mode, by the lock detector or by the same frequency rule.
+Both bits read 0 from a start until the loop engine has served the first dump
+of the new generation, and from reset until the channel's first dump.
 
 Code RAM window
 ~~~~~~~~~~~~~~~

@@ -188,6 +188,9 @@ Channel state
      - 8-bit unsigned, 2 bits
      - count of the lock detector or of the wide FLL's settle test, and the
        carrier loop mode: 0 wide, 1 narrow, 2 trial, 3 locked
+   * - ``ocount``
+     - 3-bit unsigned
+     - readings beyond a quarter cycle in a row outside the wide mode
    * - ``ms``
      - 5-bit, 0 to 19
      - dump index modulo 20
@@ -342,11 +345,14 @@ Let s be the smallest integer s >= 0 for which both ``cross >>> s`` and
 (``dot >>> s``, ``cross >>> s``), in 2^-20 cycle per dump. Its range is
 +-0.25 cycle per dump (+-250 Hz).
 
-In the wide mode (``mode`` = 0) the angle is taken over four quadrants: if
-``dot`` < 0, ``ef`` becomes ``ef`` - 2^19 when ``ef`` >= 0 and ``ef`` + 2^19
-otherwise. The range is then +-0.5 cycle per dump (+-500 Hz). A data
-transition between the two prompts turns this reading by half a cycle, which
-the FLL averages out during the wide pull-in.
+The four-quadrant reading ``ef4`` takes the same angle over the whole cycle.
+If ``dot`` < 0, ``ef4`` = ``ef`` - 2^19 when ``ef`` >= 0 and ``ef`` + 2^19
+otherwise, and else ``ef4`` = ``ef``. Its range is +-0.5 cycle per dump
+(+-500 Hz), and it is 0 when ``prev_valid`` is 0. In the wide mode
+(``mode`` = 0) the FLL takes ``ef4`` in place of ``ef``. A data transition
+between the two prompts turns ``ef4`` by half a cycle, which the FLL averages
+out during the wide pull-in. The mode rules of every mode test ``ef4``
+(section Phase-lock detector).
 
 A positive ``ep`` or ``ef`` means the signal's carrier phase is ahead of the
 replica's and the carrier word must increase. The prompt phasor IP + jQP
@@ -396,7 +402,8 @@ The terms of each loop depend on the mode before the dump:
 
 ::
 
-    a  = 0                                       if the dump starts a trial
+    a  = 0                                       if the dump starts a trial or
+                                                 returns the channel to the wide mode
     a  = sat48(a + pk3 + pf2)                    otherwise
     f  = sat48(f + pk2 + pf1 + a)                (a as just updated)
     v  = sat48(f + pk1)
@@ -415,8 +422,12 @@ Hand-off: when a trial starts, ``f`` keeps the frequency the FLL reached and
 ``a`` restarts from 0, because during the pull-in it holds the FLL's
 transient rather than a Doppler rate. Kept, a rate of a few hundred Hz per
 second drove the PLL out of lock within tens of milliseconds of the hand-off.
-The FLL terms stop from the next dump and return from the next dump after a
-failed trial or a lock loss.
+``a`` is cleared as well when a dump returns the channel to the wide mode
+(a lock loss included), because the wide FLL with ``FLL_K2`` = 0 never changes
+it. A rate of -50 Hz/s kept after a lock loss would move ``f`` by 0.05 Hz at
+every dump, and by 500 Hz in 10 s without a signal. The FLL terms stop from
+the next dump and return from the next dump after a failed trial or a return
+to the wide mode.
 
 Carrier aiding
 ~~~~~~~~~~~~~~
@@ -501,11 +512,45 @@ was, and a mode change clears ``lcount``.
        ``N_LOSS``, with ``lock_lost_evt`` in the commit clock
 
 The wide mode (0) ignores the detector and counts settled FLL readings
-instead. After the frequency error ``ef`` of the dump (four-quadrant) is
-known, and only if ``prev_valid`` is set, a reading with
--2^17 < ``ef`` < 2^17 (an eighth of a cycle, 125 Hz) adds one to ``lcount``
-and the mode becomes narrow when that is at least 8. Any other reading clears
-``lcount``. A seeded channel starts in the wide mode.
+instead. After the frequency error ``ef4`` of the dump is known, and only if
+``prev_valid`` is set, a reading with -2^17 < ``ef4`` < 2^17 (an eighth of a
+cycle, 125 Hz) adds one to ``lcount`` and the mode becomes narrow when that is
+at least 8. Any other reading clears ``lcount``. A seeded channel starts in the
+wide mode.
+
+In the other modes a run of readings beyond a quarter cycle returns the
+channel to the wide mode. The rule applies after the detector's rules, to a
+dump whose mode is not wide before the dump and after those rules, and only if
+``prev_valid`` is set. A reading with -2^18 < ``ef4`` < 2^18 (250 Hz) clears
+``ocount``. Any other reading adds one to ``ocount``, and when that is at
+least 8 the mode becomes wide and ``lcount`` and ``ocount`` are cleared. The
+return pulses ``lock_lost_evt`` in the commit clock only if the mode before the
+dump was locked, and a lock declared by the same dump is not shown. A dump
+without ``prev_valid`` keeps ``ocount``, and every change to the wide mode
+clears it.
+
+The rule is needed because the two-quadrant FLL and the Costas PLL both read
+zero on the alias 500 Hz away and can hold it, while ``ef4`` reads about half
+a cycle there. The limit is where the two-quadrant reading folds, so a narrow
+channel that reads beyond it is already outside the narrow FLL's range. A data
+transition turns ``ef4`` by half a cycle. On the signal it gives one reading
+beyond the limit, and on the alias one within it, which clears the count.
+Because a bit lasts 20 dumps, a channel on the alias at 45 dB-Hz returns within
+8 to 16 dumps. A channel whose signal is gone reads beyond the limit at
+half its dumps, and returns after about 500 dumps on average.
+
+On the signal a return needs eight noise excursions in a row. A computation of
+the rule for Gaussian prompts with 6 degrees rms of phase jitter and a data
+transition every 20 dumps with a chance of one half gives about 2e-6 returns a
+dump at an amplitude of 1.8 times the noise deviation of IP and 4e-7 at 2.0
+times (4e7 dumps each), against the lock detector's 5e-6 and 4e-8 losses at
+the same amplitudes. On the alias at 35 dB-Hz, with the 3.9 dB correlation
+loss at 500 Hz, it gives 3e-2 to 4e-2 returns a dump, so the channel returns
+well within the 62 dumps that the narrow mode and a trial take at least with
+the recommended ``N_LOCK``. A limit of 125 Hz, the settle limit, gives 9e-4
+and 4e-4 returns a dump on the signal at 1.8 and 2.0 times the noise, which
+would lose a lock at 35 dB-Hz every few seconds. These rates were computed
+outside the test suite and are not checked by a test.
 
 Phase lock is declared only after the PLL has held the ratio test alone, with
 the FLL terms stopped and ``a`` restarted, for ``N_LOCK`` dumps in a row. A
@@ -527,7 +572,12 @@ of 20 degrees gives about 3e-4 losses per dump, 30 degrees about 1e-2 and
 tens of dumps is likely to lose lock. These rates were computed outside the
 test suite and are not checked by a test.
 
-``ch_fll`` is ``valid`` and ``mode`` 0 or 1.
+``ch_fll`` is ``valid`` and ``mode`` 0 or 1, and ``ch_lock`` is ``valid`` and
+``mode`` 3. Both are clear during a trial, which lasts at most ``N_LOCK``
+dumps. A failed trial returns to the narrow mode and sets ``ch_fll`` again
+without an event, and a return to the wide mode from the narrow or trial mode
+raises no event either. ``lock_lost_evt`` marks exactly the dumps that leave
+the locked mode.
 
 Bit synchronization
 ~~~~~~~~~~~~~~~~~~~
@@ -811,12 +861,32 @@ channel 250 to 500 Hz off reads within 125 Hz only on a data transition or on
 a noise excursion of more than 125 Hz, so eight in a row do not occur. Once
 narrow, the two-quadrant FLL pulls every error within 250 Hz to zero. The
 PLL and the two-quadrant FLL, the parts of the loop that can hold the alias,
-do not run in the wide mode. A channel that loses its signal in the narrow
-mode stays there, because only a declared lock can be lost, and it can drift
-onto the alias and declare lock on it when the signal returns (Design review,
-section Loop engine carrier loop modes, finding C1). ``loop_false_lock`` starts channels 500 and 480 Hz off, both signs, at
-38 and 50 dB-Hz, and every closed-loop test checks that no dump with phase
-lock has its carrier word more than 250 Hz from the signal.
+do not run in the wide mode, and a channel in any other mode that reads beyond
+a quarter cycle for eight dumps returns to it (section Phase-lock detector). A
+channel that loses its signal therefore returns to the wide mode, and one that
+meets the signal near the alias leaves the alias before a trial can pass.
+
+``loop_false_lock`` starts channels 500 and 480 Hz off, both signs, at 38 and
+50 dB-Hz. ``loop_alias_step`` steps the carrier of eight narrow channels at
+45 dB-Hz, so that their carrier words lie 480 to 520 Hz off, both signs.
+``loop_blank`` blanks the signals of eight narrow channels at 40 dB-Hz for 400
+dumps and brings six back on their carrier and two 480 to 520 Hz away, as if
+their channel had drifted onto the alias. Every closed-loop test checks that no
+dump with phase lock has its carrier word more than 250 Hz from the signal. In
+``loop_alias_step`` and ``loop_blank`` a channel whose carrier word lies within
+the 400 Hz pull-in range when the signal returns must hold phase lock from 700
+dumps later and end within 2 Hz. In their last run (``make test``) no channel
+locked off the signal. Four stepped channels and seven blanked channels,
+one of them brought back near the alias, locked on the signal, and the other
+five left it and wandered without lock. With the loop as it was before the
+return to the wide mode, all eight stepped channels and both blanked channels
+brought back near the alias locked on the alias.
+
+A channel without signal wanders in the wide FLL. With the recommended
+``FLL_K1`` each noise reading moves ``f`` by about 7.7 Hz rms, so after about
+1 s without signal a channel is likely to lie outside the pull-in range when
+the signal returns. The engine does not flag such a channel, and the host must
+restart it.
 
 Because the trial holds the PLL alone for ``N_LOCK`` dumps before lock is
 declared, a trial that slips is not declared, and none of the closed-loop
@@ -1139,6 +1209,8 @@ the shipped build, 21 words a channel filled exactly by the state, and
 channel c at words 21 c to 21 c + 20. The flags ``valid``, the
 generations and the values behind ``ch_lock``, ``ch_bitsync`` and ``ch_cn0``
 are kept in flops, so no RAM word is read before it has been written.
+``ocount`` is kept in flops as well (3 bits a channel), because the 21 words
+have no room for it. A seeding dump ignores the stored count.
 
 The sequencer holds the step register. Each part of the loop acts in its own
 steps and holds its own fields of the channel state, which it loads at the
@@ -1201,15 +1273,24 @@ with the rest. Both pass when sby runs them from their own folder, as
 ``make formal`` does.
 
 The bound checker ``mw_loop_filter_chk`` asserts that the rate and frequency
-integrators take the saturated exact sum of their addends, clamped to
-[-2^47, 2^47 - 1], and that the DLL step fits its 21 bits. The SymbiYosys
-proof ``loop_windup`` shows the same of ``mw_loop_filter`` alone, with every
-gain product, shift, channel state, mode and hand-off flag free: each two-clock
-addition of the accumulator is exact, ``a`` and ``f`` equal the saturated
-accumulator after their steps, and the DLL step and fraction are the exact
-split of their sum (for a DLL product within the discriminator's range). The
-harness steps the filter through only its own 28 steps of a service, in the
-engine's order, because the other steps leave it unchanged. The proof is a
+integrators take the saturated exact sum of their addends, clamped to [-2^47,
+2^47 - 1], that the rate integrator is cleared at the hand-off and at a return
+to the wide mode, and that the DLL step fits its 21 bits. The bound checker
+``mw_loop_lock_chk`` asserts the return to the wide mode: a reading beyond a
+quarter cycle outside the wide mode adds one to ``ocount`` and keeps the mode,
+one within it clears ``ocount``, a dump without a reading keeps it, the eighth
+returns the channel to the wide mode with ``lcount`` and ``ocount`` cleared,
+``ocount`` is 0 in the wide mode, and ``lock_lost_evt`` comes only from the
+locked mode. The rule has no proof of its own. It is checked in simulation by
+this checker and by ``loop_modes``, which compares every update with the model
+while prompts turn at chosen rates. The SymbiYosys proof ``loop_windup`` shows
+the filter checker's properties of ``mw_loop_filter`` alone, with every gain
+product, shift, channel state, mode, hand-off flag and return flag free: each
+two-clock addition of the accumulator is exact, ``a`` and ``f`` equal the
+saturated accumulator after their steps, and the DLL step and fraction are the
+exact split of their sum (for a DLL product within the discriminator's range).
+The harness steps the filter through only its own 28 steps of a service, in
+the engine's order, because the other steps leave it unchanged. The proof is a
 bounded model check of depth 32, which covers a whole service from any
 register contents, and because a service loads every register it uses before
 using it, that service stands for every service.
