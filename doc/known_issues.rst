@@ -46,7 +46,7 @@ Other weaknesses
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
 - A trial starts the PLL with ``a`` restarted at 0 and the narrow FLL's frequency, which at 35 dB-Hz can be several hertz off. The third-order PLL (complex poles near 2.1 Hz, damping ratio about 0.22, about 0.19 at 35 dB-Hz) then rings for several tenths of a second, and the trial can pass before the phase error peaks, so a declared lock at 35 dB-Hz can be lost soon after (``multi_twelve``, channel 1, at the second peak 216 dumps after the trial started). In a floating-point model started 5 Hz off, 34% to 70% of the declared locks were lost, and a damping ratio of 0.5 lowered that only to 25% to 50%. A hand-off that leaves the PLL closer to the signal has not been designed, and the loss rate after a hand-off at 35 to 37 dB-Hz has not been measured in the closed loop.
 - At 35 to 37 dB-Hz the time to phase lock varies widely (71 ms to over 250 ms in ``multi_twelve``), because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. The closed-loop tests check lock at 38 dB-Hz and above against the 700-dump bound (``loop_cn0`` at 35 dB-Hz against 1,000 dumps), and only ``multi_twelve`` checks 250 ms at 35 to 37 dB-Hz. Lock below 35 dB-Hz has not been measured.
-- The return to the wide FLL (review finding C1) was built with a limit of a quarter cycle and in the locked mode as well, where the reviewed proposal had 125 Hz and the narrow and trial modes only. The rule as built has not been reviewed by a reviewer who had no part in it. Its rate of returns on the signal at 35 dB-Hz (4e-7 to 2e-6 a dump, which raise ``LOCK_LOST`` from a lock) was computed for Gaussian prompts outside the test suite and has not been measured in the closed loop.
+- The return to the wide FLL (review finding C1) was built with a limit of a quarter cycle and in the locked mode as well, where the reviewed proposal had 125 Hz and the narrow and trial modes only. The rule as built has not been reviewed by a reviewer who had no part in it. Its rate of returns on the signal at 35 dB-Hz (4e-7 to 2e-6 a dump, which raise ``LOCK_LOST`` from a lock) was computed for Gaussian prompts outside the test suite. A closed-loop run of the Python model with four channels at 35 dB-Hz for 6,000 dumps each, also outside the test suite, saw no return, which does not resolve such a rate, and no test checks it.
 - The pull-in weakens between 400 and 500 Hz. A start 480 Hz off at 38 dB-Hz in ``loop_false_lock`` was driven away from the signal, and so were four of the eight channels of ``loop_alias_step`` (480 to 520 Hz off at 45 dB-Hz) and one of the two channels of ``loop_blank`` brought back near the alias. A channel so driven wanders without signal and is never flagged, so the host must restart it. A channel that loses its signal returns to the wide FLL, where each noise reading moves ``f`` by about 7.7 Hz rms, so after about 1 s without signal it is likely to lie outside the pull-in range when the signal returns. The settle limit, the return limit, their counts and the narrow FLL's half gain are fixed, not registers.
 - The C/N0 bound of the loop engine chapter is met at 38 dB-Hz with little margin: the mean lies about 2.4 dB below the signal, and single 160 ms estimates spread by about 1 dB. On 1,200 dumps one channel of ``loop_handover_edge`` read 3.2 dB low, so that test and ``loop_pullin`` run 2,000 dumps.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.

@@ -550,7 +550,11 @@ well within the 62 dumps that the narrow mode and a trial take at least with
 the recommended ``N_LOCK``. A limit of 125 Hz, the settle limit, gives 9e-4
 and 4e-4 returns a dump on the signal at 1.8 and 2.0 times the noise, which
 would lose a lock at 35 dB-Hz every few seconds. These rates were computed
-outside the test suite and are not checked by a test.
+outside the test suite and are not checked by a test. In a closed-loop run of
+the Python model around the C channel model, outside the test suite, four
+channels at 35 dB-Hz for 6,000 dumps each went through exactly the same mode
+changes with the rule as without it, and the rule never fired. With a limit of
+125 Hz the same run lost lock five times in 21,500 locked dumps.
 
 Phase lock is declared only after the PLL has held the ratio test alone, with
 the FLL terms stopped and ``a`` restarted, for ``N_LOCK`` dumps in a row. A

@@ -175,7 +175,8 @@ module mw_loop_lock #(
         end
 
         // return to the wide FLL
-        // the narrow FLL and the PLL both hold the alias 500 Hz away, so only this reading sees it
+        // the narrow FLL and the PLL both hold the alias 500 Hz away, and only the four-quadrant
+        // reading tells it from the signal
         if (mode_start_reg != `MW_LMODE_WIDE && mode_reg != `MW_LMODE_WIDE && prev_valid) begin
           if (within_quarter) begin
             outside_reg <= {OUTSIDE_W{1'b0}};
