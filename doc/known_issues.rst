@@ -6,7 +6,7 @@ Tests that fail, targets not met and open findings are listed here, one line eac
 Failing tests
 -------------
 
-- ``multi_twelve``: channel 6 (36 dB-Hz, warm-started about 19 Hz off) does not reach phase lock within the test's 250 ms. With the carrier table offset (review finding V14) this is the only failed check of the one run made (1 of 3,821). Before the offset, channel 1 (35 dB-Hz), locked at 115 ms, also raised ``LOCK_LOST`` at 280.5 ms. That loss was the ring of the third-order PLL after its hand-off, not the first steering frame at 262 ms (Loop engine, section Pull-in range). The trial started 5.2 Hz off with ``a`` at 0, and 150 to 250 dumps later the ring held a mean phase error of 30 to 50 degrees, which fails the ratio test at 35 dB-Hz. The same samples with steering off gave failing runs of 16 and at least 12 dumps before the run ended. Noise alone on a channel with no mean phase error loses lock about once in 10^5 to 10^7 dumps at 35 dB-Hz (Loop engine, section Phase-lock detector). No change to the loop has been made. Every other check passes: the range error is rejected at every epoch, the bias is within 0.5 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs) failed in the same way before the pull-in change (a 35 dB-Hz channel locked late and lost lock once) and has not been run since.
+- ``multi_twelve``: channel 6 (36 dB-Hz, warm-started about 19 Hz off) does not reach phase lock within the test's 250 ms. The other eleven channels lock between 70.9 ms and 150.0 ms, and channel 1 (35 dB-Hz), which lost its lock at 280.5 ms in the ring of the third-order PLL before the trial became second order, locks at 114.6 ms and keeps it with no ``LOCK_LOST``. The lock time at 35 to 37 dB-Hz is spread by failed trials (Loop engine, section Hand-off at low C/N0). Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. @MULTILONG@
 - ``multi_cn0``: channel 2 (38 dB-Hz, 1,410 Hz) reaches phase lock only between 260 and 280 ms, after the test's 250 ms bound, so the run ends before its first full C/N0 window (2 of 3,070 checks fail). Until the lock its carrier word wandered up to 9.4 Hz off the signal, as a copy of the testbench that printed it every 5 ms showed. The test passed before the carrier table offset, which changes the replica and therefore the noise of every dump and the course of the pull-in. In the closed-loop tests the offset left the lock times at 38 dB-Hz within the spread they had without it (139 to 403 dumps against 139 to 601 in ``loop_handover`` and ``loop_pullin``), so the late lock is taken as a draw from that spread (see the time to phase lock under Other weaknesses) and not as a loss from the offset. Every other check passes, and every dump equals the C bank model.
 
 Targets not met
@@ -30,11 +30,7 @@ Targets not measured
 Open review findings
 --------------------
 
-The findings below come from the review of the loop engine's carrier loop modes in the design review, and have no fix yet.
-
-- C1: the narrow mode is left only for a trial and a failed trial returns to it, so a channel that loses its signal in the narrow mode never returns to the wide mode. There the two-quadrant FLL and the Costas PLL both read zero at 500 Hz, and in the Python model a channel whose signal was blanked for 10 s after it entered the narrow mode declared lock on the alias 500 Hz away in 6 of 12 runs (1 of 12 after 5 s). The carrier aiding then leaves the first-order DLL about 79 ns off (computed, not run) with lock shown.
-- C2: a lock loss keeps the rate integrator ``a``, which nothing changes in the wide mode with ``FLL_K2`` = 0, so it is added to ``f`` at every dump (0.05 Hz a dump with ``a`` at -50 Hz/s, as ``multi_twelve`` reached before its loss, or 500 Hz in 10 s if the signal is gone).
-- C3: ``CH_STATUS`` bits 1 and 2 are both clear during a PLL trial and bit 2 sets again after a failed trial with no event, and the register chapter does not say so.
+No review finding is open.
 
 Other weaknesses
 ----------------
@@ -50,10 +46,13 @@ Other weaknesses
 - At a change from a long to a short period with large offsets of opposite sign, the next edge can still fall while the pin is high, so the two pulses meet.
 - The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. No test checks the C/N0 at the top level, and ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
-- A trial starts the PLL with ``a`` restarted at 0 and the narrow FLL's frequency, which at 35 dB-Hz can be several hertz off. The third-order PLL (complex poles near 2.1 Hz, damping ratio about 0.22, about 0.19 at 35 dB-Hz) then rings for several tenths of a second, and the trial can pass before the phase error peaks, so a declared lock at 35 dB-Hz can be lost soon after (``multi_twelve``, channel 1, at the second peak 216 dumps after the trial started). In a floating-point model started 5 Hz off, 34% to 70% of the declared locks were lost, and a damping ratio of 0.5 lowered that only to 25% to 50%. A hand-off that leaves the PLL closer to the signal has not been designed, and the loss rate after a hand-off at 35 to 37 dB-Hz has not been measured in the closed loop.
-- At 35 to 37 dB-Hz the time to phase lock varies widely (71 ms to over 250 ms in ``multi_twelve``), because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. The closed-loop tests check lock at 38 dB-Hz and above against the 700-dump bound (``loop_cn0`` at 35 dB-Hz against 1,000 dumps), and only ``multi_twelve`` checks 250 ms at 35 to 37 dB-Hz. Lock below 35 dB-Hz has not been measured.
-- The carrier loop modes of the loop engine (wide four-quadrant FLL, narrow FLL, PLL trial) were reviewed after they were built, and its three findings are open (Design review, section Loop engine carrier loop modes).
-- The pull-in weakens between 400 and 500 Hz. A start 480 Hz off at 38 dB-Hz in ``loop_false_lock`` was driven away from the signal, and a channel so driven wanders without signal and is never flagged, so the host must restart it. The settle limit, its count and the narrow FLL's half gain are fixed, not registers.
+- The hand-off is well damped, but the locked loop is still the configured third-order PLL, whose complex poles near 2.1 Hz have a damping ratio of about 0.22 (about 0.19 at 35 dB-Hz). A disturbance after lock, such as a phase hit or a Doppler step, still rings for several tenths of a second, and at 35 dB-Hz a ring of 30 degrees or more can lose the lock. No test applies such a step at 35 to 37 dB-Hz.
+- The loss rate after a hand-off at 35 to 37 dB-Hz is measured on 20 starts per C/N0 with the C channel model and on 100 to 150 starts with a dump-level model, both outside the test suite (Loop engine, section Hand-off at low C/N0). Losses are too rare there to resolve a rate below about 1%, and the closed-loop tests check 18 channels at 35 to 37 dB-Hz. Lock below 35 dB-Hz is measured only in the dump-level model (34 dB-Hz, one loss in 150 starts).
+- The second-order trial changed the carrier loop after the review of its modes and has not been reviewed by anyone who had no part in it.
+- The trial's gains are the PLL registers with their products raised by one bit (``PLL_K1``) and two bits (``PLL_K2``), fixed in the design. Gains other than the recommended ones have not been run through a trial at low C/N0.
+- At 35 to 37 dB-Hz the time to phase lock varies widely, because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. From starts up to 150 Hz off the C channel model locked in a median of 265 to 290 dumps and at most 619, and ``loop_weak`` on three seeds from dump 93 to 362, against the chapter's 1,000. ``multi_twelve`` asks for 250 ms from warm starts about 19 Hz off, which the 36 dB-Hz channel misses. Lock below 35 dB-Hz has not been measured in the closed loop.
+- The return to the wide FLL (review finding C1) was built with a limit of a quarter cycle and in the locked mode as well, where the reviewed proposal had 125 Hz and the narrow and trial modes only. The rule as built has not been reviewed by a reviewer who had no part in it. Its rate of returns on the signal at 35 dB-Hz (4e-7 to 2e-6 a dump, which raise ``LOCK_LOST`` from a lock) was computed for Gaussian prompts outside the test suite. A closed-loop run of the Python model with four channels at 35 dB-Hz for 6,000 dumps each, also outside the test suite, saw no return, which does not resolve such a rate, and no test checks it.
+- The pull-in weakens between 400 and 500 Hz. A start 480 Hz off at 38 dB-Hz in ``loop_false_lock`` was driven away from the signal, and so were four of the eight channels of ``loop_alias_step`` (480 to 520 Hz off at 45 dB-Hz) and one of the two channels of ``loop_blank`` brought back near the alias. A channel so driven wanders without signal and is never flagged, so the host must restart it. A channel that loses its signal returns to the wide FLL, where each noise reading moves ``f`` by about 7.7 Hz rms, so after about 1 s without signal it is likely to lie outside the pull-in range when the signal returns. The settle limit, the return limit, their counts and the narrow FLL's half gain are fixed, not registers.
 - The C/N0 bound of the loop engine chapter is met at 38 dB-Hz with little margin: the mean lies about 2.4 dB below the signal, and single 160 ms estimates spread by about 1 dB. On 1,200 dumps one channel of ``loop_handover_edge`` read 3.2 dB low, so that test and ``loop_pullin`` run 2,000 dumps.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
 - Synthesized alone with twelve channels (``make pnr-track_bank track_bank_DEFINES=``, which stops at the cell limit after synthesis), the tracking bank misses the clock by 0.75 ns at the slow corner on every channel's NCO path, from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``chip_step_reg``. The whole design meets the clock (``make synth``), and so does the bank with two channels after layout (``make pnr``). The path was already 0.62 ns short behind the time-step path, which now has its register stage, and it has not been given one.

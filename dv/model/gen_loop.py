@@ -89,6 +89,11 @@ class Run:
         self.bandwidth = 0.0
         self.bias_from = 0
         self.bias_limit_ns = 0.0
+        # closed loop: every declared lock must hold to the end of the run
+        self.hold_lock = 0
+        # closed loop: signal changes by channel and dump, and a hook that plans them from the model
+        self.signal_plan = {}
+        self.signal_hook = None
         self.event(1, EV_RESET, 5)
 
     def event(self, cycle, kind, *args):
@@ -367,6 +372,247 @@ def scenario_recommended(run):
         run.batch()
 
 
+class Phasor:
+    """A prompt without noise that turns by a set rate a dump, for readings the test chooses."""
+
+    def __init__(self, amplitude=20000, offset=0.125):
+        self.amplitude = amplitude
+        self.offset = offset
+        self.phase = 0.0
+        self.rate = 0.0
+        self.bit = 1
+
+    def feedback(self, offset):
+        pass
+
+    def next(self):
+        self.phase += self.rate
+        angle = 2 * np.pi * (self.phase + self.offset)
+        i = self.bit * self.amplitude * np.cos(angle)
+        q = self.bit * self.amplitude * np.sin(angle)
+        return dict(ie=clip(i / 2), qe=clip(q / 2), ip=clip(i), qp=clip(q), il=clip(i / 2), ql=clip(q / 2))
+
+
+# readings of a turning prompt, in cycles a dump: 0.5 is the alias 500 Hz away
+ALIAS = 0.5
+MODES_LOCK = (30 << 20) | (40 << 12) | (24 << 4) | 2
+MODES_N_LOCK = 40
+
+
+def expect(condition, text):
+    if not condition:
+        raise AssertionError(f"modes scenario: {text}")
+
+
+def scenario_modes(run):
+    """Returns to the wide mode from the narrow, trial and locked modes on prompts that turn at a chosen
+    rate, with data transitions, a gap, a reseed and the rate integrator after each return."""
+    run.set_config(lock=MODES_LOCK)
+    phasors = {}
+    for ch in range(NCH):
+        run.restart(ch)
+        phasors[ch] = Phasor()
+        run.sources[ch] = phasors[ch]
+    # a prompt 45 degrees off fails the ratio test, so such a channel stays narrow once settled
+    for ch in (1, 2, 3, 5, 9):
+        phasors[ch].offset = 0.0
+    updates = {ch: [] for ch in range(NCH)}
+
+    def dump(ch, rate=0.0, flip=False, gap=False):
+        phasors[ch].rate = rate
+        if flip:
+            phasors[ch].bit = -phasors[ch].bit
+        if gap:
+            # one code period lost to an overrun
+            phasors[ch].next()
+            run.tx[ch] = (run.tx[ch] + 81840) & ((1 << 48) - 1)
+        return ch
+
+    def mode(ch):
+        return run.states[ch].mode
+
+    def settle(ch, target):
+        for _ in range(200):
+            if mode(ch) == target:
+                return
+            yield dump(ch)
+        expect(False, f"channel {ch} never reached mode {target}")
+
+    def narrow_alias(ch):
+        yield from settle(ch, loop.NARROW)
+        for _ in range(10):
+            yield dump(ch)
+        for index in range(8):
+            yield dump(ch, ALIAS)
+            expect(mode(ch) == (loop.WIDE if index == 7 else loop.NARROW), f"channel {ch} alias run {index}")
+            expect(updates[ch][-1][7] == 0, f"channel {ch} event at a silent return")
+        # the wide mode ignores readings of the alias, then settles again
+        for _ in range(20):
+            yield dump(ch, ALIAS)
+            expect(mode(ch) == loop.WIDE, f"channel {ch} settled on the alias")
+        yield from settle(ch, loop.NARROW)
+        # a data transition on the alias reads inside the limit and clears the count
+        for index in range(7):
+            yield dump(ch, ALIAS)
+        yield dump(ch, ALIAS, flip=True)
+        for index in range(7):
+            yield dump(ch, ALIAS)
+            expect(mode(ch) == loop.NARROW, f"channel {ch} counted across a data transition")
+        yield dump(ch, ALIAS)
+        expect(mode(ch) == loop.WIDE, f"channel {ch} did not return after a transition")
+
+    def trial_alias(ch):
+        yield from settle(ch, loop.TRIAL)
+        for index in range(8):
+            yield dump(ch, ALIAS)
+            expect(mode(ch) == (loop.WIDE if index == 7 else loop.TRIAL), f"channel {ch} trial run {index}")
+        expect(updates[ch][-1][7] == 0 and updates[ch][-1][4] == 1, f"channel {ch} return from a trial")
+        expect(run.states[ch].a == 0, f"channel {ch} rate kept at the return")
+
+    def locked_alias(ch):
+        yield from settle(ch, loop.LOCKED)
+        # data transitions alone, one reading each, never lose the lock
+        for index in range(100):
+            yield dump(ch, flip=index % 20 == 0)
+            expect(mode(ch) == loop.LOCKED, f"channel {ch} lost lock at a transition")
+        for index in range(7):
+            yield dump(ch, ALIAS)
+        yield dump(ch, ALIAS, flip=True)
+        for index in range(8):
+            yield dump(ch, ALIAS)
+            expect(mode(ch) == (loop.WIDE if index == 7 else loop.LOCKED), f"channel {ch} locked run {index}")
+            expect(updates[ch][-1][7] == int(index == 7), f"channel {ch} lock-lost event")
+
+    def held_after(ch, dumps):
+        # with readings of zero and a first-order FLL, only the rate integrator moves the word
+        words = []
+        for _ in range(dumps):
+            yield dump(ch)
+            expect(mode(ch) == loop.WIDE, f"channel {ch} settled early")
+            words.append(updates[ch][-1][1])
+        expect(len(set(words)) == 1, f"channel {ch} carrier word moved after the return: {words}")
+
+    def lock_loss_rate(ch):
+        yield from settle(ch, loop.LOCKED)
+        # 30 degrees of phase error still pass the ratio test and build up the rate integrator
+        phasors[ch].offset = 30 / 360
+        for _ in range(40):
+            yield dump(ch)
+        expect(run.states[ch].a != 0, f"channel {ch} has no rate to clear")
+        phasors[ch].offset = 0.125
+        for _ in range(200):
+            yield dump(ch)
+            if mode(ch) == loop.WIDE:
+                break
+        expect(updates[ch][-1][7] == 1 and run.states[ch].a == 0, f"channel {ch} lock loss")
+        yield from held_after(ch, 7)
+
+    def gap_alias(ch):
+        yield from settle(ch, loop.NARROW)
+        for _ in range(5):
+            yield dump(ch)
+        for _ in range(4):
+            yield dump(ch, ALIAS)
+        # the dump after a gap has no reading and keeps the count
+        yield dump(ch, ALIAS, gap=True)
+        for index in range(4):
+            yield dump(ch, ALIAS)
+            expect(mode(ch) == (loop.WIDE if index == 3 else loop.NARROW), f"channel {ch} gap run {index}")
+
+    def declared_alias(ch):
+        yield from settle(ch, loop.TRIAL)
+        while run.states[ch].lcount < MODES_N_LOCK - 8:
+            yield dump(ch)
+        # the eighth reading falls on the dump whose ratio test would declare lock
+        for index in range(8):
+            yield dump(ch, ALIAS)
+            expect(updates[ch][-1][3] == 0, f"channel {ch} showed lock")
+        expect(mode(ch) == loop.WIDE and updates[ch][-1][7] == 0, f"channel {ch} declared on the alias")
+
+    def limit_alias(ch):
+        yield from settle(ch, loop.NARROW)
+        # 0.24 cycle (240 Hz) lies inside the quarter cycle, 0.26 outside
+        for _ in range(30):
+            yield dump(ch, 0.24)
+            expect(mode(ch) == loop.NARROW, f"channel {ch} left inside the limit")
+        for _ in range(30):
+            yield dump(ch, -0.24)
+            expect(mode(ch) == loop.NARROW, f"channel {ch} left inside the limit")
+        for _ in range(8):
+            yield dump(ch, -0.26)
+        expect(mode(ch) == loop.WIDE, f"channel {ch} stayed outside the limit")
+
+    def transitions_alias(ch):
+        yield from settle(ch, loop.NARROW)
+        for index in range(100):
+            yield dump(ch, flip=index % 20 == 3)
+            expect(mode(ch) == loop.NARROW, f"channel {ch} left at a transition")
+        for _ in range(8):
+            yield dump(ch, -0.48)
+        expect(mode(ch) == loop.WIDE, f"channel {ch} stayed near the alias")
+
+    def reseed_alias(ch):
+        yield from settle(ch, loop.NARROW)
+        for _ in range(5):
+            yield dump(ch, ALIAS)
+        # a new generation seeds the state, count included
+        run.restart(ch, carr=run.init[ch][0], code=run.init[ch][1])
+        yield dump(ch)
+        yield from settle(ch, loop.NARROW)
+        for _ in range(3):
+            yield dump(ch, ALIAS)
+        expect(mode(ch) == loop.NARROW, f"channel {ch} kept the count across a seeding")
+        for _ in range(5):
+            yield dump(ch, ALIAS)
+        expect(mode(ch) == loop.WIDE, f"channel {ch} did not return after the seeding")
+
+    def trial_fail_alias(ch):
+        yield from settle(ch, loop.TRIAL)
+        for _ in range(4):
+            yield dump(ch, ALIAS)
+        # the trial fails on the alias turned by a quarter cycle, and the count goes on in the narrow mode
+        phasors[ch].offset = 0.25
+        seen_narrow = False
+        for index in range(4):
+            yield dump(ch, ALIAS)
+            seen_narrow = seen_narrow or mode(ch) == loop.NARROW
+            expect(mode(ch) != loop.WIDE or index == 3, f"channel {ch} left early")
+        expect(seen_narrow and mode(ch) == loop.WIDE, f"channel {ch} after the failed trial")
+
+    def narrow_rate(ch):
+        yield from settle(ch, loop.NARROW)
+        # 45 degrees of phase error build the rate integrator in the narrow mode
+        for _ in range(40):
+            yield dump(ch)
+        expect(run.states[ch].a != 0, f"channel {ch} has no rate to clear")
+        for _ in range(8):
+            yield dump(ch, ALIAS)
+        expect(mode(ch) == loop.WIDE and run.states[ch].a == 0, f"channel {ch} return from narrow")
+        yield from held_after(ch, 7)
+
+    programs = {0: narrow_alias, 1: trial_alias, 2: locked_alias, 3: lock_loss_rate, 4: gap_alias,
+                5: declared_alias, 6: limit_alias, 7: transitions_alias, 8: reseed_alias,
+                9: trial_fail_alias, 10: narrow_rate}
+    scripts = {ch: program(ch) for ch, program in programs.items()}
+    finished = set()
+    while len(finished) < len(scripts):
+        channels = []
+        for ch, script in scripts.items():
+            if ch in finished:
+                continue
+            try:
+                channels.append(next(script))
+            except StopIteration:
+                finished.add(ch)
+        # channel 11 turns slowly all along
+        channels.append(dump(11, 0.01))
+        before = len(run.expected)
+        run.batch(channels=channels)
+        for kind, ch, values in run.expected[before:]:
+            if kind == 0:
+                updates[ch].append(values)
+
+
 def load_channel_model(directory):
     """The C channel-and-signal model, built as a shared library for the closed loop."""
     root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -414,7 +660,7 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
         handle.write(" ".join(f"{v:x}" for v in (c.pll_k1, c.pll_k2, c.pll_k3, c.fll_k1, c.fll_k2, c.dll_k,
                                                   c.lock, c.cn0, c.nav_raw)) + "\n")
         handle.write(f"{run.noise_seed} 1.0 {run.threshold:.17g}\n")
-        handle.write(" ".join(str(v) for v in run.checks) + "\n")
+        handle.write(" ".join(str(v) for v in run.checks) + f" {run.hold_lock}\n")
         handle.write(f"{run.bandwidth:.17g} {run.bias_from} {run.bias_limit_ns:.17g}\n")
         for spec in channels:
             handle.write(" ".join(str(v) for v in (spec["ch"], spec["prn"])) + " " +
@@ -463,6 +709,9 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
     event_values = [ctypes.c_longlong() for _ in range(8)]
     errors = []
     truth = {spec["ch"]: spec["signal"][:3] for spec in channels}
+    signals = {spec["ch"]: (spec["prn"], spec["data"], list(spec["signal"])) for spec in channels}
+    changes = []
+    run.signals = signals
     code_errors = {spec["ch"]: [] for spec in channels}
     while min(served.values()) < dumps_per_channel:
         used = model.mw_bank_run(sample, 100000, tick0 + 1000 + 5 * sample)
@@ -484,6 +733,8 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
             if served[ch] >= dumps_per_channel:
                 continue
             served[ch] += 1
+            for change in run.signal_plan.pop((ch, served[ch]), []):
+                apply_signal_change(model, run, ch, served[ch], sample, change, changes)
             if run.bias_from and served[ch] > run.bias_from:
                 code_errors[ch].append(code_error_ns(model.mw_bank_code_phase(ch), truth[ch], sample))
             carr, code, lost, record = loop.step(run.states[ch], dump, ch, run.config)
@@ -492,12 +743,21 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
             if record is not None:
                 run.expected.append((1, ch, [len(record)] + record))
             run.trace.append((ch, sample, ip, qp, carr, code))
+            if run.signal_hook is not None:
+                run.signal_hook(run, ch, served[ch])
             model.mw_bank_update(ch, gen, carr, code)
             model.mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0)
             idle = True
         # the bank drops a sample in the clock after a used one, so the frame gets an idle clock
         if not idle:
             model.mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0)
+    if run.signal_plan:
+        raise AssertionError(f"signal changes never applied: {sorted(run.signal_plan)}")
+    with open(os.path.join(directory, "signal_changes.txt"), "w") as handle:
+        handle.write(f"{len(changes)}\n")
+        for ch, dump, kind, prn, data, values, lock_after, range_hz in changes:
+            handle.write(f"{ch} {dump} {kind} {prn} {data:x} " + " ".join(f"{v:.17g}" for v in values) +
+                         f" {lock_after} {range_hz:.17g}\n")
     if run.bias_from:
         means = []
         for spec in channels:
@@ -508,6 +768,34 @@ def closed_loop(run, directory, channels, dumps_per_channel, tick0):
         print(f"model: rms of the mean code errors {np.sqrt(np.mean(np.square(means))):.3f} ns, "
               f"bound {run.bias_limit_ns:.3f} ns")
     return errors
+
+
+BLANK, SIGNAL = 0, 1
+
+
+def apply_signal_change(model, run, ch, dump, sample, change, changes):
+    """Blank a channel's signal, or restore it with its carrier moved by a step, phase continuous.
+
+    The step is given in Hz, or as the offset that the channel's last carrier word is to have from the
+    moved carrier. A restored signal may carry a pull-in check: if the channel's carrier word lies within
+    the range of the new carrier when it returns, it must hold phase lock from the given number of dumps
+    later.
+    """
+    kind, step_hz, target_hz, lock_after, range_hz = change
+    prn, data, values = run.signals[ch]
+    if kind == BLANK:
+        model.mw_sig_config(ch, 0, *values)
+        changes.append((ch, dump, BLANK, 0, 0, values, 0, 0.0))
+        return
+    if target_hz is not None:
+        carr = [entry[4] for entry in run.trace if entry[0] == ch][-1]
+        step_hz = carr * 16.368e6 / 2 ** 32 - values[4] - target_hz
+    t = sample / signal.SAMPLE_RATE
+    values[3] -= step_hz * t
+    values[4] += step_hz
+    model.mw_sig_config(ch, prn, *values)
+    model.mw_sig_data(ch, data)
+    changes.append((ch, dump, SIGNAL, prn, data, list(values), lock_after, range_hz))
 
 
 def code_error_ns(phase, truth, sample):
@@ -645,6 +933,99 @@ def scenario_cn0(run, dumps=2000):
     run.checks = (1000, FREQUENCY_TOLERANCE_HZ, 600, CN0_LOW_DB, CN0_HIGH_DB, FALSE_LOCK_HZ)
 
 
+# channels that return to the wide mode find their signal again within the pull-in range
+BLANK_CN0_DBHZ = 40.0
+BLANK_DUMPS = 400
+STEP_CN0_DBHZ = 45.0
+
+
+def first_narrow(run, ch, served, plan):
+    """Plan a channel's signal changes from the dump after it first enters the narrow mode."""
+    state = run.states[ch]
+    if state.mode == loop.NARROW and ch not in run.narrow_at:
+        run.narrow_at[ch] = served
+        for offset, change in plan(ch):
+            run.signal_plan.setdefault((ch, served + offset), []).append(change)
+
+
+def scenario_blank(run, dumps=1400):
+    """Signals blanked for 0.4 s once their channel is narrow. Six return on their carrier, two 480 to
+    520 Hz away, as if the channel had drifted onto the alias: no lock off the signal, and lock on it
+    whenever the channel is within the pull-in range at the return."""
+    run.set_config()
+    run.noise_seed = int(run.rng.integers(1, 1 << 31))
+    run.threshold = 1.0
+    run.trace = []
+    run.narrow_at = {}
+    channels = []
+    steps = {}
+    for index in range(8):
+        ch = 1 + index
+        error = float(run.rng.uniform(20, 40)) * (1 if index % 2 == 0 else -1)
+        steps[ch] = 0.0 if index < 6 else float(run.rng.uniform(480, 520)) * (1 if index == 6 else -1)
+        doppler = float(run.rng.uniform(-3000, 3000))
+        channels.append(closed_channel(run, ch, 2 + 3 * index, doppler, BLANK_CN0_DBHZ, error, 0.05,
+                                       (3 + 7 * index) % 20))
+
+    def plan(ch):
+        return [(2, (BLANK, 0.0, None, 0, 0.0)),
+                (2 + BLANK_DUMPS, (SIGNAL, steps[ch], None, LOCK_BY, PULL_IN_HZ))]
+
+    run.signal_hook = lambda run, ch, served: first_narrow(run, ch, served, plan)
+    run.closed = (channels, dumps)
+    run.checks = (0, FREQUENCY_TOLERANCE_HZ, -1, 0.0, 0.0, FALSE_LOCK_HZ)
+
+
+def scenario_alias_step(run, dumps=1000):
+    """Carriers stepped once their channel is narrow, so that its carrier word lies 480 to 520 Hz off,
+    both signs, at 45 dB-Hz: no lock nearer the alias than the signal."""
+    run.set_config()
+    run.noise_seed = int(run.rng.integers(1, 1 << 31))
+    run.threshold = 1.0
+    run.trace = []
+    run.narrow_at = {}
+    channels = []
+    offsets = {}
+    for index in range(8):
+        ch = 2 + index
+        offsets[ch] = float(run.rng.uniform(480, 520)) * (1 if index % 2 == 0 else -1)
+        error = float(run.rng.uniform(20, 40)) * (1 if index % 4 < 2 else -1)
+        doppler = float(run.rng.uniform(-3000, 3000))
+        channels.append(closed_channel(run, ch, 4 + 3 * index, doppler, STEP_CN0_DBHZ, error, 0.05,
+                                       (5 + 7 * index) % 20))
+
+    def plan(ch):
+        return [(1, (SIGNAL, 0.0, offsets[ch], LOCK_BY, PULL_IN_HZ))]
+
+    run.signal_hook = lambda run, ch, served: first_narrow(run, ch, served, plan)
+    run.closed = (channels, dumps)
+    run.checks = (0, FREQUENCY_TOLERANCE_HZ, -1, 0.0, 0.0, FALSE_LOCK_HZ)
+
+
+# lock bound at 35 to 37 dB-Hz for starts within WEAK_START_HZ, and the time a lock is then held
+WEAK_LOCK_BY = 1000
+WEAK_START_HZ = 150.0
+WEAK_HOLD_DUMPS = 2000
+
+
+def scenario_weak(run):
+    """Weak signals after a handover: lock by dump 1,000 and no declared lock lost for 2 s after it."""
+    run.set_config()
+    run.noise_seed = int(run.rng.integers(1, 1 << 31))
+    run.threshold = 1.0
+    run.trace = []
+    run.hold_lock = 1
+    channels = []
+    for index, (ch, prn, cn0) in enumerate(((0, 2, 35.0), (2, 7, 35.0), (4, 13, 36.0), (6, 19, 36.0),
+                                            (8, 24, 37.0), (10, 30, 37.0))):
+        doppler = float(run.rng.uniform(-3000, 3000))
+        error = float(run.rng.uniform(10.0, WEAK_START_HZ)) * (1 if index % 2 == 0 else -1)
+        channels.append(closed_channel(run, ch, prn, doppler, cn0, error, float(run.rng.uniform(-0.1, 0.1)),
+                                       (3 + 7 * index) % 20))
+    run.closed = (channels, WEAK_LOCK_BY + WEAK_HOLD_DUMPS)
+    run.checks = (WEAK_LOCK_BY, FREQUENCY_TOLERANCE_HZ, WEAK_LOCK_BY + 200, CN0_LOW_DB, CN0_HIGH_DB, FALSE_LOCK_HZ)
+
+
 # The requirements allow pseudorange noise 20% above the thermal-noise formula. A code bias b that
 # changes with the code phase against the sample grid adds to that noise, so its rms over a sample
 # may reach sqrt(1.2^2 - 1) of the formula, and each offset is held to that. It is taken at 50 dB-Hz,
@@ -709,8 +1090,9 @@ def bias_scenario(name):
 
 SCENARIOS = dict(closed=scenario_closed, random=scenario_random, track=scenario_track, restart=scenario_restart,
                  recommended=scenario_recommended, gap=scenario_gap, handover=scenario_handover, handover_edge=scenario_handover_edge,
-                 pullin=scenario_pullin, false_lock=scenario_false_lock, cn0=scenario_cn0)
-CLOSED = ("closed", "handover", "handover_edge", "pullin", "false_lock", "cn0")
+                 pullin=scenario_pullin, false_lock=scenario_false_lock, cn0=scenario_cn0, modes=scenario_modes,
+                 blank=scenario_blank, alias_step=scenario_alias_step, weak=scenario_weak)
+CLOSED = ("closed", "handover", "handover_edge", "pullin", "false_lock", "cn0", "blank", "alias_step", "weak")
 
 
 def main():
