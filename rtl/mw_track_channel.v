@@ -83,7 +83,8 @@ module mw_track_channel #(
 );
 
   localparam WORD_AW = CHIP_W - 5;
-  localparam [13:0] DITHER_CENTRE = 14'h3f01;
+  localparam [11:0] CARR_DITHER_CENTRE = 12'hf01;
+  localparam [13:0] CODE_DITHER_CENTRE = 14'h3e02;
   localparam [CHIP_W-1:0] LAST_CHIP = {{(CHIP_W - 1) {1'b1}}, 1'b0};
   localparam [TICK_W-1:0] CODE_TICKS_W = CODE_TICKS;
   localparam [WORD_AW-1:0] WORD_ONE = {{(WORD_AW - 1) {1'b0}}, 1'b1};
@@ -198,7 +199,7 @@ module mw_track_channel #(
   wire [11:0] carr_offset = step_odd ? {6'b000000, offset_magnitude} :
       12'd0 - {6'b000000, offset_magnitude};
   always @(posedge clk) begin
-    carr_base_reg <= carr_phase_reg[NCO_W-1:NCO_W-12] + carr_offset + DITHER_CENTRE[11:0];
+    carr_base_reg <= carr_phase_reg[NCO_W-1:NCO_W-12] + carr_offset + CARR_DITHER_CENTRE;
   end
 
   // second clock of a sample
@@ -206,14 +207,18 @@ module mw_track_channel #(
   wire chip_move = stage2_reg && chip_step_reg;
   wire code_epoch = chip_move && at_last_chip;
 
-  // dither and carrier table index; the dither is odd and centred on zero
-  // (2 d - 255), so the replica has no mean lead on the nco
+  // dither and carrier table index; both dithers are centred on zero
+  // (2 d - 255 and 4 d - 510), so the replica has no mean lead on the ncos
   wire [7:0] carr_dither = lfsr_reg[7:0];
   wire [7:0] code_dither = lfsr_reg[23:16];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [11:0] carr_index_sum = carr_base_reg + {3'b000, carr_dither, 1'b0};
-  wire [13:0] code_pos = {1'b0, code_frac_reg[NCO_W-1:NCO_W-13]} + {5'b00000, code_dither, 1'b0} +
-      DITHER_CENTRE;
+
+  // The code dither spans two samples, not one. The mean replica is then the
+  // code smoothed by a two-sample box, whose null at half the sample rate
+  // removes the image of the signal there from early minus late.
+  wire [13:0] code_pos = {1'b0, code_frac_reg[NCO_W-1:NCO_W-13]} + {4'b0000, code_dither, 2'b00} +
+      CODE_DITHER_CENTRE;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [2:0] carr_index = carr_index_sum[11:9];
   wire [1:0] half_chip = code_pos[13:12];

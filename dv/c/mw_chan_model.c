@@ -318,11 +318,11 @@ static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch) {
 
     /* replica */
     {
-      /* centred dither: odd values from -255 to +255 */
+      /* centred dither: carrier -255 to +255, code -510 to +510 */
       int dc = (int)(c->R & 0xffu);
       int dk = (int)((c->R >> 16) & 0xffu);
       int j = (((int)(c->P >> 20) + carr_offset(c->P) + 2 * dc - 255) & 4095) >> 9;
-      int v = (int)(c->F >> 19) + 2 * dk - 255;
+      int v = (int)(c->F >> 19) + 4 * dk - 510;
       int h = v < 0 ? -1 : v / 4096;
       for (int k = 0; k < 3; k++) {
         int chip = 1 - 2 * chip_of(ch, c->K + replica[h + 1][k]);

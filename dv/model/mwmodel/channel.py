@@ -185,9 +185,9 @@ class TrackBank:
             R = channel.R
             dc = R & 0xFF
             dk = (R >> 16) & 0xFF
-            # centred dither: odd values from -255 to +255
+            # centred dither: carrier -255 to +255, code -510 to +510
             j = (((channel.P >> 20) + carr_offset(channel.P) + 2 * dc - 255) % 4096) >> 9
-            h = ((channel.F >> 19) + 2 * dk - 255) // 4096
+            h = ((channel.F >> 19) + 4 * dk - 510) // 4096
             offsets = REPLICA[h]
             if (channel.K & 31) in (0, 30, 31) or channel.K == CHIPS - 1:
                 key = (channel.K, h)
