@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/mw_track_channel.v
+rtl/chk/mw_track_channel_chk.sv
+dv/tb/track/tb_code_dither.sv
