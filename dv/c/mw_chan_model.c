@@ -582,6 +582,14 @@ static double noise_sigma = 1.0, quant_threshold = 1.0;
 static uint64_t noise_state = 1;
 /* front end: 1 / (sigma sqrt 2) of its Gaussian response in chips, or 0 for none */
 static double front_scale;
+
+/* step response 0.5 (1 + erf(x)) in cubic Hermite pieces of 1/512 over |x| < 6, within 1e-13 of
+   erf; beyond 6 it is 0 or 1 to 1e-17 */
+#define FRONT_PER_UNIT 512
+#define FRONT_REACH 6
+#define FRONT_PIECES (2 * FRONT_REACH * FRONT_PER_UNIT)
+static double front_pieces[FRONT_PIECES][4];
+static int front_built;
 static const int g2_taps[37][2] = {
     {2, 6}, {3, 7}, {4, 8}, {5, 9}, {1, 9}, {2, 10}, {1, 8}, {2, 9}, {3, 10}, {2, 3},
     {3, 4}, {5, 6}, {6, 7}, {7, 8}, {8, 9}, {9, 10}, {1, 4}, {2, 5}, {3, 6}, {4, 7},
@@ -654,28 +662,70 @@ void mw_sig_config(int index, int prn, double chip0, double chip_rate, double ch
   s->data_seed = 0;
 }
 
-/* A Gaussian lowpass of -3 dB bandwidth W/2 about the carrier, W two-sided, acts on the chip
-   waveform in continuous time, so each sample sees where the chip edges lie within it. Its sigma
-   is sqrt(ln 2) / (pi W) seconds, kept here in chips. The noise stays white. 0 turns the filter off. */
-void mw_sig_filter(double bandwidth_hz) {
-  double sigma = bandwidth_hz > 0 ? CHIPS_PER_S * sqrt(log(2.0)) / (M_PI * bandwidth_hz) : 0.0;
-  front_scale = sigma > 0 ? 1.0 / (sigma * sqrt(2.0)) : 0.0;
+static void front_build(void) {
+  const double width = 1.0 / FRONT_PER_UNIT;
+  const double root_pi = sqrt(M_PI);
+  for (int i = 0; i < FRONT_PIECES; i++) {
+    double x0 = (double)(i - FRONT_PIECES / 2) / FRONT_PER_UNIT;
+    double x1 = (double)(i + 1 - FRONT_PIECES / 2) / FRONT_PER_UNIT;
+    double g0 = 0.5 * (1.0 + erf(x0));
+    double g1 = 0.5 * (1.0 + erf(x1));
+    double d0 = width * exp(-x0 * x0) / root_pi;
+    double d1 = width * exp(-x1 * x1) / root_pi;
+    front_pieces[i][0] = g0;
+    front_pieces[i][1] = d0;
+    front_pieces[i][2] = 3.0 * (g1 - g0) - (2.0 * d0 + d1);
+    front_pieces[i][3] = 2.0 * (g0 - g1) + (d0 + d1);
+  }
+  front_built = 1;
 }
 
-/* chips k - 1, k and k + 1 weighted by the step response at the two edges of chip k; edges a
-   chip or more away weigh below 1e-12 at 2 MHz and are left out */
+static double front_step(double x) {
+  double y = (x + FRONT_REACH) * FRONT_PER_UNIT;
+  const double *piece;
+  double t;
+  int index;
+  if (y <= 0.0) return 0.0;
+  if (y >= FRONT_PIECES) return 1.0;
+  index = (int)y;
+  t = y - (double)index;
+  piece = front_pieces[index];
+  return piece[0] + t * (piece[1] + t * (piece[2] + t * piece[3]));
+}
+
+/* A Gaussian lowpass of -3 dB bandwidth W/2 about the carrier, W two-sided, acts on the chip
+   waveform in continuous time, so each sample sees where the chip edges lie within it. Its sigma
+   is sqrt(ln 2) / (pi W) seconds, kept here in chips. Returns 1 / (sigma sqrt 2) in chips, or 0
+   for no filter. */
+double mw_front_scale(double bandwidth_hz) {
+  double sigma = bandwidth_hz > 0 ? CHIPS_PER_S * sqrt(log(2.0)) / (M_PI * bandwidth_hz) : 0.0;
+  if (!front_built) front_build();
+  return sigma > 0 ? 1.0 / (sigma * sqrt(2.0)) : 0.0;
+}
+
+/* Level of a chip at a phase within it: the chips before, at and after it (code times data sign)
+   weighted by the step response at its two edges. Edges a chip or more away weigh below 1e-12 at
+   2 MHz and are left out. The chain and multi-satellite signal models call this too. */
+double mw_front_level(double before, double now, double after, double phase, double scale) {
+  double rise, fall;
+  if (!front_built) front_build();
+  rise = front_step(phase * scale);
+  fall = front_step((phase - 1.0) * scale);
+  return before * (1.0 - rise) + now * (rise - fall) + after * fall;
+}
+
+/* the noise stays white; 0 turns the filter off */
+void mw_sig_filter(double bandwidth_hz) { front_scale = mw_front_scale(bandwidth_hz); }
+
 static double band_limited_level(const signal_t *s, double chips, long index) {
   double whole = floor(chips);
-  double phase = chips - whole;
-  double rise = 0.5 * (1.0 + erf(phase * front_scale));
-  double fall = 0.5 * (1.0 + erf((phase - 1.0) * front_scale));
   int sign = data_sign(s, whole);
   int sign_before = index == 0 ? data_sign(s, whole - 1.0) : sign;
   int sign_after = index == CHIPS - 1 ? data_sign(s, whole + 1.0) : sign;
   double before = (1.0 - 2.0 * s->code[index == 0 ? CHIPS - 1 : index - 1]) * sign_before;
   double now = (1.0 - 2.0 * s->code[index]) * sign;
   double after = (1.0 - 2.0 * s->code[index == CHIPS - 1 ? 0 : index + 1]) * sign_after;
-  return before * (1.0 - rise) + now * (rise - fall) + after * fall;
+  return mw_front_level(before, now, after, chips - whole, front_scale);
 }
 
 static double uniform(void) {

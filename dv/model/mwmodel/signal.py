@@ -119,8 +119,8 @@ class Trajectory:
         scale = front_end_scale(bandwidth)
         whole = np.floor(chips)
         phase = chips - whole
-        rise = 0.5 * (1.0 + _erf(phase * scale))
-        fall = 0.5 * (1.0 + _erf((phase - 1.0) * scale))
+        rise = front_step(phase * scale)
+        fall = front_step((phase - 1.0) * scale)
         return (self.chip_level(whole - 1.0) * (1.0 - rise) + self.chip_level(whole) * (rise - fall) +
                 self.chip_level(whole + 1.0) * fall)
 
@@ -136,7 +136,36 @@ class Trajectory:
         return self.amplitude(noise_sigma) * code * self.data_sign(chips) * carrier
 
 
-_erf = np.vectorize(math.erf, otypes=[np.float64])
+# two-sided -3 dB bandwidth of the front end in the chain, multi-satellite and cold scenarios
+FRONT_END_HZ = 2.0e6
+FRONT_PER_UNIT = 512
+FRONT_REACH = 6
+FRONT_PIECES = 2 * FRONT_REACH * FRONT_PER_UNIT
+
+
+def _front_pieces():
+    """Cubic Hermite pieces of 0.5 (1 + erf(x)), built as the C model builds them."""
+    width = 1.0 / FRONT_PER_UNIT
+    root_pi = math.sqrt(math.pi)
+    nodes = [(i - FRONT_PIECES // 2) / FRONT_PER_UNIT for i in range(FRONT_PIECES + 1)]
+    level = np.array([0.5 * (1.0 + math.erf(x)) for x in nodes])
+    slope = np.array([width * math.exp(-x * x) / root_pi for x in nodes])
+    g0, g1, d0, d1 = level[:-1], level[1:], slope[:-1], slope[1:]
+    return (g0, d0, 3.0 * (g1 - g0) - (2.0 * d0 + d1), 2.0 * (g0 - g1) + (d0 + d1))
+
+
+_FRONT = _front_pieces()
+
+
+def front_step(x):
+    """Step response 0.5 (1 + erf(x)) of the front end, within 1e-13, and equal to the C model's to the bit."""
+    y = (np.asarray(x, dtype=np.float64) + FRONT_REACH) * FRONT_PER_UNIT
+    whole = np.clip(np.floor(y), 0, FRONT_PIECES - 1)
+    index = whole.astype(np.int64)
+    t = y - whole
+    c0, c1, c2, c3 = (piece[index] for piece in _FRONT)
+    value = c0 + t * (c1 + t * (c2 + t * c3))
+    return np.where(y <= 0.0, 0.0, np.where(y >= FRONT_PIECES, 1.0, value))
 
 
 def front_end_scale(bandwidth):
