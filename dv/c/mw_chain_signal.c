@@ -19,6 +19,8 @@ extern "C" {
 #define CHAIN_MAX_SEGMENTS 4096
 
 void mw_ca_code(int prn, uint8_t *chips);
+double mw_front_scale(double bandwidth_hz);
+double mw_front_level(double before, double now, double after, double phase, double scale);
 
 static char keys[CHAIN_MAX_KEYS][64];
 static double values[CHAIN_MAX_KEYS];
@@ -27,6 +29,8 @@ static int key_count;
 /* truth: range in ticks, quadratic in true time, and the receiver clock bias */
 static uint8_t code[CHAIN_CHIPS];
 static double range0, range1, range2, cable_ticks, carrier0, amplitude, sigma, threshold;
+/* front end of the C channel model, 0 for sharp chips */
+static double front_scale;
 static uint64_t data_seed, noise_state;
 static double dac_gain, free_freq;
 static int dac_center;
@@ -81,6 +85,7 @@ int chain_load(const char *path) {
   sigma = 1.0;
   threshold = chain_real("quant_threshold");
   amplitude = sqrt(4.0 * sigma * sigma * pow(10.0, chain_real("cn0_dbhz") / 10.0) / CHAIN_SAMPLE_RATE);
+  front_scale = mw_front_scale(chain_real("front_end_hz"));
   data_seed = (uint64_t)chain_param("data_seed");
   noise_state = (uint64_t)chain_param("noise_seed") * 0x9e3779b97f4a7c15ull + 1;
   dac_gain = chain_real("dac_gain");
@@ -162,21 +167,34 @@ static int data_sign(double period) {
   return (hash & 1) ? -1 : 1;
 }
 
-/* quantized sample whose smp_valid clock has this tick: bit 1 sign, bit 0 magnitude */
-int chain_sample(long long tick) {
-  double delay = delay_at(tick);
-  double transmit = (double)tick - delay;
+/* code and data of a chip of a code period, counted on into the periods either side */
+static double chip_level(double period, long chip) {
+  if (chip < 0) return chip_level(period - 1.0, chip + CHAIN_CHIPS);
+  if (chip >= CHAIN_CHIPS) return chip_level(period + 1.0, chip - CHAIN_CHIPS);
+  return (1.0 - 2.0 * code[chip]) * data_sign(period);
+}
+
+/* code and data at a transmit time in ticks, through the front end */
+static double level_at(double transmit) {
   double period = floor(transmit / CHAIN_TICKS_PER_MS);
   double within = transmit - period * CHAIN_TICKS_PER_MS;
   long chip = (long)floor(within / CHAIN_TICKS_PER_CHIP);
+  if (chip < 0) chip = 0;
+  if (chip >= CHAIN_CHIPS) chip = CHAIN_CHIPS - 1;
+  if (front_scale <= 0) return chip_level(period, chip);
+  return mw_front_level(chip_level(period, chip - 1), chip_level(period, chip), chip_level(period, chip + 1),
+                        within / CHAIN_TICKS_PER_CHIP - (double)chip, front_scale);
+}
+
+/* quantized sample whose smp_valid clock has this tick: bit 1 sign, bit 0 magnitude */
+int chain_sample(long long tick) {
+  double delay = delay_at(tick);
   double if_cycles = (double)(tick % 20) / 20.0;
   double cycles = carrier0 + if_cycles - (CHAIN_L1 / CHAIN_TICK_RATE) * delay;
   double value;
-  if (chip < 0) chip = 0;
-  if (chip >= CHAIN_CHIPS) chip = CHAIN_CHIPS - 1;
   cycles -= floor(cycles);
   value = sigma * gaussian();
-  value += amplitude * (1.0 - 2.0 * code[chip]) * data_sign(period) * cos(2.0 * M_PI * cycles);
+  value += amplitude * level_at((double)tick - delay) * cos(2.0 * M_PI * cycles);
   return ((value < 0) ? 2 : 0) | ((fabs(value) >= threshold) ? 1 : 0);
 }
 

@@ -21,6 +21,8 @@ extern "C" {
 #define MULTI_NCH 12
 
 void mw_ca_code(int prn, uint8_t *chips);
+double mw_front_scale(double bandwidth_hz);
+double mw_front_level(double before, double now, double after, double phase, double scale);
 long long chain_rho(long long c0, int c1, int c2, long long t_ref, long long ts);
 void mw_bank_reset(void);
 void mw_bank_code_write(int address, int data);
@@ -50,6 +52,8 @@ typedef struct {
 static satellite_t sats[MULTI_MAX_SATS];
 static int sat_count;
 static double cable_ticks, sigma, threshold;
+/* front end of the C channel model, 0 for sharp chips */
+static double front_scale;
 static uint64_t noise_state;
 static double dac_gain, free_freq, aging;
 static int dac_center;
@@ -111,6 +115,7 @@ int multi_load(const char *path) {
 
   sigma = 1.0;
   threshold = multi_real("quant_threshold");
+  front_scale = mw_front_scale(multi_real("front_end_hz"));
   noise_state = (uint64_t)multi_param("noise_seed") * 0x9e3779b97f4a7c15ull + 1;
   cable_ticks = multi_real("cable_ps") / MULTI_TICK_PS;
   sat_count = (int)multi_param("sats");
@@ -220,6 +225,25 @@ static int data_sign(const satellite_t *s, double period) {
   return (hash & 1) ? -1 : 1;
 }
 
+/* code and data of a chip of a code period, counted on into the periods either side */
+static double chip_level(const satellite_t *s, double period, long chip) {
+  if (chip < 0) return chip_level(s, period - 1.0, chip + MULTI_CHIPS);
+  if (chip >= MULTI_CHIPS) return chip_level(s, period + 1.0, chip - MULTI_CHIPS);
+  return (1.0 - 2.0 * s->code[chip]) * data_sign(s, period);
+}
+
+/* code and data of a satellite at a transmit time in ticks, through the front end */
+static double level_at(const satellite_t *s, double transmit) {
+  double period = floor(transmit / MULTI_TICKS_PER_MS);
+  double within = transmit - period * MULTI_TICKS_PER_MS;
+  long chip = (long)floor(within / MULTI_TICKS_PER_CHIP);
+  if (chip < 0) chip = 0;
+  if (chip >= MULTI_CHIPS) chip = MULTI_CHIPS - 1;
+  if (front_scale <= 0) return chip_level(s, period, chip);
+  return mw_front_level(chip_level(s, period, chip - 1), chip_level(s, period, chip),
+                        chip_level(s, period, chip + 1), within / MULTI_TICKS_PER_CHIP - (double)chip, front_scale);
+}
+
 /* quantized sample whose smp_valid clock has this tick: bit 1 sign, bit 0 magnitude */
 int multi_sample(long long tick) {
   double x = multi_bias(tick);
@@ -227,20 +251,13 @@ int multi_sample(long long tick) {
   double value = sigma * gaussian();
   for (int i = 0; i < sat_count; i++) {
     const satellite_t *s = &sats[i];
-    double delay, transmit, period, within, cycles;
-    long chip;
+    double delay, cycles;
     if (s->off_tick >= 0.0 && (double)tick >= s->off_tick && (s->on_tick < 0.0 || (double)tick < s->on_tick))
       continue;
     delay = x + cable_ticks + range_at(s, (double)tick - x - cable_ticks);
-    transmit = (double)tick - delay;
-    period = floor(transmit / MULTI_TICKS_PER_MS);
-    within = transmit - period * MULTI_TICKS_PER_MS;
-    chip = (long)floor(within / MULTI_TICKS_PER_CHIP);
-    if (chip < 0) chip = 0;
-    if (chip >= MULTI_CHIPS) chip = MULTI_CHIPS - 1;
     cycles = s->carrier0 + if_cycles - (MULTI_L1 / MULTI_TICK_RATE) * delay;
     cycles -= floor(cycles);
-    value += s->amplitude * (1.0 - 2.0 * s->code[chip]) * data_sign(s, period) * cos(2.0 * M_PI * cycles);
+    value += s->amplitude * level_at(s, (double)tick - delay) * cos(2.0 * M_PI * cycles);
   }
   return ((value < 0) ? 2 : 0) | ((fabs(value) >= threshold) ? 1 : 0);
 }

@@ -7,7 +7,7 @@ import os
 import random
 
 from mwmodel.discipline import gain_word
-from mwmodel.signal import CARRIER_FREQ, SAMPLE_RATE
+from mwmodel.signal import CARRIER_FREQ, FRONT_END_HZ, SAMPLE_RATE
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
@@ -73,6 +73,7 @@ def scenario(case, seed):
         channel=case["channel"],
         cn0_dbhz=case["cn0_dbhz"],
         quant_threshold=case["quant_threshold"],
+        front_end_hz=float(case.get("front_end_hz", FRONT_END_HZ)),
         range0_ticks=case["range_ms"] * TICKS_PER_MS,
         range1=-case["doppler_hz"] / CARRIER_FREQ,
         range2=0.5 * (-case["doppler_rate_hz_s"] / CARRIER_FREQ) / TICK_RATE,

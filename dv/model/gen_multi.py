@@ -8,7 +8,7 @@ import numpy as np
 from gen_chain import (BIAS_SIGMAS, DLL_BANDWIDTH_HZ, DUMP_S, LOOP_REGISTERS, NOISE_MARGIN, QUANT_LOSS_DB, TICK_RATE,
                        TICKS_PER_MS, WATCHDOG_CLOCKS, aid_gain, disciplining_gains, dll_sigma_ns, write_scenarios)
 from gen_loop import CN0_HIGH_DB, CN0_LOW_DB
-from mwmodel.signal import CARRIER_FREQ
+from mwmodel.signal import CARRIER_FREQ, FRONT_END_HZ
 
 TICK_NS = 1e9 / TICK_RATE
 KINDS = dict(plain=0, late_write=1, single_move=2, single_reuse=3, outage=4, steer=5, dac_sat=6, signal_loss=7,
@@ -87,6 +87,7 @@ def scenario(case, seed):
         kind=KINDS[case.get("kind", "plain")],
         sats=len(case["sats"]),
         quant_threshold=case["quant_threshold"],
+        front_end_hz=float(case.get("front_end_hz", FRONT_END_HZ)),
         noise_seed=rng.randrange(1, 1 << 40),
         bias_ns=osc["bias_ns"],
         freq_offset=osc["freq_offset"],
