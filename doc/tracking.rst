@@ -237,20 +237,35 @@ front end band-limits the signal ahead of the sampler, so the samples next to
 an edge take values that depend on u, and the dither, which spreads the replica
 edge evenly over one sample, lets the discriminator use them.
 
-The signal models used for verification (the C channel-and-signal model and
-the Python signal model) have a front-end filter as a scenario setting. It is
-off unless a scenario sets a bandwidth, so earlier scenarios keep their sample
-streams. The filter is a Gaussian lowpass acting on the code and data waveform
-about the carrier, with a two-sided -3 dB bandwidth W of 2.0 MHz and an impulse
-response of standard deviation sqrt(ln 2) / (pi W), 132.5 ns or 2.17 samples.
-It acts in continuous time, before sampling, and has zero phase, so the truth is
-not delayed. A filter on the samples themselves cannot restore u and was seen to
-leave the bias unchanged. Each sample takes the chip before, the chip itself and
-the chip after, weighted by the step response at the two edges of its chip. Edges
-a chip or more away weigh less than 1e-12 and are left out. The noise stays white,
-which keeps its power and the meaning of the quantizer threshold, and does not move
-the mean of the discriminator. The two models agree to the bit on a band-limited
-code, and the loop generator checks this on every run that uses the filter.
+Every signal model used for verification (the C channel-and-signal model, the
+chain and multi-satellite signal models and the Python signal model) has a
+front-end filter as a scenario setting. The chain, multi-satellite and
+cold-start scenarios use it at 2.0 MHz unless their case sets another bandwidth
+(0 gives sharp chips). The closed-loop scenarios of the loop engine have it off
+unless they set a bandwidth, so they keep their sample streams. The filter is a
+Gaussian lowpass acting on the code and data waveform about the carrier, with a
+two-sided -3 dB bandwidth W of 2.0 MHz and an impulse response of standard
+deviation sqrt(ln 2) / (pi W), 132.5 ns or 2.17 samples. It acts in continuous
+time, before sampling, and has zero phase, so the truth is not delayed. A filter
+on the samples themselves cannot restore u and was seen to leave the bias
+unchanged. Each sample takes the chip before, the chip itself and the chip after,
+weighted by the step response at the two edges of its chip, with the data bit of
+each chip's own code period. Edges a chip or more away weigh less than 1e-12 and
+are left out. The noise stays white, which keeps its power and the meaning of the
+quantizer threshold, and does not move the mean of the discriminator.
+
+The step response 0.5 (1 + erf(x)) is evaluated from cubic Hermite pieces of
+1/512 in x over |x| < 6, built from erf and its derivative, which stay within
+1e-13 of erf. The C models share one implementation, and the Python model builds
+the same pieces, so the C and Python models agree to the bit on a band-limited
+code. The loop generator checks this on every run that uses the filter.
+
+A sharp replica correlates with the filtered code at 1 - 4 d sigma / sqrt(2 pi)
+of the full amplitude, with d code transitions a chip and sigma the filter's
+standard deviation in chips (0.1355 at 2.0 MHz). A C/A code has about half a
+transition a chip, which gives about 0.89, a loss of about 1.0 dB. The C/N0 of
+a scenario is that of the signal ahead of the filter, and because the noise is
+not filtered the whole loss falls on the C/N0 at the correlators.
 
 The bound on the bias comes from the requirement that pseudorange noise lie
 within 20% of the thermal-noise formula. A bias that changes with u adds to that

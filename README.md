@@ -96,20 +96,21 @@ not laid out, as `doc/known_issues.rst` explains. `make pnr` also runs
 | Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +1.81 ns, 344,933 cells | `make synth` |
 | Layout of the 27 units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 27 of 27 pass: every net routed, no violation, setup +0.96 ns (slow) and +3.17 ns (fast), hold +0.18 ns (slow) and +0.15 ns (fast), all proved | `make pnr` |
 | Top-level test `top_regs_reset` on the whole synthesized netlist, started from unknown values | passes, with every control output known in reset | passes (1,899 checks) | `make pnr` |
-| C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | 1.0 to 2.0 dB below at 35, 38, 42, 46 and 50 dB-Hz | `make test` (`multi_cn0`) |
+| C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | through the 2.0 MHz front end, 2.0 to 3.2 dB below at 42, 46 and 50 dB-Hz; the 35 and 38 dB-Hz channels do not lock and give no reading (fails, known issue) | `make test` (`multi_cn0`) |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 | Line and branch coverage of `rtl/`, from 108 unit, register and closed-loop tests without the whole-block tests (outside CI, about 28 minutes with two jobs) | 90% of lines and branches | 99.5% of lines, 99.1% of branches | `make coverage` |
 | Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.211 ns (16.44 ns rms with sharp chips) | `make code-bias-figure` |
-| Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.82 to 10.53 mHz here), no lock lost | 2.20 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
+| Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.84 to 10.59 mHz here), no lock lost | 2.92 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
 | PLL phase jitter against the thermal-noise formula (15 Hz, 1 ms, 2-bit samples), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 1.12 to 1.22 times; 0.5 Hz: 1.63 to 5.60 times | `make noise-figure` |
 | Pseudorange noise against the thermal-noise formula (1 Hz DLL, one-chip spacing), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 0.83 to 1.29 times; 0.5 Hz without the front-end filter: 1.36 to 4.62 times | `make noise-figure` |
 
 The warm-start chain tests (`make test`, `chain_steer`, `chain_steer_seed5`,
 `chain_measure`, `chain_long` and `chain_fifo_full`) close the whole block
 around a signal and oscillator model at 50 dB-Hz, with 10 ms periods and one
-200 ms run. The bias is within 4.1 ns of the true clock bias against a stated
-tolerance of 14.1 ns, the pulses at 10 ms periods are within 3.4 ns of the true
-boundaries, and every posted correction is within 0.45 ps of the exact value.
+200 ms run. The signal models pass every chip through a 2.0 MHz front end. The
+bias is within 4.5 ns of the true clock bias against a stated tolerance of
+14.1 ns, the pulses at 10 ms periods are within 3.8 ns of the true boundaries,
+and every posted correction is within 0.5 ps of the exact value.
 
 The cold-start test `cold_basic` loads a code, starts a search while the
 steering aid is in force, and follows the handover through lock, the host's
@@ -128,7 +129,7 @@ the twelve-channel scenario over 100 epochs, outside CI.
 pull-in tests (`loop_handover`, `loop_handover_edge`, `loop_pullin` on three
 seeds and `loop_false_lock`) start channels up to 400 Hz off at 38 and
 50 dB-Hz, and on the alias 500 Hz off, and find no lock off the signal.
-`multi_twelve` fails and is listed in `doc/known_issues.rst`.
+`multi_twelve` and `multi_cn0` fail and are listed in `doc/known_issues.rst`.
 `make multi-long` failed as `multi_twelve` did before the loop engine's
 pull-in change and has not been run since.
 
