@@ -205,13 +205,13 @@ no fix yet unless stated, and each open one is in the known-issues list.
    * - V14
      - With the dither spanning one carrier table step, the mean replica is still up to 4.07 degrees off (2.53 degrees rms), which the PLL tracks near zero Doppler: about 33% above the thermal jitter at 38 dB-Hz.
      - medium
-     - none yet. The noise run confirms it: near zero Doppler the jitter is 1.63 to 5.60 times the formula. Offsetting the table index by the inverse of the bias, a constant function of the NCO phase bits 29:20 (at most 47 units of 2^-12 cycle), leaves 0.05 degrees rms in the mean replica with no correlation loss, where a dither spanning two steps leaves 0.6 degrees and loses 0.7 dB more. In the closed loop (a copy of the C channel model only, 10 s) it lowered the jitter at 0.5 Hz from 4.24 to 1.24 degrees at 50 dB-Hz but only from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler remains.
-     - ``make noise-figure`` (the 0.5 Hz points fail)
+     - The carrier table index is offset by a constant function of the NCO phase bits 29:20 (at most 46 units of 2^-12 cycle), generated with its figures, in the RTL and in both channel models (Tracking bank, section Carrier table offset). The mean replica then lies within 0.155 degrees of the NCO phase (0.059 degrees rms). A loop at rest loses no correlation, while a phase that sweeps the cycle within a dump loses 0.034 dB more. A dither spanning two steps was rejected because it leaves 0.6 degrees and loses 0.7 dB more. Before the fix the noise run gave 1.63 to 5.60 times the formula near zero Doppler, and a closed-loop run with a copy of the C channel model and the offset (10 s) lowered the jitter at 0.5 Hz from 4.24 to 1.24 degrees at 50 dB-Hz but only from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler may remain.
+     - ``track_carrier_offset`` (mean replica against a floating-point mean of the table vectors at every phase position), every ``track_*`` test (the RTL against both channel models), and ``make noise-figure``, which has not been run with the offset
    * - V15
      - At zero code Doppler a signal with chip edges sharper than a sample carries no information on the edge position within the sample, so the code dither cannot remove that bias.
      - medium
-     - The signal models band-limit the signal as a front end does (a 2.0 MHz Gaussian filter, a scenario setting). The RTL is unchanged: with a band-limited signal the dither removes the bias, at most 0.211 ns over eight offsets against a bound of 1.562 ns.
-     - ``loop_bias_band_1``, ``loop_bias_band_5`` (bound at two offsets), ``make code-bias-figure`` (eight offsets, with and without the filter)
+     - The signal models band-limit the signal as a front end does (a 2.0 MHz Gaussian filter, a scenario setting, on in every chain, multi-satellite and cold scenario). The RTL is unchanged: with a band-limited signal the dither removes the bias, at most 0.211 ns over eight offsets against a bound of 1.562 ns.
+     - ``loop_bias_band_1``, ``loop_bias_band_5`` (bound at two offsets), ``make code-bias-figure`` (eight offsets, with and without the filter); every ``chain_*``, ``multi_*`` and ``cold_*`` test runs through the filter, none at zero code Doppler
 
 Fourth review
 -------------
@@ -334,18 +334,18 @@ model at every dump through restarts and the modes, were run and pass.
    * - C1
      - The narrow mode is left only for a trial, and a failed trial returns to it, so only a declared lock can return a channel to the wide mode. In the narrow mode the two-quadrant FLL and the Costas PLL both read zero at 500 Hz. A channel 30 Hz off at 40 dB-Hz whose signal was blanked from the dump after it entered the narrow mode drifted on noise and, when the signal returned, declared lock on the alias 500 Hz away in 1 of 12 runs after a 5 s blank and in 6 of 12 after 10 s (one more stayed narrow 1,160 Hz off). A narrow channel started 480 to 520 Hz off at 45 dB-Hz locked on the alias in 40 runs of 40. The carrier aiding then leaves the first-order DLL about 0.08 chip (79 ns) off with lock shown, a figure computed from the gains and not run.
      - high
-     - Keep the four-quadrant reading in the narrow and trial modes and return to the wide mode, with the count cleared and no event, when it lies outside 125 Hz for eight dumps in a row. A channel on the alias reads about 500 Hz at every dump without a data transition. With this rule added to a copy of the Python model (its reading taken in floating point), the blanked runs and the starts 480 to 520 Hz off declared no lock on the alias, and the lock times of 20 starts each 30 and 400 Hz off at 35 and 38 dB-Hz did not change.
-     - open
+     - Proposed: keep the four-quadrant reading in the narrow and trial modes and return to the wide mode, with the count cleared and no event, when it lies outside 125 Hz for eight dumps in a row. Built with a limit of a quarter cycle (250 Hz), where the two-quadrant reading folds, and in the locked mode as well, where the return is a lock loss with ``LOCK_LOST``. Beyond 125 Hz the reading falls at 34% to 39% of the dumps at 35 dB-Hz, and a computation for Gaussian prompts gave a return every 1,100 to 2,500 dumps on the signal, against 4e-7 to 2e-6 returns a dump beyond 250 Hz. A data transition gives one reading beyond the limit on the signal and clears the count on the alias. The count of each channel is kept in flops beside the state RAM, whose words are full.
+     - ``loop_modes`` (returns from the narrow, trial and locked modes, data transitions, a gap, a reseed, the limit), ``loop_alias_step``, ``loop_blank``, ``mw_loop_lock_chk``
    * - C2
      - A lock loss keeps the rate integrator ``a``. In the wide mode with the recommended first-order FLL (``FLL_K2`` = 0) nothing changes ``a``, and it is added to ``f`` at every dump. ``multi_twelve`` reached about -50 Hz/s of ``a`` before its loss, and such a rate moves ``f`` by 0.05 Hz a dump. With the signal present the wide FLL then holds about 1.9 Hz off, and with the signal gone ``f`` runs away by 500 Hz in 10 s, beyond the four-quadrant range.
      - low
-     - Clear ``a`` at a lock loss, as at the hand-off.
-     - open
+     - Clear ``a`` at a lock loss, as at the hand-off. Built for every return to the wide mode, the return of C1 included.
+     - ``loop_modes`` (carrier word held after a lock loss and after a return from the narrow mode), ``mw_loop_filter_chk``, ``loop_windup``
    * - C3
      - ``CH_STATUS`` bit 2 (FLL active) and bit 1 (phase lock) are both clear during a trial of up to ``N_LOCK`` dumps, and bit 2 sets again after every failed trial with no event. The register chapter defines bit 2 only by its name and does not mention the modes, so a host cannot tell from it that a channel in a trial is being tracked.
      - low
-     - State in the register chapter that bit 2 is set in the wide and narrow modes, bit 1 in the locked mode, both are clear during a trial, and a failed trial raises no ``LOCK_LOST``.
-     - open
+     - State in the register chapter that bit 2 is set in the wide and narrow modes, bit 1 in the locked mode, both are clear during a trial, and a failed trial raises no ``LOCK_LOST``. Done (Interface, section Channel loop status, and Loop engine, section Phase-lock detector). The bits are kept, because a trial runs the PLL alone and has not declared lock, so neither bit would be true of it.
+     - documentation only; ``loop_modes`` compares both bits and the event with the model at every dump
 
 Carrier replica and carrier mode fixes
 --------------------------------------
@@ -359,7 +359,9 @@ on noise were computed exactly from the phase distribution of a noisy prompt,
 with a data transition at every bit edge with a chance of one half. Loop cases
 were run on the loop engine's Python model, which the loop tests hold to the
 RTL at every dump, closed at dump level or around the C channel model, outside
-the test suite. No RTL simulation was run for this review.
+the test suite. On the loop engine with the return rule and the second-order
+trial together, ``loop_modes`` and ``loop_alias_step`` were run on the
+simulator and pass.
 
 These cases hold. The table offset, recomputed at each of the 1,024 positions
 of a quarter cycle, leaves the mean replica within 0.111 degrees of the middle
@@ -370,7 +372,9 @@ than two neighbouring table steps. The carrier and code dithers of one sample
 use different LFSR bits (the code dither of a sample is the carrier dither of
 16 samples before). The index base is registered in the clock after the phase
 changes, samples are at least two clocks apart, and a start sample comes at
-least 64 ticks after its record, so no sample uses a stale base. The offset
+least 64 ticks after its record, so no sample uses a stale base, and the
+lookup, with its own register, adds no failing path to the bank's synthesis
+(Known issues). The offset
 raises the correlation loss from 0.471 to 0.505 dB only where the phase sweeps
 the cycle within a dump.
 
