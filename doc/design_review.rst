@@ -373,8 +373,7 @@ use different LFSR bits (the code dither of a sample is the carrier dither of
 16 samples before). The index base is registered in the clock after the phase
 changes, samples are at least two clocks apart, and a start sample comes at
 least 64 ticks after its record, so no sample uses a stale base, and the
-lookup, with its own register, adds no failing path to the bank's synthesis
-(Known issues). The offset
+lookup, behind its own register, adds nothing to the path into the products. The offset
 raises the correlation loss from 0.471 to 0.505 dB only where the phase sweeps
 the cycle within a dump.
 
