@@ -14,10 +14,7 @@ Targets not met
 - PLL jitter near zero Doppler (``make noise-figure``): at 0.5 Hz the jitter is 1.63 to 5.60 times the thermal-noise formula from 35 to 50 dB-Hz (4.20 degrees at 50 dB-Hz against 0.75), far outside the 20% limit, because the PLL follows the carrier table's bias (review finding V14).
 - PLL jitter at 1,500 Hz (``make noise-figure``): 1.21 and 1.22 times the thermal-noise formula at 35 and 38 dB-Hz, outside the 20% limit, and 1.12 to 1.19 times from 41 to 50 dB-Hz. The two-dump update delay widens the configured 15 Hz loop to 16.5 Hz and the replica loses 0.47 dB, which together account for about 11%.
 - Pseudorange noise (``make noise-figure``): at 1,500 Hz it is 0.83 times the formula at 35 dB-Hz, 1.29 times at 41 dB-Hz and 1.23 times at 47 dB-Hz, outside the 20% limit, and 0.96 to 1.10 times at 38, 44 and 50 dB-Hz. At 0.5 Hz it is 1.36 to 4.62 times the formula against the truth and 0.85 to 1.59 times against the sample grid, because the run used the signal model without the front-end filter, whose sharp chip edges leave the code phase within a sample unobservable (review finding V15). The noise run has not been repeated through the 2.0 MHz front-end filter.
-- Cover points of the test plan (``make coverage``): 67 of 70 are hit, so ``make coverage`` fails. The three points below are missed and are not excluded.
-- Cover point ``mw_regs_chk.c_w1c_own_clock``: no test writes a W1C bit of ``IRQ_STATUS`` in the clock in which its own event fires.
-- Cover point ``mw_dump_fifo_chk.c_push_pop_full``: ``fifo_traffic`` fills the FIFO (1,895 full clocks over both seeds) and pops it while records arrive, but never pushes and pops in one clock while it is full.
-- Cover point ``mw_acq_prop_chk.c_search_first_phase``: no acquisition test places its peak at half-chip 0. ``acq_wrap_low`` places it at half-chip 1 and ``acq_wrap_high`` at 2,045.
+- Cover points of the test plan (``make coverage``): the last run hit 67 of 70, so ``make coverage`` failed. The three missed points (``c_w1c_own_clock``, ``c_push_pop_full`` and ``c_search_first_phase``) are now hit by ``top_regs_irq``, ``fifo_long_records`` and ``acq_wrap_zero``, run alone under the coverage build, but ``make coverage`` has not been run again since.
 
 Targets not measured
 --------------------
@@ -69,7 +66,9 @@ Other weaknesses
 - The chain, multi-satellite and cold tests take their tolerances from the thermal-noise formula at the scenario's C/N0 ahead of the front end, and ``multi_cn0`` compares each reading with that C/N0. Through the 2.0 MHz front end the correlators see about 1.0 dB less, so these bounds assume a signal about 1 dB stronger than the one tracked. The formula counts the quantization loss but not the front end's.
 - The code bias is measured with one signal at 65 dB-Hz, where its mean has about 0.2 ns of noise. At 50 dB-Hz the mean over 0.8 s has about 1 ns of noise, too much to resolve the bound. Four signals that all sat at zero code Doppler gave mean code errors of up to 14 ns at 65 dB-Hz in the loop model (from -7.4 to +14.4 ns over four offsets), and under 2.5 ns at 50 and 55 dB-Hz, where noise hides a bias of that size. This was not examined further. Satellites seldom share a code Doppler that small. CI checks the bound at two offsets, and the other six run only in ``make code-bias-figure``.
 - The front-end model is a Gaussian filter with zero phase. Group-delay ripple, asymmetry about the IF and the filtering of the noise are not modelled, and no bandwidth other than 2.0 MHz has been run in the closed loop. Because the noise stays white, the correlation loss of about 1.0 dB at 2.0 MHz falls whole on the C/N0 at the correlators. A front end that filtered the noise as well would lose about 0.27 dB at that bandwidth (computed from the C/A spectrum, not run).
-- Not exercised in simulation: saturation of ``FIFO_DROPS`` at 2^32 - 1, the 2^48 wrap of T, a W1C write in the clock of its own event at the top level, a host code write and a channel fetch of the same word in one clock, and the worst-case solve of about 1,940 clocks.
+- Not exercised in simulation: saturation of ``FIFO_DROPS`` at 2^32 - 1, the 2^48 wrap of T, a host code write and a channel fetch of the same word in one clock, and the worst-case solve of about 1,940 clocks.
+- ``mw_dump_fifo_chk.c_push_pop_full`` is reached only by a record longer than 8 words, which the loop engine never sends, so ``fifo_long_records`` drives such records at the unit and no top-level test reaches the point. The Time base and PPS chapter, section Dump FIFO, says that a word finding the FIFO full without a pop is discarded, but not whether the later words of that record are still taken, so the test ends a record after its discarded word.
+- A clearing write of ``IRQ_STATUS`` in the clock of its own event is tested only for ``CADENCE``, the one event whose clock the register testbench can place exactly. The other event bits share its logic and are not tested in that clock.
 - Under Verilator ``chain_long`` takes about 34 minutes, and ``timing_steps_1s`` and the other chain tests run close to the runner's 600 s limit on a loaded machine.
 - The ``pps_one_pulse`` proof holds the pulse width constant.
 - ``multi_steer`` bounds the carrier step that the aid leaves from the signal model and the aid words at the tracking bank, and only reports the loop's own frequency error (at most 7.5 Hz). Its channels run at 40 to 50 dB-Hz, so a large steer with a channel near 35 dB-Hz, where a lock can be lost without any steer, is not tested.

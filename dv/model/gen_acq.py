@@ -445,10 +445,10 @@ def scenario_edge_bins(bench):
         bench.take(30)
 
 
-def wrap_scenario(bench, primary, secondary, neighbour):
+def wrap_scenario(bench, primary, secondary, neighbour, handover=0):
     prologue(bench)
     bench.set_cadence(1)
-    cfg = default_cfg(bench, ratio=0x0100, handover=0)
+    cfg = default_cfg(bench, ratio=0x0100, handover=handover)
     k = bench.sizes.phases
     signals = planted(bench, cfg, primary, 0, cn0=53.0, second=[(secondary, 50.0)])
     search = bench.start(cfg)
@@ -482,6 +482,17 @@ def scenario_wrap_high(bench):
     # peak at K-1; phase 1 at distance 2 is excluded, phase 2 at distance 3 is the second peak
     k = bench.sizes.phases
     wrap_scenario(bench, k - 1, 1, 2)
+
+
+def scenario_wrap_zero(bench):
+    # peak at 0; phase K-2 at distance 2 is excluded, K-3 at distance 3 is the second peak; the
+    # dwell phase k0 + 64 is 2046 and reported as 0, and the handover propagates from it
+    k = bench.sizes.phases
+    search = wrap_scenario(bench, 0, k - 2, k - 3, handover=1)
+    if search.dwell_centre["k0"] + 64 != acq.HALF_CHIPS or search.result["dwell_phase"] != 0:
+        sys.exit("wrap_zero: the dwell phase does not wrap to 0")
+    if len(search.handovers) != 1:
+        sys.exit("wrap_zero: no handover")
 
 
 def designed(bench, ch, phases, base, count):
@@ -960,7 +971,8 @@ SCENARIOS = dict(basic=(scenario_basic, "small"), cells_signal=(scenario_cells_s
                  cells_noise=(scenario_cells_noise, "small"), fail_peak=(scenario_fail_peak, "small"),
                  fail_all=(scenario_fail_all, "small"), fail_mixed=(scenario_fail_mixed, "small"), retry=(scenario_retry, "small"),
                  edge_bins=(scenario_edge_bins, "bins"), wrap_low=(scenario_wrap_low, "wide"),
-                 wrap_high=(scenario_wrap_high, "wide"), ratio_equal=(scenario_ratio_equal, "small"),
+                 wrap_high=(scenario_wrap_high, "wide"), wrap_zero=(scenario_wrap_zero, "wide"),
+                 ratio_equal=(scenario_ratio_equal, "small"),
                  ratio_over=(scenario_ratio_over, "small"), handover=(scenario_handover, "medium"),
                  abort_capture=(scenario_abort_capture, "small"),
                  abort_search=(scenario_abort_search, "small"),

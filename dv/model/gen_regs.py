@@ -25,6 +25,7 @@ OP_ADD_STEP = 12
 OP_READ_SAVE = 13
 OP_READ_SAME = 14
 OP_READ_DIFFERENT = 15
+OP_W1C_MEET = 16
 
 NO_WAIT = 1
 CODE_READ_WAIT = 16
@@ -87,6 +88,18 @@ class Script:
 
     def read_different(self, address, slot):
         self.add(OP_READ_DIFFERENT, address, slot, 0, 0, NO_WAIT)
+
+    def w1c_meet(self, bit, offset):
+        """A clearing write of an IRQ_STATUS bit whose event falls offset clocks after the
+        write's completing clock. An event in that clock leaves the bit set."""
+        status = self.model.address_of("IRQ_STATUS")
+        if offset >= 0:
+            self.model.write(status, 1 << bit)
+            self.model.set_status(bit)
+        else:
+            self.model.set_status(bit)
+            self.model.write(status, 1 << bit)
+        self.add(OP_W1C_MEET, status, 1 << bit, offset, 0, NO_WAIT)
 
     def add_step(self, ticks):
         self.add(OP_ADD_STEP, data=ticks)
@@ -315,6 +328,21 @@ def interrupts(script, rng):
     script.idle(300)
     script.irq()
     script.read(status)
+
+    # clearing writes of CADENCE near its event, from a set and from a clear bit
+    meets = [(offset, set_before) for offset in range(-3, 4) for set_before in (False, True)]
+    rng.shuffle(meets)
+    for offset, set_before in meets:
+        if not set_before:
+            script.write(status, 1 << regs.IRQ_CADENCE)
+        elif not model.values[status] & 1 << regs.IRQ_CADENCE:
+            script.glitch(6)
+            model.set_status(regs.IRQ_CADENCE)
+        script.read(status)
+        script.w1c_meet(regs.IRQ_CADENCE, offset)
+        script.idle(8)
+        script.irq()
+        script.read(status)
     script.samples(False)
 
 

@@ -54,7 +54,10 @@ def spi_trace(rng, path, clocks):
             handle.write(" ".join(f"{value:x}" for value in fields) + "\n")
 
 
-def fifo_trace(rng, path, clocks):
+def fifo_trace(rng, path, clocks, long_records=False):
+    """long_records: some records run past the 8-word limit, so that a word can meet the full
+    FIFO. Such a word is pushed when the clock pops one, and is otherwise discarded and ends
+    its record, because the later words of that record are left open by the specification."""
     model = timing.FifoModel()
     lines = []
     record_left = 0
@@ -63,37 +66,60 @@ def fifo_trace(rng, path, clocks):
     push_rate = 0.3
     reset_left = 0
     started = False
+    meets = 0
+    discards = 0
     for c in range(clocks):
         if rng.random() < 0.002:
             pop_rate = rng.choice([0.0, 0.0, 0.05, 0.3, 0.5, 0.9, 1.0])
             push_rate = rng.choice([0.1, 0.5, 0.9, 1.0])
+            if long_records:
+                # fill, then pop at about the push rate
+                pop_rate = rng.choice([0.0, 0.2, 0.5, 0.5, 0.8])
+                push_rate = rng.choice([0.5, 0.9, 1.0])
         if reset_left == 0 and rng.random() < 0.0003:
             reset_left = rng.randint(1, 3)
         rst_n = 0 if reset_left else 1
         if reset_left:
             # the threshold changes only in reset
             thresh = rng.choice([0, 1, 2, 8, 100, 249, 256, 300, rng.randrange(512)])
+        pop = int(rng.random() < pop_rate) if long_records else None
+        full = len(model.words) == timing.FIFO_DEPTH
         valid = 0
         first = 0
         if rst_n and rng.random() < push_rate:
             valid = 1
-            if record_left > 0:
+            if record_left > 0 and long_records and full and not pop and model.accepting:
+                # at most one discarded word, which ends the record
+                if rng.random() < 0.2:
+                    record_left = 0
+                    discards += 1
+                else:
+                    valid = 0
+            elif record_left > 0:
                 record_left -= 1
             elif started or rng.random() < 0.7:
                 # words without a first word are legal only before the first record
                 first = 1
                 started = True
                 record_left = rng.randint(1, timing.REC_MAX_WORDS) - 1
+                if long_records and rng.random() < 0.5:
+                    record_left = rng.randint(timing.REC_MAX_WORDS, 100)
         elif not rst_n:
             record_left = 0
             started = False
-        pop = int(rng.random() < pop_rate)
+        if not long_records:
+            pop = int(rng.random() < pop_rate)
         data = rng.getrandbits(32)
+        if rst_n and valid and not first and model.accepting and full and pop:
+            meets += 1
         out = model.step(rst_n, valid, first, data, pop, thresh)
         lines.append((rst_n, valid, first, data, pop, thresh, out.empty, out.data, out.level,
                       out.drop_count, out.drop_evt, out.avail_evt))
         if reset_left:
             reset_left -= 1
+    if long_records and (meets < 50 or discards == 0):
+        raise SystemExit(f"fifo trace: {meets} pushes at full with a pop and {discards} "
+                         "discarded words, too few")
     with open(path, "w") as handle:
         for fields in lines:
             handle.write(" ".join(f"{value:x}" for value in fields) + "\n")
@@ -665,6 +691,9 @@ def main():
         spi_trace(random.Random(args.seed), os.path.join(args.out, "spi.trace"), 200_000)
     if wanted("fifo"):
         fifo_trace(random.Random(args.seed + 1), os.path.join(args.out, "fifo.trace"), 100_000)
+    if only and "fifo_long" in only:
+        fifo_trace(random.Random(args.seed + 1), os.path.join(args.out, "fifo.trace"), 30_000,
+                   long_records=True)
     # seeds follow this order, so a scenario added at the end leaves the others unchanged
     for number, name in enumerate(SCENARIO_ORDER):
         if wanted(name):

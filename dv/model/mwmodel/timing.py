@@ -193,6 +193,7 @@ class FifoModel:
         self.drop_evt = 0
         self.avail_evt = 0
         self.accepting = False
+        self.record_words = 0
         self.previous_level = 0
 
     def step(self, rst_n, valid, first, data, pop, thresh):
@@ -209,13 +210,18 @@ class FifoModel:
         if valid and first:
             free = FIFO_DEPTH - level
             self.accepting = free + int(popped) >= REC_MAX_WORDS
+            self.record_words = 0
             drop = not self.accepting
         push = valid and self.accepting
         if popped:
             self.words.pop(0)
         if push:
-            assert len(self.words) < FIFO_DEPTH
-            self.words.append(data & 0xFFFF_FFFF)
+            self.record_words += 1
+            if len(self.words) < FIFO_DEPTH:
+                self.words.append(data & 0xFFFF_FFFF)
+            else:
+                # only a word past the record limit can find the FIFO full with no pop
+                assert self.record_words > REC_MAX_WORDS
         if drop:
             self.drop_count = min(self.drop_count + 1, (1 << 32) - 1)
         self.drop_evt = int(drop)

@@ -21,6 +21,7 @@ module tb_top_regs;
   localparam int OP_READ_SAVE = 13;
   localparam int OP_READ_SAME = 14;
   localparam int OP_READ_DIFFERENT = 15;
+  localparam int OP_W1C_MEET = 16;
 
   logic clk = 0;
   always #5 clk = ~clk;
@@ -94,16 +95,27 @@ module tb_top_regs;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // sample source: five clocks apart, with one odd gap on request
+  // sample source: five clocks apart, with one odd gap or one odd sample on request
   bit samples_on = 0;
   int glitch_request = 0;
   int gap = CLOCKS_PER_SAMPLE;
   int since_sample = 0;
+  bit odd_pending = 0;
+  longint unsigned odd_cycle = 0;
   always @(negedge clk) begin
     sample_valid = 0;
     if (samples_on) begin
       since_sample++;
-      if (since_sample >= gap) begin
+      // regular samples are held back for five clocks before an odd sample, so it is always
+      // six or more clocks late
+      if (odd_pending && cycle == odd_cycle) begin
+        sample_valid = 1;
+        sample_data = $urandom;
+        since_sample = 0;
+        gap = CLOCKS_PER_SAMPLE;
+        odd_pending = 0;
+      end else if (since_sample >= gap && !(odd_pending && cycle + CLOCKS_PER_SAMPLE >= odd_cycle))
+      begin
         sample_valid = 1;
         sample_data = $urandom;
         since_sample = 0;
@@ -284,6 +296,21 @@ module tb_top_regs;
             `CHECK(read_data !== saved[data], $sformatf(
                    "read 0x%04h: 0x%08h, expected a new value", address, read_data));
           end
+        end
+        OP_W1C_MEET: begin
+          // a sample in clock s is checked, and its cadence event raised, in clock s + 1, and
+          // a write with its setup in clock w completes in clock w + 1, so the event falls
+          // mask clocks after the completing clock
+          longint unsigned setup_cycle;
+          setup_cycle = cycle + 12;
+          odd_cycle = setup_cycle + longint'($signed(mask));
+          odd_pending = 1;
+          while (cycle != setup_cycle) @(negedge clk);
+          u_apb.transfer(1, address[15:0], data, max_wait, read_data, error, waits, timed_out);
+          `CHECK(!timed_out && error === 1'b0, "IRQ_STATUS write failed");
+          `CHECK(waits == 0, $sformatf("IRQ_STATUS write: %0d wait states", waits));
+          repeat (8) if (odd_pending) @(negedge clk);
+          `CHECK(!odd_pending, "odd sample not sent");
         end
         OP_SETUP_IN_RESET:
         setup_in_reset(address[15:0], data, mask[0], mask >> 1, max_wait, expect_error[0]);
