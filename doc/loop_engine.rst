@@ -443,7 +443,8 @@ the configured loop: the proportional gain is doubled, the integral gain is
 multiplied by four and the rate term is 0, so ``a`` stays at 0. The configured
 third-order loop takes over at the dump after the one that declares lock, with
 ``a`` starting from 0. With the recommended gains the trial loop has a damping
-ratio of 1.14 and a noise bandwidth of about 27 Hz, and its slower pole has a
+ratio of 1.14 and a noise bandwidth of about 27 Hz (33.4 Hz with the two-dump
+update delay), and its slower pole has a
 time constant of 42 ms. Section Pull-in range gives the reason.
 
 Carrier aiding
