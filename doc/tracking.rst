@@ -243,7 +243,7 @@ NCO phase.
 The offset is a constant function of P[29:20] in units of 2^-12 cycle. For
 every phase position p (P[31:20]), o(p) is the whole number that brings the
 angle of the mean table vector at index p + o, over the 256 dither values,
-closest to p + 1/2, the middle of the position. A tie takes the smaller
+closest to p + 1/2 units, the middle of the position. A tie takes the smaller
 magnitude. The table turns by 90 degrees every two steps, so o repeats every
 1,024 positions, and o(1023 - p) = -o(p). It is therefore stored as 512
 magnitudes M from 0 to 46, indexed by P[28:20]:

@@ -73,7 +73,7 @@ multiply driven nets, `make formal` runs the SymbiYosys proofs and
 `make pnr` run outside CI. Which tool runs each step is listed in
 `tools/README.rst`, and the tests in `dv/README.rst`.
 
-The whole design is about 343,000 cells, so `make pnr` lays it out unit by
+The whole design is about 349,000 cells, so `make pnr` lays it out unit by
 unit, each under 40,000 cells, from one flow configuration (`syn/config.mk`)
 and one constraint file (`syn/mw_gpsdo.sdc`). The units are listed in
 `syn/units.mk`. The DAC SPI master, dump FIFO, PPS generator, time base,
@@ -93,7 +93,7 @@ not laid out, as `doc/known_issues.rst` explains. `make pnr` also runs
 | Largest difference of the fixed-point loop from the double-precision model over 20,000 epochs | 0.5 ns | 0.009 ns | `make loop-figure` |
 | Time error after 14,400 epochs of holdover at 5e-10 per day of aging, with the drift learned over 20,000 epochs from a cold pull-in | 300 ns | 26.76 ns | `make holdover-figure` |
 | Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
-| Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +1.81 ns, 344,933 cells | `make synth` |
+| Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.26 ns, 348,857 cells | `make synth` |
 | Layout of the 27 units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 27 of 27 pass: every net routed, no violation, setup +0.96 ns (slow) and +3.17 ns (fast), hold +0.18 ns (slow) and +0.15 ns (fast), all proved | `make pnr` |
 | Top-level test `top_regs_reset` on the whole synthesized netlist, started from unknown values | passes, with every control output known in reset | passes (1,899 checks) | `make pnr` |
 | C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | 0.8 to 2.3 dB below at 35, 42, 46 and 50 dB-Hz. The 38 dB-Hz channel locked after the test's 250 ms and was not read (known issue) | `make test` (`multi_cn0`) |
