@@ -14,7 +14,7 @@ Targets not met
 - PLL jitter near zero Doppler (``make noise-figure``): at 0.5 Hz the jitter is 1.63 to 5.60 times the thermal-noise formula from 35 to 50 dB-Hz (4.20 degrees at 50 dB-Hz against 0.75), far outside the 20% limit, because the PLL follows the carrier table's bias (review finding V14).
 - PLL jitter at 1,500 Hz (``make noise-figure``): 1.21 and 1.22 times the thermal-noise formula at 35 and 38 dB-Hz, outside the 20% limit, and 1.12 to 1.19 times from 41 to 50 dB-Hz. The two-dump update delay widens the configured 15 Hz loop to 16.5 Hz and the replica loses 0.47 dB, which together account for about 11%.
 - Pseudorange noise (``make noise-figure``): at 1,500 Hz it is 0.83 times the formula at 35 dB-Hz, 1.29 times at 41 dB-Hz and 1.23 times at 47 dB-Hz, outside the 20% limit, and 0.96 to 1.10 times at 38, 44 and 50 dB-Hz. At 0.5 Hz it is 1.36 to 4.62 times the formula against the truth and 0.85 to 1.59 times against the sample grid, because the run used the signal model without the front-end filter, whose sharp chip edges leave the code phase within a sample unobservable (review finding V15). The noise run has not been repeated through the 2.0 MHz front-end filter.
-- Cover points of the test plan (``make coverage``): 67 of 70 are hit, so ``make coverage`` fails. The three points below are missed and are not excluded.
+- Cover points of the test plan (``make coverage``): 67 of 70 were hit in its last full run, so ``make coverage`` fails. The three points below are missed and are not excluded. The four points of the return to the wide FLL, added since, were hit by ``loop_modes`` in a coverage run of that test alone.
 - Cover point ``mw_regs_chk.c_w1c_own_clock``: no test writes a W1C bit of ``IRQ_STATUS`` in the clock in which its own event fires.
 - Cover point ``mw_dump_fifo_chk.c_push_pop_full``: ``fifo_traffic`` fills the FIFO (1,895 full clocks over both seeds) and pops it while records arrive, but never pushes and pops in one clock while it is full.
 - Cover point ``mw_acq_prop_chk.c_search_first_phase``: no acquisition test places its peak at half-chip 0. ``acq_wrap_low`` places it at half-chip 1 and ``acq_wrap_high`` at 2,045.

@@ -61,6 +61,17 @@ module mw_loop_lock_chk (
   assert property (@(posedge clk) step == `MW_LSTEP_A_SAT && lock_lost_reg |->
       mode_start_reg == `MW_LMODE_LOCKED && mode_reg == `MW_LMODE_WIDE && to_wide);
 
+  // cover points
+  c_return_from_narrow :
+  cover property (@(posedge clk) returning && mode_start_reg == `MW_LMODE_NARROW);
+  c_return_from_trial :
+  cover property (@(posedge clk) returning && mode_start_reg == `MW_LMODE_TRIAL);
+  c_return_from_lock :
+  cover property (@(posedge clk) returning && mode_start_reg == `MW_LMODE_LOCKED);
+  c_count_kept_at_gap :
+  cover property (@(posedge clk) step == `MW_LSTEP_GAIN_F2 && !prev_valid && not_wide
+      && outside_reg != '0);
+
 endmodule
 
 bind mw_loop_lock mw_loop_lock_chk u_mw_loop_lock_chk (
