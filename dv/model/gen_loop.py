@@ -931,7 +931,7 @@ def scenario_cn0(run, dumps=2000):
     run.checks = (1000, FREQUENCY_TOLERANCE_HZ, 600, CN0_LOW_DB, CN0_HIGH_DB, FALSE_LOCK_HZ)
 
 
-# channels that return to the wide mode find their signal again within the pull-in range
+# blanked and stepped signals
 BLANK_CN0_DBHZ = 40.0
 BLANK_DUMPS = 400
 STEP_CN0_DBHZ = 45.0
