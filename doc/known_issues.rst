@@ -6,7 +6,7 @@ Tests that fail, targets not met and open findings are listed here, one line eac
 Failing tests
 -------------
 
-- ``multi_twelve``: channel 6 (36 dB-Hz, warm-started about 19 Hz off) does not reach phase lock within the test's 250 ms. The other eleven channels lock between 70.9 ms and 150.0 ms, and channel 1 (35 dB-Hz), which lost its lock at 280.5 ms in the ring of the third-order PLL before the trial became second order, locks at 114.6 ms and keeps it with no ``LOCK_LOST``. The lock time at 35 to 37 dB-Hz is spread by failed trials (Loop engine, section Hand-off at low C/N0). Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. @MULTILONG@
+- ``multi_twelve``: channel 6 (36 dB-Hz, warm-started about 19 Hz off) does not reach phase lock within the test's 250 ms. The other eleven channels lock between 70.9 ms and 150.0 ms, and channel 1 (35 dB-Hz), which lost its lock at 280.5 ms in the ring of the third-order PLL before the trial became second order, locks at 114.6 ms and keeps it with no ``LOCK_LOST``. The lock time at 35 to 37 dB-Hz is spread by failed trials (Loop engine, section Hand-off at low C/N0). Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs, seed 11) fails on 1 of 18,508 checks in the same way: channels 1 (35 dB-Hz) and 6 (36 dB-Hz) are not locked 250 ms after their start, and no ``LOCK_LOST`` is raised over the 100 epochs.
 
 Targets not met
 ---------------

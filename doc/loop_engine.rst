@@ -1061,7 +1061,8 @@ sooner. Losses are too rare in 20 starts to separate the two loops, and in the
 dump-level model they fall from about 2% to under 1% at 34 and 35 dB-Hz. The
 ``multi_twelve`` channel at 35 dB-Hz, which lost its lock at 280.5 ms at the
 second peak of the ring, keeps it with the design (lock at 114.6 ms, no
-``LOCK_LOST``).
+``LOCK_LOST``), and ``make multi-long`` raises no ``LOCK_LOST`` over its 100
+epochs, where it raised two before.
 
 With the recommended settings, a channel at 35 to 37 dB-Hz started up to
 150 Hz off reaches phase lock by dump 1,000 and keeps it. ``loop_weak``,
@@ -1410,7 +1411,8 @@ with the rest. Both pass when sby runs them from their own folder, as
 The bound checker ``mw_loop_filter_chk`` asserts that the rate and frequency
 integrators take the saturated exact sum of their addends, clamped to [-2^47,
 2^47 - 1], that the rate integrator is cleared at the hand-off and at a return
-to the wide mode, and that the DLL step fits its 21 bits. The bound checker
+to the wide mode, that the rate product is 0 during a trial, and that the DLL
+step fits its 21 bits. The bound checker
 ``mw_loop_lock_chk`` asserts the return to the wide mode: a reading beyond a
 quarter cycle outside the wide mode adds one to ``ocount`` and keeps the mode,
 one within it clears ``ocount``, a dump without a reading keeps it, the eighth

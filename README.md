@@ -131,9 +131,9 @@ seeds and `loop_false_lock`) start channels up to 400 Hz off at 38 and
 50 dB-Hz, and on the alias 500 Hz off, and find no lock off the signal.
 `loop_weak` on three seeds starts channels at 35 to 37 dB-Hz up to 150 Hz
 off and requires every declared lock to hold.
-`multi_twelve` fails and is listed in `doc/known_issues.rst`.
-`make multi-long` failed as `multi_twelve` did before the loop engine's
-pull-in change and has not been run since.
+`multi_twelve` fails and is listed in `doc/known_issues.rst`, and
+`make multi-long` fails in the same way: a 35 or 36 dB-Hz channel is not
+locked 250 ms after its start, while no lock is lost.
 
 The noise figure misses its target at most points. Near zero Doppler the PLL
 follows a bias of the carrier table, and its run used the signal model without
