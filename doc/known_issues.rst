@@ -6,7 +6,8 @@ Tests that fail, targets not met and open findings are listed here, one line eac
 Failing tests
 -------------
 
-- ``multi_twelve``: channel 6 (36 dB-Hz, warm-started about 19 Hz off) does not reach phase lock within the test's 250 ms. The other eleven channels lock between 70.9 ms and 150.0 ms, and channel 1 (35 dB-Hz), which lost its lock at 280.5 ms in the ring of the third-order PLL before the trial became second order, locks at 114.6 ms and keeps it with no ``LOCK_LOST``. The lock time at 35 to 37 dB-Hz is spread by failed trials (Loop engine, section Hand-off at low C/N0). Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs, seed 11) fails on 1 of 18,508 checks in the same way: channels 1 (35 dB-Hz) and 6 (36 dB-Hz) are not locked 250 ms after their start, and no ``LOCK_LOST`` is raised over the 100 epochs.
+- ``multi_twelve``: the 36 dB-Hz channel (channel 6, warm-started about 19 Hz off) has not reached phase lock within the test's 250 ms in any run, with sharp chips or through the 2.0 MHz front end, whose correlation loss of about 1.0 dB falls whole on the C/N0 at the correlators. The lock time at 35 to 37 dB-Hz is spread by failed trials (Loop engine, section Hand-off at low C/N0). Channel 1 (35 dB-Hz), which lost its lock at 280.5 ms in the ring of the third-order PLL before the trial became second order, locked at 114.6 ms with sharp chips and the second-order trial and kept it. Every other check passes.
+- ``multi_cn0``: through the 2.0 MHz front end the channels at 35 and 38 dB-Hz (channels 0 and 2) do not reach phase lock within 250 ms, nor by the end of the run 462 ms after reset, so neither has a C/N0 reading. The front end's correlation loss of about 1.0 dB puts them at about 34 and 37 dB-Hz at the correlators. With sharp chips the same seed passed, with every channel locked within 220 ms. The three channels that lock read 2.0 to 3.2 dB below their signals' C/N0 ahead of the filter, within the test's bounds.
 
 Targets not met
 ---------------
@@ -14,21 +15,22 @@ Targets not met
 - PLL jitter near zero Doppler (``make noise-figure``): at 0.5 Hz the jitter is 1.63 to 5.60 times the thermal-noise formula from 35 to 50 dB-Hz (4.20 degrees at 50 dB-Hz against 0.75), far outside the 20% limit, because the PLL follows the carrier table's bias (review finding V14).
 - PLL jitter at 1,500 Hz (``make noise-figure``): 1.21 and 1.22 times the thermal-noise formula at 35 and 38 dB-Hz, outside the 20% limit, and 1.12 to 1.19 times from 41 to 50 dB-Hz. The two-dump update delay widens the configured 15 Hz loop to 16.5 Hz and the replica loses 0.47 dB, which together account for about 11%.
 - Pseudorange noise (``make noise-figure``): at 1,500 Hz it is 0.83 times the formula at 35 dB-Hz, 1.29 times at 41 dB-Hz and 1.23 times at 47 dB-Hz, outside the 20% limit, and 0.96 to 1.10 times at 38, 44 and 50 dB-Hz. At 0.5 Hz it is 1.36 to 4.62 times the formula against the truth and 0.85 to 1.59 times against the sample grid, because the run used the signal model without the front-end filter, whose sharp chip edges leave the code phase within a sample unobservable (review finding V15). The noise run has not been repeated through the 2.0 MHz front-end filter.
+- Cover points of the test plan (``make coverage``): 67 of 70 are hit, so ``make coverage`` fails. The three points below are missed and are not excluded.
+- Cover point ``mw_regs_chk.c_w1c_own_clock``: no test writes a W1C bit of ``IRQ_STATUS`` in the clock in which its own event fires.
+- Cover point ``mw_dump_fifo_chk.c_push_pop_full``: ``fifo_traffic`` fills the FIFO (1,895 full clocks over both seeds) and pops it while records arrive, but never pushes and pops in one clock while it is full.
+- Cover point ``mw_acq_prop_chk.c_search_first_phase``: no acquisition test places its peak at half-chip 0. ``acq_wrap_low`` places it at half-chip 1 and ``acq_wrap_high`` at 2,045.
 
 Targets not measured
 --------------------
 
 - ``make pnr`` does not lay out the acquisition's capture RAM and own logic, or the time solution's own logic. The tracking bank (85,055 cells with twelve channels), the search core (41,071 cells) and the noncoherent store (45,650 cells, both at the smallest acquisition size) are over the 40,000-cell limit, so they are laid out at reduced sizes: the bank whole with two channels (``MW_NCH=2``, 19,661 cells), and the search core and noncoherent store with 32 correlators (``MW_ACQ_TAPS=32``, 11,351 and 13,256 cells). The twelve-channel bank and the 128-correlator search are not laid out. The time solution (57,744 cells) is laid out as its eight modules.
 - The layout stops at the routed netlist. The GDS is not merged, and no DRC or LVS run of the kit's own decks has been made. The design rule count is the router's own check of the final layout.
-- Line and branch coverage (``make coverage``) is not part of CI, because it takes about 28 minutes with two jobs. It leaves out the whole-block tests (chain, multi-satellite and cold start) and the unit tests listed in its skip list, which under Verilator run past the runner's 600 s limit or reach no line the other tests miss.
-- The test plan has no cover points, so ``make coverage`` reports line and branch coverage only.
+- Line and branch coverage (``make coverage``) is not part of CI, because it takes about 30 minutes with two jobs (41 minutes on a loaded machine). It leaves out the whole-block tests (chain, multi-satellite and cold start) and the unit tests listed in its skip list, which under Verilator run past the runner's 600 s limit or reach no line the other tests miss. A cover point that only those tests reach is not counted.
 
 Open review findings
 --------------------
 
-The finding below comes from the third review in the design review and has no fix yet.
-
-- V14: the carrier table's vectors lie 4.07 degrees off their step centres, so the mean replica leads or lags the NCO by up to 4.1 degrees with the NCO phase. Near zero Doppler every sample of a dump sees the same offset and the PLL follows it (``make noise-figure``, above). Offsetting the table index by the inverse of this bias, a constant function of the NCO phase bits 29:20, leaves 0.05 degrees rms in the mean replica without a correlation loss, but in a closed-loop run with a copy of the C channel model only it lowered the jitter at 0.5 Hz only from 4.24 to 1.24 degrees at 50 dB-Hz and from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler remains, its cause not found. The offset is not built, so the RTL, the C model and the Python model still carry the bias.
+No review finding is open.
 
 Other weaknesses
 ----------------
@@ -58,11 +60,14 @@ Other weaknesses
 - The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample. The specification states it, and such a sample sets ``CADENCE``, but the running channels then lag the signal by one sample until they are restarted, and the first sample after ``CTRL.RUN`` is ignored the same way without ``CADENCE``.
 - The loop engine keeps each channel's loop state with the 4-bit generation it was stored with, and shows the lock of that state while the tag equals ``ch_gen``. After a multiple of 16 starts and enable clears with no dump served in between, the old satellite's lock shows again on ``ch_lock`` and the first dump of the new satellite continues the old loop state. A pending dump and a loop update in flight carry the generation in the same way, across one service (239 clocks) or while the dump waits. The time solution clears its tags at a wrap, the loop engine and the tracking bank do not.
 - The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
+- The carrier table offset (review finding V14) has been checked against the table vectors and against both channel models, but ``make noise-figure`` has not been run with it. Before it was built, a closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with a copy of the C channel model that carried the offset, lowered the jitter at 0.5 Hz from 4.24 to 1.24 degrees at 50 dB-Hz, from 5.30 to 3.34 at 44 dB-Hz and only from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler may remain, its cause not found.
+- The carrier table offset raises the correlation loss of the replica from 0.471 to 0.505 dB where the phase sweeps the cycle within a dump (a Doppler well above the loop bandwidth), because it gives more of the cycle to the indices near the boundary between two table step pairs, where the mean table vector is shortest. A loop at rest keeps its loss of 0.505 dB. The figures are computed by the table generator and have not been measured in the closed loop.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. A computation of each dump's replica phase from the LFSR sequence gives 0.21 degrees of scatter from dump to dump against 0.15 with independent dither values and the same mean, below 0.04 degrees after the loop, so the register is kept (Loop engine, section Thermal noise). A closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with the C model's dither register stepped 24 times a sample instead, changed the jitter by 5% or less and the code noise by 14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees), within the scatter of 8 s of data. That C model was a copy for the experiment only.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
-- Only the C channel-and-signal model and the Python signal model have the front-end filter. The chain and multi-satellite signal models still send chips with sharp edges, so a chain scenario within a few Hz of zero code Doppler would carry a code bias of up to 30.5 ns from the model, not from the design.
+- The front end's removal of the code bias at zero code Doppler is checked only in the loop engine's closed loop (``loop_bias_band_1``, ``loop_bias_band_5``). At the top level the satellite at 150 Hz in ``multi_twelve`` and ``multi_steer`` has a code Doppler of about 0.1 chip/s and moves about half a sample in a run, where sharp chips would have left it a bias of up to 30.5 ns, but no test checks the code phase of a single channel against truth, only the weighted bias.
+- The chain, multi-satellite and cold tests take their tolerances from the thermal-noise formula at the scenario's C/N0 ahead of the front end, and ``multi_cn0`` compares each reading with that C/N0. Through the 2.0 MHz front end the correlators see about 1.0 dB less, so these bounds assume a signal about 1 dB stronger than the one tracked. The formula counts the quantization loss but not the front end's.
 - The code bias is measured with one signal at 65 dB-Hz, where its mean has about 0.2 ns of noise. At 50 dB-Hz the mean over 0.8 s has about 1 ns of noise, too much to resolve the bound. Four signals that all sat at zero code Doppler gave mean code errors of up to 14 ns at 65 dB-Hz in the loop model (from -7.4 to +14.4 ns over four offsets), and under 2.5 ns at 50 and 55 dB-Hz, where noise hides a bias of that size. This was not examined further. Satellites seldom share a code Doppler that small. CI checks the bound at two offsets, and the other six run only in ``make code-bias-figure``.
-- The front-end model is a Gaussian filter with zero phase. Group-delay ripple, asymmetry about the IF and the filtering of the noise are not modelled, and no bandwidth other than 2.0 MHz has been run in the closed loop.
+- The front-end model is a Gaussian filter with zero phase. Group-delay ripple, asymmetry about the IF and the filtering of the noise are not modelled, and no bandwidth other than 2.0 MHz has been run in the closed loop. Because the noise stays white, the correlation loss of about 1.0 dB at 2.0 MHz falls whole on the C/N0 at the correlators. A front end that filtered the noise as well would lose about 0.27 dB at that bandwidth (computed from the C/A spectrum, not run).
 - Not exercised in simulation: saturation of ``FIFO_DROPS`` at 2^32 - 1, the 2^48 wrap of T, a W1C write in the clock of its own event at the top level, a host code write and a channel fetch of the same word in one clock, and the worst-case solve of about 1,940 clocks.
 - Under Verilator ``chain_long`` takes about 34 minutes, and ``timing_steps_1s`` and the other chain tests run close to the runner's 600 s limit on a loaded machine.
 - The ``pps_one_pulse`` proof holds the pulse width constant.
