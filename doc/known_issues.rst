@@ -6,7 +6,7 @@ Tests that fail, targets not met and open findings are listed here, one line eac
 Failing tests
 -------------
 
-- ``multi_twelve``: the 36 dB-Hz channel (channel 6, warm-started about 19 Hz off) has not reached phase lock within the test's 250 ms in any run, with sharp chips or through the 2.0 MHz front end, whose correlation loss of about 1.0 dB falls whole on the C/N0 at the correlators. The lock time at 35 to 37 dB-Hz is spread by failed trials (Loop engine, section Hand-off at low C/N0). Channel 1 (35 dB-Hz), which lost its lock at 280.5 ms in the ring of the third-order PLL before the trial became second order, locked at 114.6 ms with sharp chips and the second-order trial and kept it. Every other check passes.
+- ``multi_twelve``: channels 1 (35 dB-Hz), 6 (36 dB-Hz) and 10 (37 dB-Hz), warm-started about 19 Hz off, do not reach phase lock within the test's 250 ms (1 of 3,819 checks). The signals pass through the 2.0 MHz front end, whose correlation loss of about 1.0 dB falls whole on the C/N0 at the correlators, so these channels work at about 34 to 36 dB-Hz, and their lock time is spread by failed trials (Loop engine, section Hand-off at low C/N0). No ``LOCK_LOST`` is raised. With sharp chips and the third-order trial channel 1 lost its lock at 280.5 ms in the ring of the PLL after its hand-off, and with sharp chips and the second-order trial it locked at 114.6 ms and kept it, with only channel 6 late. Every other check passes: the range error is rejected at every epoch, the bias is within 0.6 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs, seed 11) was run with sharp chips and the second-order trial and failed on 1 of 18,508 checks, the 35 and 36 dB-Hz channels late, with no ``LOCK_LOST`` over the 100 epochs.
 - ``multi_cn0``: through the 2.0 MHz front end the channels at 35 and 38 dB-Hz (channels 0 and 2) do not reach phase lock within 250 ms, nor by the end of the run 462 ms after reset, so neither has a C/N0 reading. The front end's correlation loss of about 1.0 dB puts them at about 34 and 37 dB-Hz at the correlators. With sharp chips the same seed passed, with every channel locked within 220 ms. The three channels that lock read 2.0 to 3.2 dB below their signals' C/N0 ahead of the filter, within the test's bounds.
 
 Targets not met

@@ -958,18 +958,19 @@ nominal slope of the discriminator and for 0.8 of it.
      - 7.8, 9.8
 
 The table below compares the third-order trial (before) with the design
-(after), closed around two signal models. The C channel-and-signal model ran
-12 channels per run (four each at 35, 36 and 37 dB-Hz) over 1,500 dumps, five
-seeded runs for each loop on the same seeds, so every row has 20 starts. The
-dump-level model of ``dv/model/gen_loop.py`` (``Source``, with data bits, the
-update delay and the code held aligned, an amplitude of 1 dB below the
-signal's C/N0 for the quantization and replica losses) ran one channel per
-start over 2,500 dumps, with 100 starts per row (150 after the change at 34
-and 35 dB-Hz). Every start was drawn up to 150 Hz off the signal. The lock
-time is the first dump with phase lock, and a loss is any lock lost after it.
-The largest 20-dump mean of the phase error after lock (dump-level model, 90th
-percentile over the starts) shows the ring. Both models and the monitor were
-copies outside the test suite.
+(after), closed around two signal models. The C channel-and-signal model, with
+sharp chips and as it was before the offset of the carrier table and the code
+dither over two samples, ran 12 channels per run (four each at 35, 36 and 37
+dB-Hz) over 1,500 dumps, five seeded runs for each loop on the same seeds, so
+every row has 20 starts. The dump-level model of ``dv/model/gen_loop.py``
+(``Source``, with data bits, the update delay and the code held aligned, an
+amplitude of 1 dB below the signal's C/N0 for the quantization and replica
+losses) ran one channel per start over 2,500 dumps, with 100 starts per row
+(150 after the change at 34 and 35 dB-Hz). Every start was drawn up to 150 Hz
+off the signal. The lock time is the first dump with phase lock, and a loss is
+any lock lost after it. The largest 20-dump mean of the phase error after lock
+(dump-level model, 90th percentile over the starts) shows the ring. Both
+models and the monitor were copies outside the test suite.
 
 .. list-table::
    :header-rows: 1
@@ -1060,9 +1061,10 @@ the C model against 1.9, and 1.2 against 1.7 at 36 dB-Hz), so the lock comes
 sooner. Losses are too rare in 20 starts to separate the two loops, and in the
 dump-level model they fall from about 2% to under 1% at 34 and 35 dB-Hz. The
 ``multi_twelve`` channel at 35 dB-Hz, which lost its lock at 280.5 ms at the
-second peak of the ring, keeps it with the design (lock at 114.6 ms, no
-``LOCK_LOST``), and ``make multi-long`` raises no ``LOCK_LOST`` over its 100
-epochs, where it raised two before.
+second peak of the ring, keeps it with the design. With sharp chips it locked
+at 114.6 ms and ``make multi-long`` raised no ``LOCK_LOST`` over its 100
+epochs, where it raised two before. Through the 2.0 MHz front end it locks
+after 250 ms, and no ``LOCK_LOST`` is raised either.
 
 With the recommended settings, a channel at 35 to 37 dB-Hz started up to
 150 Hz off reaches phase lock by dump 1,000 and keeps it. ``loop_weak``,
