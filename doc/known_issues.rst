@@ -47,10 +47,10 @@ Other weaknesses
 - The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. No test checks the C/N0 at the top level, and ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
 - The hand-off is well damped, but the locked loop is still the configured third-order PLL, whose complex poles near 2.1 Hz have a damping ratio of about 0.22 (about 0.19 at 35 dB-Hz). A disturbance after lock, such as a phase hit or a Doppler step, still rings for several tenths of a second, and at 35 dB-Hz a ring of 30 degrees or more can lose the lock. No test applies such a step at 35 to 37 dB-Hz.
-- The loss rate after a hand-off at 35 to 37 dB-Hz is measured on 20 starts per C/N0 with the C channel model and on 100 to 150 starts with a dump-level model, both outside the test suite (Loop engine, section Hand-off at low C/N0). Losses are too rare there to resolve a rate below about 1%, and the closed-loop tests check 18 channels at 35 to 37 dB-Hz. Lock below 35 dB-Hz is measured only in the dump-level model (34 dB-Hz, one loss in 150 starts).
+- The loss rate after a hand-off at 35 to 37 dB-Hz is measured on 20 starts per C/N0 with the C channel model and on 100 to 150 starts with a dump-level model, both outside the test suite (Loop engine, section Hand-off at low C/N0). Losses are too rare there to resolve a rate below about 1%, and the closed-loop tests check 24 channels at 35 to 37 dB-Hz. Three of the four ``loop_weak`` seeds also pass in the Python model with the third-order trial, so only ``loop_weak_seed4``, whose seed was chosen for it, tells the two apart. Lock below 35 dB-Hz is measured only in the dump-level model (34 dB-Hz, one loss in 150 starts).
 - The second-order trial changed the carrier loop after the review of its modes and has not been reviewed by anyone who had no part in it.
 - The trial's gains are the PLL registers with their products raised by one bit (``PLL_K1``) and two bits (``PLL_K2``), fixed in the design. Gains other than the recommended ones have not been run through a trial at low C/N0.
-- At 35 to 37 dB-Hz the time to phase lock varies widely, because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. From starts up to 150 Hz off the C channel model locked in a median of 265 to 290 dumps and at most 619, and ``loop_weak`` on three seeds from dump 93 to 362, against the chapter's 1,000. ``multi_twelve`` asks for 250 ms from warm starts about 19 Hz off, which the 36 dB-Hz channel misses. Lock below 35 dB-Hz has not been measured in the closed loop.
+- At 35 to 37 dB-Hz the time to phase lock varies widely, because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. From starts up to 150 Hz off the C channel model locked in a median of 265 to 290 dumps and at most 619, and ``loop_weak`` on four seeds from dump 93 to 459, against the chapter's 1,000. ``multi_twelve`` asks for 250 ms from warm starts about 19 Hz off, which the 36 dB-Hz channel misses. Lock below 35 dB-Hz has not been measured in the closed loop.
 - The return to the wide FLL (review finding C1) was built with a limit of a quarter cycle and in the locked mode as well, where the reviewed proposal had 125 Hz and the narrow and trial modes only. The rule as built has not been reviewed by a reviewer who had no part in it. Its rate of returns on the signal at 35 dB-Hz (4e-7 to 2e-6 a dump, which raise ``LOCK_LOST`` from a lock) was computed for Gaussian prompts outside the test suite. A closed-loop run of the Python model with four channels at 35 dB-Hz for 6,000 dumps each, also outside the test suite, saw no return, which does not resolve such a rate, and no test checks it.
 - The pull-in weakens between 400 and 500 Hz. A start 480 Hz off at 38 dB-Hz in ``loop_false_lock`` was driven away from the signal, and so were four of the eight channels of ``loop_alias_step`` (480 to 520 Hz off at 45 dB-Hz) and one of the two channels of ``loop_blank`` brought back near the alias. A channel so driven wanders without signal and is never flagged, so the host must restart it. A channel that loses its signal returns to the wide FLL, where each noise reading moves ``f`` by about 7.7 Hz rms, so after about 1 s without signal it is likely to lie outside the pull-in range when the signal returns. The settle limit, the return limit, their counts and the narrow FLL's half gain are fixed, not registers.
 - The C/N0 bound of the loop engine chapter is met at 38 dB-Hz with little margin: the mean lies about 2.4 dB below the signal, and single 160 ms estimates spread by about 1 dB. On 1,200 dumps one channel of ``loop_handover_edge`` read 3.2 dB low, so that test and ``loop_pullin`` run 2,000 dumps.

@@ -1067,12 +1067,15 @@ epochs, where it raised two before. Through the 2.0 MHz front end it locks
 after 250 ms, and no ``LOCK_LOST`` is raised either.
 
 With the recommended settings, a channel at 35 to 37 dB-Hz started up to
-150 Hz off reaches phase lock by dump 1,000 and keeps it. ``loop_weak``,
-``loop_weak_seed2`` and ``loop_weak_seed3`` check this in the closed loop with
+150 Hz off reaches phase lock by dump 1,000 and keeps it. ``loop_weak`` and
+``loop_weak_seed2`` to ``loop_weak_seed4`` check this in the closed loop with
 two channels at each of 35, 36 and 37 dB-Hz over 3,000 dumps: every channel
 locked at every dump from dump 1,000, no ``lock_lost_evt`` at any dump, the
 carrier of the last 200 dumps within 2 Hz and the C/N0 bound from dump 1,200.
-On their seeds the channels locked between dump 93 and dump 362.
+On their seeds the channels locked between dump 93 and dump 459. The seed of
+``loop_weak_seed4`` is the one of seven on which the Python model with the
+third-order trial lost a lock: a 35 dB-Hz channel locked at dump 630, lost the
+lock at dump 652 and locked again only at dump 1,003.
 
 Thermal noise
 ~~~~~~~~~~~~~
