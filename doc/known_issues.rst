@@ -30,12 +30,7 @@ Targets not measured
 Open review findings
 --------------------
 
-The findings below come from the third review and from the review of the loop engine's carrier loop modes in the design review, and have no fix yet.
-
-- V14: the carrier table's vectors lie 4.07 degrees off their step centres, so the mean replica leads or lags the NCO by up to 4.1 degrees with the NCO phase. Near zero Doppler every sample of a dump sees the same offset and the PLL follows it (``make noise-figure``, above). Offsetting the table index by the inverse of this bias, a constant function of the NCO phase bits 29:20, leaves 0.05 degrees rms in the mean replica without a correlation loss, but in a closed-loop run with a copy of the C channel model only it lowered the jitter at 0.5 Hz only from 4.24 to 1.24 degrees at 50 dB-Hz and from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler remains, its cause not found. The offset is not built, so the RTL, the C model and the Python model still carry the bias.
-- C1: the narrow mode is left only for a trial and a failed trial returns to it, so a channel that loses its signal in the narrow mode never returns to the wide mode. There the two-quadrant FLL and the Costas PLL both read zero at 500 Hz, and in the Python model a channel whose signal was blanked for 10 s after it entered the narrow mode declared lock on the alias 500 Hz away in 6 of 12 runs (1 of 12 after 5 s). The carrier aiding then leaves the first-order DLL about 79 ns off (computed, not run) with lock shown.
-- C2: a lock loss keeps the rate integrator ``a``, which nothing changes in the wide mode with ``FLL_K2`` = 0, so it is added to ``f`` at every dump (0.05 Hz a dump with ``a`` at -50 Hz/s, as ``multi_twelve`` reached before its loss, or 500 Hz in 10 s if the signal is gone).
-- C3: ``CH_STATUS`` bits 1 and 2 are both clear during a PLL trial and bit 2 sets again after a failed trial with no event, and the register chapter does not say so.
+No review finding is open.
 
 Other weaknesses
 ----------------
@@ -51,10 +46,13 @@ Other weaknesses
 - At a change from a long to a short period with large offsets of opposite sign, the next edge can still fall while the pin is high, so the two pulses meet.
 - The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. No test checks the C/N0 at the top level, and ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
-- A trial starts the PLL with ``a`` restarted at 0 and the narrow FLL's frequency, which at 35 dB-Hz can be several hertz off. The third-order PLL (complex poles near 2.1 Hz, damping ratio about 0.22, about 0.19 at 35 dB-Hz) then rings for several tenths of a second, and the trial can pass before the phase error peaks, so a declared lock at 35 dB-Hz can be lost soon after (``multi_twelve`` with sharp chips, channel 1, at the second peak 216 dumps after the trial started). In a floating-point model started 5 Hz off, 34% to 70% of the declared locks were lost, and a damping ratio of 0.5 lowered that only to 25% to 50%. A hand-off that leaves the PLL closer to the signal has not been designed, and the loss rate after a hand-off at 35 to 37 dB-Hz has not been measured in the closed loop.
-- At 35 to 37 dB-Hz the time to phase lock varies widely (71 ms to over 250 ms in ``multi_twelve``), because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. The closed-loop tests check lock at 38 dB-Hz and above against the 700-dump bound (``loop_cn0`` at 35 dB-Hz against 1,000 dumps), and only ``multi_twelve`` checks 250 ms at 35 to 37 dB-Hz. Lock below 35 dB-Hz has not been measured.
-- The carrier loop modes of the loop engine (wide four-quadrant FLL, narrow FLL, PLL trial) were reviewed after they were built, and its three findings are open (Design review, section Loop engine carrier loop modes).
-- The pull-in weakens between 400 and 500 Hz. A start 480 Hz off at 38 dB-Hz in ``loop_false_lock`` was driven away from the signal, and a channel so driven wanders without signal and is never flagged, so the host must restart it. The settle limit, its count and the narrow FLL's half gain are fixed, not registers.
+- The hand-off is well damped, but the locked loop is still the configured third-order PLL, whose complex poles near 2.1 Hz have a damping ratio of about 0.22 (about 0.19 at 35 dB-Hz). A disturbance after lock, such as a phase hit or a Doppler step, still rings for several tenths of a second, and at 35 dB-Hz a ring of 30 degrees or more can lose the lock. No test applies such a step at 35 to 37 dB-Hz.
+- The loss rate after a hand-off at 35 to 37 dB-Hz is measured on 20 starts per C/N0 with the C channel model and on 100 to 150 starts with a dump-level model, both outside the test suite (Loop engine, section Hand-off at low C/N0). Losses are too rare there to resolve a rate below about 1%, and the closed-loop tests check 18 channels at 35 to 37 dB-Hz. Lock below 35 dB-Hz is measured only in the dump-level model (34 dB-Hz, one loss in 150 starts).
+- The second-order trial changed the carrier loop after the review of its modes and has not been reviewed by anyone who had no part in it.
+- The trial's gains are the PLL registers with their products raised by one bit (``PLL_K1``) and two bits (``PLL_K2``), fixed in the design. Gains other than the recommended ones have not been run through a trial at low C/N0.
+- At 35 to 37 dB-Hz the time to phase lock varies widely, because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. From starts up to 150 Hz off the C channel model locked in a median of 265 to 290 dumps and at most 619, and ``loop_weak`` on three seeds from dump 93 to 362, against the chapter's 1,000. ``multi_twelve`` asks for 250 ms from warm starts about 19 Hz off, which the 36 dB-Hz channel misses. Lock below 35 dB-Hz has not been measured in the closed loop.
+- The return to the wide FLL (review finding C1) was built with a limit of a quarter cycle and in the locked mode as well, where the reviewed proposal had 125 Hz and the narrow and trial modes only. The rule as built has not been reviewed by a reviewer who had no part in it. Its rate of returns on the signal at 35 dB-Hz (4e-7 to 2e-6 a dump, which raise ``LOCK_LOST`` from a lock) was computed for Gaussian prompts outside the test suite. A closed-loop run of the Python model with four channels at 35 dB-Hz for 6,000 dumps each, also outside the test suite, saw no return, which does not resolve such a rate, and no test checks it.
+- The pull-in weakens between 400 and 500 Hz. A start 480 Hz off at 38 dB-Hz in ``loop_false_lock`` was driven away from the signal, and so were four of the eight channels of ``loop_alias_step`` (480 to 520 Hz off at 45 dB-Hz) and one of the two channels of ``loop_blank`` brought back near the alias. A channel so driven wanders without signal and is never flagged, so the host must restart it. A channel that loses its signal returns to the wide FLL, where each noise reading moves ``f`` by about 7.7 Hz rms, so after about 1 s without signal it is likely to lie outside the pull-in range when the signal returns. The settle limit, the return limit, their counts and the narrow FLL's half gain are fixed, not registers.
 - The C/N0 bound of the loop engine chapter is met at 38 dB-Hz with little margin: the mean lies about 2.4 dB below the signal, and single 160 ms estimates spread by about 1 dB. On 1,200 dumps one channel of ``loop_handover_edge`` read 3.2 dB low, so that test and ``loop_pullin`` run 2,000 dumps.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
 - Synthesized alone with twelve channels (``make pnr-track_bank track_bank_DEFINES=``, which stops at the cell limit after synthesis), the tracking bank misses the clock by 0.75 ns at the slow corner on every channel's NCO path, from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``chip_step_reg``. The whole design meets the clock (``make synth``), and so does the bank with two channels after layout (``make pnr``). The path was already 0.62 ns short behind the time-step path, which now has its register stage, and it has not been given one.
@@ -62,6 +60,8 @@ Other weaknesses
 - The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample. The specification states it, and such a sample sets ``CADENCE``, but the running channels then lag the signal by one sample until they are restarted, and the first sample after ``CTRL.RUN`` is ignored the same way without ``CADENCE``.
 - The loop engine keeps each channel's loop state with the 4-bit generation it was stored with, and shows the lock of that state while the tag equals ``ch_gen``. After a multiple of 16 starts and enable clears with no dump served in between, the old satellite's lock shows again on ``ch_lock`` and the first dump of the new satellite continues the old loop state. A pending dump and a loop update in flight carry the generation in the same way, across one service (239 clocks) or while the dump waits. The time solution clears its tags at a wrap, the loop engine and the tracking bank do not.
 - The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
+- The carrier table offset (review finding V14) has been checked against the table vectors and against both channel models, but ``make noise-figure`` has not been run with it. Before it was built, a closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with a copy of the C channel model that carried the offset, lowered the jitter at 0.5 Hz from 4.24 to 1.24 degrees at 50 dB-Hz, from 5.30 to 3.34 at 44 dB-Hz and only from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler may remain, its cause not found.
+- The carrier table offset raises the correlation loss of the replica from 0.471 to 0.505 dB where the phase sweeps the cycle within a dump (a Doppler well above the loop bandwidth), because it gives more of the cycle to the indices near the boundary between two table step pairs, where the mean table vector is shortest. A loop at rest keeps its loss of 0.505 dB. The figures are computed by the table generator and have not been measured in the closed loop.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. A computation of each dump's replica phase from the LFSR sequence gives 0.21 degrees of scatter from dump to dump against 0.15 with independent dither values and the same mean, below 0.04 degrees after the loop, so the register is kept (Loop engine, section Thermal noise). A closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with the C model's dither register stepped 24 times a sample instead, changed the jitter by 5% or less and the code noise by 14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees), within the scatter of 8 s of data. That C model was a copy for the experiment only.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
 - The front end's removal of the code bias at zero code Doppler is checked only in the loop engine's closed loop (``loop_bias_band_1``, ``loop_bias_band_5``). At the top level the satellite at 150 Hz in ``multi_twelve`` and ``multi_steer`` has a code Doppler of about 0.1 chip/s and moves about half a sample in a run, where sharp chips would have left it a bias of up to 30.5 ns, but no test checks the code phase of a single channel against truth, only the weighted bias.

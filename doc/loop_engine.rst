@@ -13,7 +13,8 @@ The carrier loop is a third-order PLL with a Costas two-quadrant arctangent
 discriminator, assisted by an FLL (first or second order, by its gains) until
 phase lock is declared. A channel pulls in through four modes: a wide FLL with
 a four-quadrant discriminator alone, a narrow FLL with the two-quadrant
-discriminator together with the PLL, a trial of the PLL alone, and phase lock.
+discriminator together with the PLL, a trial of a wider second-order PLL
+alone, and phase lock.
 The code loop is a first-order DLL with a normalized early-minus-late envelope
 discriminator, aided by the carrier loop's frequency change divided by 1540.
 
@@ -188,6 +189,9 @@ Channel state
      - 8-bit unsigned, 2 bits
      - count of the lock detector or of the wide FLL's settle test, and the
        carrier loop mode: 0 wide, 1 narrow, 2 trial, 3 locked
+   * - ``ocount``
+     - 3-bit unsigned
+     - readings beyond a quarter cycle in a row outside the wide mode
    * - ``ms``
      - 5-bit, 0 to 19
      - dump index modulo 20
@@ -342,11 +346,14 @@ Let s be the smallest integer s >= 0 for which both ``cross >>> s`` and
 (``dot >>> s``, ``cross >>> s``), in 2^-20 cycle per dump. Its range is
 +-0.25 cycle per dump (+-250 Hz).
 
-In the wide mode (``mode`` = 0) the angle is taken over four quadrants: if
-``dot`` < 0, ``ef`` becomes ``ef`` - 2^19 when ``ef`` >= 0 and ``ef`` + 2^19
-otherwise. The range is then +-0.5 cycle per dump (+-500 Hz). A data
-transition between the two prompts turns this reading by half a cycle, which
-the FLL averages out during the wide pull-in.
+The four-quadrant reading ``ef4`` takes the same angle over the whole cycle.
+If ``dot`` < 0, ``ef4`` = ``ef`` - 2^19 when ``ef`` >= 0 and ``ef`` + 2^19
+otherwise, and else ``ef4`` = ``ef``. Its range is +-0.5 cycle per dump
+(+-500 Hz), and it is 0 when ``prev_valid`` is 0. In the wide mode
+(``mode`` = 0) the FLL takes ``ef4`` in place of ``ef``. A data transition
+between the two prompts turns ``ef4`` by half a cycle, which the FLL averages
+out during the wide pull-in. The mode rules of every mode test ``ef4``
+(section Phase-lock detector).
 
 A positive ``ep`` or ``ef`` means the signal's carrier phase is ahead of the
 replica's and the carrier word must increase. The prompt phasor IP + jQP
@@ -371,7 +378,12 @@ The other bits are ignored. The gain product of an error e is::
     P(K, e) = floor(e * M * 2^8 / 2^S)
 
 an exact integer in units of 2^-24 word LSB (below 2^44 in magnitude). A gain
-of M 2^(8-S) therefore moves the word by M 2^(-16-S) LSB per error LSB.
+of M 2^(8-S) therefore moves the word by M 2^(-16-S) LSB per error LSB. The
+trial raises two PLL gains by b bits (b = 1 or 2)::
+
+    P(K, e, b) = floor(e * M * 2^(8+b) / 2^S)
+
+which stays below 2^46 in magnitude because ``ep`` lies within +-2^18.
 
 Carrier filter
 ~~~~~~~~~~~~~~
@@ -390,13 +402,17 @@ The terms of each loop depend on the mode before the dump:
    * - 1 narrow
      - P(FLL_K1, ef) >>> 1, P(FLL_K2, ef) >>> 1
      - P(PLL_K1, ep), P(PLL_K2, ep), P(PLL_K3, ep)
-   * - 2 trial, 3 locked
+   * - 2 trial
+     - 0
+     - P(PLL_K1, ep, 1), P(PLL_K2, ep, 2), 0
+   * - 3 locked
      - 0
      - P(PLL_K1, ep), P(PLL_K2, ep), P(PLL_K3, ep)
 
 ::
 
-    a  = 0                                       if the dump starts a trial
+    a  = 0                                       if the dump starts a trial or
+                                                 returns the channel to the wide mode
     a  = sat48(a + pk3 + pf2)                    otherwise
     f  = sat48(f + pk2 + pf1 + a)                (a as just updated)
     v  = sat48(f + pk1)
@@ -415,8 +431,20 @@ Hand-off: when a trial starts, ``f`` keeps the frequency the FLL reached and
 ``a`` restarts from 0, because during the pull-in it holds the FLL's
 transient rather than a Doppler rate. Kept, a rate of a few hundred Hz per
 second drove the PLL out of lock within tens of milliseconds of the hand-off.
-The FLL terms stop from the next dump and return from the next dump after a
-failed trial or a lock loss.
+``a`` is cleared as well when a dump returns the channel to the wide mode
+(a lock loss included), because the wide FLL with ``FLL_K2`` = 0 never changes
+it. A rate of -50 Hz/s kept after a lock loss would move ``f`` by 0.05 Hz at
+every dump, and by 500 Hz in 10 s without a signal. The FLL terms stop from
+the next dump and return from the next dump after a failed trial or a return
+to the wide mode.
+
+During the trial the PLL is second order, with twice the natural frequency of
+the configured loop: the proportional gain is doubled, the integral gain is
+multiplied by four and the rate term is 0, so ``a`` stays at 0. The configured
+third-order loop takes over at the dump after the one that declares lock, with
+``a`` starting from 0. With the recommended gains the trial loop has a damping
+ratio of 1.14 and a noise bandwidth of about 27 Hz, and its slower pole has a
+time constant of 42 ms. Section Pull-in range gives the reason.
 
 Carrier aiding
 ~~~~~~~~~~~~~~
@@ -501,18 +529,57 @@ was, and a mode change clears ``lcount``.
        ``N_LOSS``, with ``lock_lost_evt`` in the commit clock
 
 The wide mode (0) ignores the detector and counts settled FLL readings
-instead. After the frequency error ``ef`` of the dump (four-quadrant) is
-known, and only if ``prev_valid`` is set, a reading with
--2^17 < ``ef`` < 2^17 (an eighth of a cycle, 125 Hz) adds one to ``lcount``
-and the mode becomes narrow when that is at least 8. Any other reading clears
-``lcount``. A seeded channel starts in the wide mode.
+instead. After the frequency error ``ef4`` of the dump is known, and only if
+``prev_valid`` is set, a reading with -2^17 < ``ef4`` < 2^17 (an eighth of a
+cycle, 125 Hz) adds one to ``lcount`` and the mode becomes narrow when that is
+at least 8. Any other reading clears ``lcount``. A seeded channel starts in the
+wide mode.
 
-Phase lock is declared only after the PLL has held the ratio test alone, with
-the FLL terms stopped and ``a`` restarted, for ``N_LOCK`` dumps in a row. A
-hand-off that leaves the PLL a few hertz off slips within the trial, which
-then fails silently and returns to the narrow FLL. At 35 to 38 dB-Hz the
-narrow FLL leaves a frequency noise of several hertz, enough for such slips,
-and a lock declared at the hand-off itself could be lost again soon after.
+In the other modes a run of readings beyond a quarter cycle returns the
+channel to the wide mode. The rule applies after the detector's rules, to a
+dump whose mode is not wide before the dump and after those rules, and only if
+``prev_valid`` is set. A reading with -2^18 < ``ef4`` < 2^18 (250 Hz) clears
+``ocount``. Any other reading adds one to ``ocount``, and when that is at
+least 8 the mode becomes wide and ``lcount`` and ``ocount`` are cleared. The
+return pulses ``lock_lost_evt`` in the commit clock only if the mode before the
+dump was locked, and a lock declared by the same dump is not shown. A dump
+without ``prev_valid`` keeps ``ocount``, and every change to the wide mode
+clears it.
+
+The rule is needed because the two-quadrant FLL and the Costas PLL both read
+zero on the alias 500 Hz away and can hold it, while ``ef4`` reads about half
+a cycle there. The limit is where the two-quadrant reading folds, so a narrow
+channel that reads beyond it is already outside the narrow FLL's range. A data
+transition turns ``ef4`` by half a cycle. On the signal it gives one reading
+beyond the limit, and on the alias one within it, which clears the count.
+Because a bit lasts 20 dumps, a channel on the alias at 45 dB-Hz returns within
+8 to 16 dumps. A channel whose signal is gone reads beyond the limit at
+half its dumps, and returns after about 500 dumps on average.
+
+On the signal a return needs eight noise excursions in a row. A computation of
+the rule for Gaussian prompts with 6 degrees rms of phase jitter and a data
+transition every 20 dumps with a chance of one half gives about 2e-6 returns a
+dump at an amplitude of 1.8 times the noise deviation of IP and 4e-7 at 2.0
+times (4e7 dumps each), against the lock detector's 5e-6 and 4e-8 losses at
+the same amplitudes. On the alias at 35 dB-Hz, with the 3.9 dB correlation
+loss at 500 Hz, it gives 3e-2 to 4e-2 returns a dump, so the channel returns
+well within the 62 dumps that the narrow mode and a trial take at least with
+the recommended ``N_LOCK``. A limit of 125 Hz, the settle limit, gives 9e-4
+and 4e-4 returns a dump on the signal at 1.8 and 2.0 times the noise, which
+would lose a lock at 35 dB-Hz every few seconds. These rates were computed
+outside the test suite and are not checked by a test. In a closed-loop run of
+the Python model around the C channel model, outside the test suite, four
+channels at 35 dB-Hz for 6,000 dumps each went through exactly the same mode
+changes with the rule as without it, and the rule never fired. With a limit of
+125 Hz the same run lost lock five times in 21,500 locked dumps.
+
+Phase lock is declared only after the PLL has held the ratio test alone, in
+its second-order trial form with the FLL terms stopped and ``a`` at 0, for
+``N_LOCK`` dumps in a row. A hand-off that leaves the PLL too far off slips
+within the trial, which then fails silently and returns to the narrow FLL. At
+35 to 38 dB-Hz the narrow FLL leaves a frequency noise of several hertz,
+enough for such slips, and a lock declared at the hand-off itself could be
+lost again soon after.
 
 With the recommended ``LOCK_CFG`` and no mean phase error, noise alone seldom
 loses a lock. For Gaussian prompts with 6 degrees rms of phase jitter, a
@@ -527,7 +594,12 @@ of 20 degrees gives about 3e-4 losses per dump, 30 degrees about 1e-2 and
 tens of dumps is likely to lose lock. These rates were computed outside the
 test suite and are not checked by a test.
 
-``ch_fll`` is ``valid`` and ``mode`` 0 or 1.
+``ch_fll`` is ``valid`` and ``mode`` 0 or 1, and ``ch_lock`` is ``valid`` and
+``mode`` 3. Both are clear during a trial, which lasts at most ``N_LOCK``
+dumps. A failed trial returns to the narrow mode and sets ``ch_fll`` again
+without an event, and a return to the wide mode from the narrow or trial mode
+raises no event either. ``lock_lost_evt`` marks exactly the dumps that leave
+the locked mode.
 
 Bit synchronization
 ~~~~~~~~~~~~~~~~~~~
@@ -811,60 +883,193 @@ channel 250 to 500 Hz off reads within 125 Hz only on a data transition or on
 a noise excursion of more than 125 Hz, so eight in a row do not occur. Once
 narrow, the two-quadrant FLL pulls every error within 250 Hz to zero. The
 PLL and the two-quadrant FLL, the parts of the loop that can hold the alias,
-do not run in the wide mode. A channel that loses its signal in the narrow
-mode stays there, because only a declared lock can be lost, and it can drift
-onto the alias and declare lock on it when the signal returns (Design review,
-section Loop engine carrier loop modes, finding C1). ``loop_false_lock`` starts channels 500 and 480 Hz off, both signs, at
-38 and 50 dB-Hz, and every closed-loop test checks that no dump with phase
-lock has its carrier word more than 250 Hz from the signal.
+do not run in the wide mode, and a channel in any other mode that reads beyond
+a quarter cycle for eight dumps returns to it (section Phase-lock detector). A
+channel that loses its signal therefore returns to the wide mode, and one that
+meets the signal near the alias leaves the alias before a trial can pass.
+
+``loop_false_lock`` starts channels 500 and 480 Hz off, both signs, at 38 and
+50 dB-Hz. ``loop_alias_step`` steps the carrier of eight narrow channels at
+45 dB-Hz, so that their carrier words lie 480 to 520 Hz off, both signs.
+``loop_blank`` blanks the signals of eight narrow channels at 40 dB-Hz for 400
+dumps and brings six back on their carrier and two 480 to 520 Hz away, as if
+their channel had drifted onto the alias. Every closed-loop test checks that no
+dump with phase lock has its carrier word more than 250 Hz from the signal. In
+``loop_alias_step`` and ``loop_blank`` a channel whose carrier word lies within
+the 400 Hz pull-in range when the signal returns must hold phase lock from 700
+dumps later and end within 2 Hz. In their last run (``make test``) no channel
+locked off the signal. Four stepped channels and seven blanked channels,
+one of them brought back near the alias, locked on the signal, and the other
+five left it and wandered without lock. With the loop as it was before the
+return to the wide mode, all eight stepped channels and both blanked channels
+brought back near the alias locked on the alias.
+
+A channel without signal wanders in the wide FLL. With the recommended
+``FLL_K1`` each noise reading moves ``f`` by about 7.7 Hz rms, so after about
+1 s without signal a channel is likely to lie outside the pull-in range when
+the signal returns. The engine does not flag such a channel, and the host must
+restart it.
 
 Because the trial holds the PLL alone for ``N_LOCK`` dumps before lock is
-declared, a trial that slips is not declared, and none of the closed-loop
-tests above loses a declared lock. The price is a longer and more variable
-time to lock at 35 to 37 dB-Hz, where a trial that starts a few hertz off
-fails and the FLL must bring the channel back. In ``multi_twelve`` (``make
-test``), with warm starts about 19 Hz off, the channels locked from 71 ms to
-224 ms, and the 36 dB-Hz channel took longer than 250 ms. In ``multi_cn0``
-the five channels at 35 to 50 dB-Hz locked within 220 ms.
+declared, a trial that slips is not declared. The price is a longer and more
+variable time to lock at 35 to 37 dB-Hz, where a trial that starts a few hertz
+off fails and the FLL must bring the channel back.
 
-The trial does not cover the whole response to the hand-off. A trial starts
-with ``a`` at 0 and ``f`` at the frequency the narrow FLL reached, which at
-35 dB-Hz can be several hertz off. The recommended third-order PLL has a pair
-of complex poles near 2.1 Hz with a damping ratio of about 0.22 (the roots
-of s^3 + 2.4 omega0 s^2 + 1.1 omega0^2 s + omega0^3). At low C/N0 the slope
-of the discriminator falls, to about 0.8 of its nominal value at 35 dB-Hz,
-and the damping ratio with it, to about 0.19. A frequency error at the
-hand-off therefore rings with a period of about 0.45 s, and its phase error
-peaks about 40 dumps after the trial starts and again, with the opposite
-sign, about 200 dumps after. A trial of ``N_LOCK`` dumps can pass while the
-first peak is still growing, and the lock can then be lost late in the first
-peak or at the second. At 35 dB-Hz a mean phase
-error of 30 to 50 degrees is enough to lose the lock (section Phase-lock
-detector).
+Hand-off at low C/N0
+~~~~~~~~~~~~~~~~~~~~
 
-In ``multi_twelve`` the 35 dB-Hz channel started its trial at 64.5 ms with
-``f`` 5.2 Hz above the signal and declared lock at 114.6 ms. ``a`` reached
-about -50 Hz/s at 200 ms, the carrier word fell to 3.7 Hz below the signal,
-and the mean phase error rose from about -25 degrees at 120 ms to about
-+40 degrees at 240 ms. The ratio test failed for 12 dumps in a row at 250 ms,
-and the run of 20 failures that lost lock at 280.5 ms began at 261.5 ms. The
-first steering frame at 262.1 ms fell inside this excursion and did not cause
-it. The aid at the bank equalled the oscillator's step, the carrier word and
-``a`` continued smoothly through the dump that straddled the frame, and the
-same samples with steering off (measure-only mode, identical up to that
-frame) gave failing runs of 16 and at least 12 dumps before the run ended at
-302 ms. The channel lost lock at the second peak of the ring.
+At 35 dB-Hz the narrow FLL hands over with ``f`` several hertz off the signal
+(a median of about 3 Hz and a 90th percentile of about 8 Hz in the runs
+below), because its discriminator is noisy at 1 ms and the ratio test cannot
+see a slow phase turn within 12 dumps. The PLL holds the phase meanwhile with
+a standing error that makes up the difference through its proportional term,
+about 40 degrees for 5 Hz. The trial must pull this error in.
 
-A floating-point model of the PLL alone with the update delay, started 5 Hz
-off with ``a`` at 0, passed a 50-dump trial in 44% of its runs at an
-amplitude of 2.24 times the noise and in 24% at 2.0 times. Of the runs that
-passed, 34% and 70% lost lock within 450 dumps, half of them within 95 dumps
-of the trial's start. Started 2 Hz off, at least 95% passed and under 1% of
-those lost lock. A better damped set of coefficients (2, 2, 1, damping ratio
-0.5 at the same 15 Hz) lowered the losses after 5 Hz only to 25% and 50%, so
-the frequency error left at the hand-off matters more than the damping. These
-runs were made with a monitor of the loop engine's commits and a model
-outside the test suite.
+The configured third-order loop is poorly suited to that. It has a pair of
+complex poles near 2.1 Hz with a damping ratio of about 0.22 (the roots of
+s^3 + 2.4 omega0 s^2 + 1.1 omega0^2 s + omega0^3), and of about 0.19 at
+35 dB-Hz, where the slope of the discriminator falls to about 0.8 of its
+nominal value. Started from such a hand-off with ``a`` at 0, it rings with a
+period of about 0.45 s. A trial of ``N_LOCK`` dumps can pass before the
+second peak of the phase error, about 200 dumps after the hand-off, and at
+35 dB-Hz a mean phase error of 30 to 50 degrees for a few tens of dumps is
+enough to lose the lock (section Phase-lock detector). The trial's
+second-order loop at twice the natural frequency pulls the error in without
+overshoot, so the rate integrator starts, at the declaration, with little
+error left to excite the ring.
+
+A linear model of the loop with its two-dump update delay, started 5 Hz off
+with the standing error and ``a`` at 0, gives these largest phase errors after
+lock is declared at the 50th dump of the trial. The two figures are for the
+nominal slope of the discriminator and for 0.8 of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trial loop
+     - Largest phase error after the declaration (degrees)
+   * - third order, configured gains
+     - 25.6, 34.3
+   * - second order, configured gains
+     - 29.0, 37.5
+   * - third order, twice the natural frequency
+     - 50.7, 68.5
+   * - second order, twice the natural frequency (the design)
+     - 7.8, 9.8
+
+The table below compares the third-order trial (before) with the design
+(after), closed around two signal models. The C channel-and-signal model ran
+12 channels per run (four each at 35, 36 and 37 dB-Hz) over 1,500 dumps, five
+seeded runs for each loop on the same seeds, so every row has 20 starts. The
+dump-level model of ``dv/model/gen_loop.py`` (``Source``, with data bits, the
+update delay and the code held aligned, an amplitude of 1 dB below the
+signal's C/N0 for the quantization and replica losses) ran one channel per
+start over 2,500 dumps, with 100 starts per row (150 after the change at 34
+and 35 dB-Hz). Every start was drawn up to 150 Hz off the signal. The lock
+time is the first dump with phase lock, and a loss is any lock lost after it.
+The largest 20-dump mean of the phase error after lock (dump-level model, 90th
+percentile over the starts) shows the ring. Both models and the monitor were
+copies outside the test suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - C/N0 (dB-Hz)
+     - Lock time, median and 90th percentile (dumps), before
+     - After
+     - Losses after lock, before
+     - After
+     - 20-dump phase error, 90th percentile (degrees), before
+     - After
+   * - C model
+     - 35
+     - 367, 524
+     - 290, 449
+     - 0 of 20
+     - 0 of 20
+     -
+     -
+   * - C model
+     - 36
+     - 288, 520
+     - 268, 396
+     - 0 of 20
+     - 0 of 20
+     -
+     -
+   * - C model
+     - 37
+     - 265, 355
+     - 265, 354
+     - 0 of 20
+     - 0 of 20
+     -
+     -
+   * - dump level
+     - 34
+     - 440, 759
+     - 330, 635
+     - 2 of 100
+     - 1 of 150
+     - 29.7
+     - 28.2
+   * - dump level
+     - 35
+     - 327, 502
+     - 283, 420
+     - 2 of 100
+     - 1 of 150
+     - 30.8
+     - 27.6
+   * - dump level
+     - 36
+     - 307, 426
+     - 267, 390
+     - 0 of 100
+     - 0 of 100
+     - 28.7
+     - 24.4
+   * - dump level
+     - 37
+     - 284, 361
+     - 260, 325
+     - 0 of 100
+     - 0 of 100
+     -
+     - 21.9
+   * - dump level
+     - 38
+     - 278, 335
+     - 258, 329
+     - 0 of 100
+     - 0 of 100
+     - 25.7
+     - 19.1
+   * - dump level
+     - 45
+     - 286, 320
+     - 276, 315
+     - 0 of 100
+     - 0 of 100
+     -
+     - 15.7
+
+The wider trial passes more of its trials (1.35 trials a lock at 35 dB-Hz in
+the C model against 1.9, and 1.2 against 1.7 at 36 dB-Hz), so the lock comes
+sooner. Losses are too rare in 20 starts to separate the two loops, and in the
+dump-level model they fall from about 2% to under 1% at 34 and 35 dB-Hz. The
+``multi_twelve`` channel at 35 dB-Hz, which lost its lock at 280.5 ms at the
+second peak of the ring, keeps it with the design (lock at 114.6 ms, no
+``LOCK_LOST``).
+
+With the recommended settings, a channel at 35 to 37 dB-Hz started up to
+150 Hz off reaches phase lock by dump 1,000 and keeps it. ``loop_weak``,
+``loop_weak_seed2`` and ``loop_weak_seed3`` check this in the closed loop with
+two channels at each of 35, 36 and 37 dB-Hz over 3,000 dumps: every channel
+locked at every dump from dump 1,000, no ``lock_lost_evt`` at any dump, the
+carrier of the last 200 dumps within 2 Hz and the C/N0 bound from dump 1,200.
+On their seeds the channels locked between dump 93 and dump 362.
 
 Thermal noise
 ~~~~~~~~~~~~~
@@ -1091,10 +1296,11 @@ than 0.1 degree above 50 Hz. The measured 4.20 degrees at 50 dB-Hz agree with
 the prediction. At lower C/N0 the jitter exceeds the root sum of squares of
 the two terms (7.90 degrees against 5.3 at 38 dB-Hz). The bias also varies the
 slope of the replica phase against the NCO phase by up to 27%, which that
-estimate leaves out. The bias is an open finding (Design review, section Third
-review, finding V14). In a closed-loop run over the first 10 s of the 38, 44
-and 50 dB-Hz scenario, with a copy of the C channel model only, offsetting the
-table index by the inverse of the mean bias lowered the jitter at 0.5 Hz from
+estimate leaves out. The results above were taken before the table offset was
+built (Tracking bank, section Carrier table offset, and Design review, section
+Third review, finding V14). In a closed-loop run over the first 10 s of the
+38, 44 and 50 dB-Hz scenario, with a copy of the C channel model only, offsetting
+the table index by the inverse of the mean bias lowered the jitter at 0.5 Hz from
 4.24 to 1.24 degrees at 50 dB-Hz, from 5.30 to 3.34 at 44 dB-Hz and from 7.87
 to 7.39 at 38 dB-Hz. A second effect near zero Doppler therefore remains, and
 its cause has not been found.
@@ -1139,6 +1345,8 @@ the shipped build, 21 words a channel filled exactly by the state, and
 channel c at words 21 c to 21 c + 20. The flags ``valid``, the
 generations and the values behind ``ch_lock``, ``ch_bitsync`` and ``ch_cn0``
 are kept in flops, so no RAM word is read before it has been written.
+``ocount`` is kept in flops as well (3 bits a channel), because the 21 words
+have no room for it. A seeding dump ignores the stored count.
 
 The sequencer holds the step register. Each part of the loop acts in its own
 steps and holds its own fields of the channel state, which it loads at the
@@ -1201,15 +1409,24 @@ with the rest. Both pass when sby runs them from their own folder, as
 ``make formal`` does.
 
 The bound checker ``mw_loop_filter_chk`` asserts that the rate and frequency
-integrators take the saturated exact sum of their addends, clamped to
-[-2^47, 2^47 - 1], and that the DLL step fits its 21 bits. The SymbiYosys
-proof ``loop_windup`` shows the same of ``mw_loop_filter`` alone, with every
-gain product, shift, channel state, mode and hand-off flag free: each two-clock
-addition of the accumulator is exact, ``a`` and ``f`` equal the saturated
-accumulator after their steps, and the DLL step and fraction are the exact
-split of their sum (for a DLL product within the discriminator's range). The
-harness steps the filter through only its own 28 steps of a service, in the
-engine's order, because the other steps leave it unchanged. The proof is a
+integrators take the saturated exact sum of their addends, clamped to [-2^47,
+2^47 - 1], that the rate integrator is cleared at the hand-off and at a return
+to the wide mode, and that the DLL step fits its 21 bits. The bound checker
+``mw_loop_lock_chk`` asserts the return to the wide mode: a reading beyond a
+quarter cycle outside the wide mode adds one to ``ocount`` and keeps the mode,
+one within it clears ``ocount``, a dump without a reading keeps it, the eighth
+returns the channel to the wide mode with ``lcount`` and ``ocount`` cleared,
+``ocount`` is 0 in the wide mode, and ``lock_lost_evt`` comes only from the
+locked mode. The rule has no proof of its own. It is checked in simulation by
+this checker and by ``loop_modes``, which compares every update with the model
+while prompts turn at chosen rates. The SymbiYosys proof ``loop_windup`` shows
+the filter checker's properties of ``mw_loop_filter`` alone, with every gain
+product, shift, channel state, mode, hand-off flag and return flag free: each
+two-clock addition of the accumulator is exact, ``a`` and ``f`` equal the
+saturated accumulator after their steps, and the DLL step and fraction are the
+exact split of their sum (for a DLL product within the discriminator's range).
+The harness steps the filter through only its own 28 steps of a service, in
+the engine's order, because the other steps leave it unchanged. The proof is a
 bounded model check of depth 32, which covers a whole service from any
 register contents, and because a service loads every register it uses before
 using it, that service stands for every service.
