@@ -65,6 +65,7 @@ Other weaknesses
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. A computation of each dump's replica phase from the LFSR sequence gives 0.21 degrees of scatter from dump to dump against 0.15 with independent dither values and the same mean, below 0.04 degrees after the loop, so the register is kept (Loop engine, section Thermal noise). A closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with the C model's dither register stepped 24 times a sample instead, changed the jitter by 5% or less and the code noise by 14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees), within the scatter of 8 s of data. That C model was a copy for the experiment only.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
 - The front end's removal of the code bias at zero code Doppler is checked only in the loop engine's closed loop (``loop_bias_band_1``, ``loop_bias_band_5``). At the top level the satellite at 150 Hz in ``multi_twelve`` and ``multi_steer`` has a code Doppler of about 0.1 chip/s and moves about half a sample in a run, where sharp chips would have left it a bias of up to 30.5 ns, but no test checks the code phase of a single channel against truth, only the weighted bias.
+- The 250 ms lock bound of ``multi_cn0`` is marginal at 35 dB-Hz. Before the second-order trial the same scenario on seed 10, run outside the test list, left the 35 dB-Hz channel unlocked to the end of the run (2 of 3,070 checks failed), with sharp chips and through the front end alike. It has not been run on seed 10 since.
 - Through the 2.0 MHz front end the C/N0 estimate reads about 1 dB lower, because the estimator sees the C/N0 at the correlators. In one ``multi_cn0`` run the single readings lay 2.4 to 3.6 dB below the signal ahead of the front end, and the 38 dB-Hz reading was outside the Loop engine chapter's bound of 3 dB below, which that chapter states for the mean of the estimates. The chapter does not say whether its bound counts the front end's loss, and the mean through the front end has not been measured.
 - The chain, multi-satellite and cold tests take their tolerances from the thermal-noise formula at the scenario's C/N0 ahead of the front end, and ``multi_cn0`` compares each reading with that C/N0. Through the 2.0 MHz front end the correlators see about 1.0 dB less, so these bounds assume a signal about 1 dB stronger than the one tracked. The formula counts the quantization loss but not the front end's.
 - The code bias is measured with one signal at 65 dB-Hz, where its mean has about 0.2 ns of noise. At 50 dB-Hz the mean over 0.8 s has about 1 ns of noise, too much to resolve the bound. Four signals that all sat at zero code Doppler gave mean code errors of up to 14 ns at 65 dB-Hz in the loop model (from -7.4 to +14.4 ns over four offsets), and under 2.5 ns at 50 and 55 dB-Hz, where noise hides a bias of that size. This was not examined further. Satellites seldom share a code Doppler that small. CI checks the bound at two offsets, and the other six run only in ``make code-bias-figure``.
