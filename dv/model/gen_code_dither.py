@@ -5,8 +5,11 @@ Writes the code of one satellite as code RAM words and, for a set of fixed
 code phases, the early, prompt and late replicas averaged over a code dither
 that spans two samples. The means are computed here in floating point as the
 code smoothed by a box of two samples (1/8 chip), from the code alone.
+Also prints the prompt correlation of the mean replica for a dither of one and
+of two samples, with sharp chips and through the 2.0 MHz front end.
 """
 import argparse
+import math
 import os
 
 import numpy as np
@@ -47,6 +50,27 @@ def box_mean(chips, position):
     return total / BOX
 
 
+def prompt_correlation(box, sigma):
+    """Code autocorrelation 1 - |t| (1 + 1/1023) averaged over a Gaussian front end and the box."""
+    offsets = (np.arange(4096) + 0.5) / 4096 * box - box / 2
+    if sigma == 0.0:
+        spread = np.abs(offsets)
+    else:
+        tail = np.array([math.erfc(value / (sigma * math.sqrt(2.0))) for value in offsets])
+        spread = (sigma * math.sqrt(2.0 / math.pi) * np.exp(-offsets**2 / (2 * sigma**2)) +
+                  offsets * (1.0 - tail))
+    return 1.0 - (1.0 + 1.0 / CHIPS) * float(np.mean(spread))
+
+
+def print_correlations():
+    sigma = 1.0 / (signal.front_end_scale(2.0e6) * math.sqrt(2.0))
+    for name, width in (("sharp chips", 0.0), ("2.0 MHz front end", sigma)):
+        one = prompt_correlation(BOX / 2, width)
+        two = prompt_correlation(BOX, width)
+        print(f"prompt correlation, {name}: one-sample dither {one:.4f}, two-sample dither "
+              f"{two:.4f} ({20 * math.log10(two / one):+.3f} dB)")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -56,6 +80,7 @@ def main():
     rng = np.random.default_rng(args.seed)
 
     signal.check_codes()
+    print_correlations()
     prn = 1 + args.seed % 32
     chips = signal.ca_code(prn)
 
