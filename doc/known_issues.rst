@@ -6,8 +6,8 @@ Tests that fail, targets not met and open findings are listed here, one line eac
 Failing tests
 -------------
 
-- ``multi_twelve``: channel 6 (36 dB-Hz, warm-started about 19 Hz off) does not reach phase lock within the test's 250 ms. With the carrier table offset (review finding V14) this is the only failed check of the one run made (1 of 3,821). Before the offset, channel 1 (35 dB-Hz), locked at 115 ms, also raised ``LOCK_LOST`` at 280.5 ms. That loss was the ring of the third-order PLL after its hand-off, not the first steering frame at 262 ms (Loop engine, section Pull-in range). The trial started 5.2 Hz off with ``a`` at 0, and 150 to 250 dumps later the ring held a mean phase error of 30 to 50 degrees, which fails the ratio test at 35 dB-Hz. The same samples with steering off gave failing runs of 16 and at least 12 dumps before the run ended. Noise alone on a channel with no mean phase error loses lock about once in 10^5 to 10^7 dumps at 35 dB-Hz (Loop engine, section Phase-lock detector). No change to the loop has been made. Every other check passes: the range error is rejected at every epoch, the bias is within 0.5 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs) failed in the same way before the pull-in change (a 35 dB-Hz channel locked late and lost lock once) and has not been run since.
-- ``multi_cn0``: channel 2 (38 dB-Hz, 1,410 Hz) reaches phase lock only between 260 and 280 ms, after the test's 250 ms bound, so the run ends before its first full C/N0 window (2 of 3,070 checks fail). Until the lock its carrier word wandered up to 9.4 Hz off the signal, as a copy of the testbench that printed it every 5 ms showed. The test passed before the carrier table offset, which changes the replica and therefore the noise of every dump and the course of the pull-in. In the closed-loop tests the offset left the lock times at 38 dB-Hz within the spread they had without it (139 to 403 dumps against 139 to 601 in ``loop_handover`` and ``loop_pullin``), so the late lock is taken as a draw from that spread (see the time to phase lock under Other weaknesses) and not as a loss from the offset. Every other check passes, and every dump equals the C bank model.
+- ``multi_twelve``: channels 6 (36 dB-Hz, warm-started about 19 Hz off) and 10 (37 dB-Hz) do not reach phase lock within the test's 250 ms. The signals now pass through the 2.0 MHz front end, whose correlation loss of about 1.0 dB falls whole on the C/N0 at the correlators (Tracking bank, section Code bias at zero code Doppler), so these channels work at about 35 and 36 dB-Hz. With sharp chips the same seed missed the lock bound on channel 6 alone, and channel 1 (35 dB-Hz), locked at 115 ms, raised ``LOCK_LOST`` at 280.5 ms. That loss was the ring of the third-order PLL after its hand-off, not the first steering frame at 262 ms (Loop engine, section Pull-in range). The trial started 5.2 Hz off with ``a`` at 0, and 150 to 250 dumps later the ring held a mean phase error of 30 to 50 degrees, which fails the ratio test at 35 dB-Hz. The same samples with steering off gave failing runs of 16 and at least 12 dumps before the run ended. Through the front end channel 1 locks at 156.5 ms and keeps its lock to the end of the run. Noise alone on a channel with no mean phase error loses lock about once in 10^5 to 10^7 dumps at 35 dB-Hz (Loop engine, section Phase-lock detector). No change to the loop has been made. Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs) failed in the same way before the pull-in change (a 35 dB-Hz channel locked late and lost lock once) and has not been run since.
+- ``multi_cn0``: through the 2.0 MHz front end the channels at 35 and 38 dB-Hz (channels 0 and 2) do not reach phase lock within 250 ms, nor by the end of the run 462 ms after reset, so neither has a C/N0 reading. The front end's correlation loss of about 1.0 dB puts them at about 34 and 37 dB-Hz at the correlators. With sharp chips the same seed passed, with every channel locked within 220 ms. The three channels that lock read 2.0 to 3.2 dB below their signals' C/N0 ahead of the filter, within the test's bounds.
 
 Targets not met
 ---------------
@@ -15,23 +15,22 @@ Targets not met
 - PLL jitter near zero Doppler (``make noise-figure``): at 0.5 Hz the jitter is 1.63 to 5.60 times the thermal-noise formula from 35 to 50 dB-Hz (4.20 degrees at 50 dB-Hz against 0.75), far outside the 20% limit, because the PLL follows the carrier table's bias (review finding V14).
 - PLL jitter at 1,500 Hz (``make noise-figure``): 1.21 and 1.22 times the thermal-noise formula at 35 and 38 dB-Hz, outside the 20% limit, and 1.12 to 1.19 times from 41 to 50 dB-Hz. The two-dump update delay widens the configured 15 Hz loop to 16.5 Hz and the replica loses 0.47 dB, which together account for about 11%.
 - Pseudorange noise (``make noise-figure``): at 1,500 Hz it is 0.83 times the formula at 35 dB-Hz, 1.29 times at 41 dB-Hz and 1.23 times at 47 dB-Hz, outside the 20% limit, and 0.96 to 1.10 times at 38, 44 and 50 dB-Hz. At 0.5 Hz it is 1.36 to 4.62 times the formula against the truth and 0.85 to 1.59 times against the sample grid, because the run used the signal model without the front-end filter, whose sharp chip edges leave the code phase within a sample unobservable (review finding V15). The noise run has not been repeated through the 2.0 MHz front-end filter.
+- Cover points of the test plan (``make coverage``): 67 of 70 are hit, so ``make coverage`` fails. The three points below are missed and are not excluded.
+- Cover point ``mw_regs_chk.c_w1c_own_clock``: no test writes a W1C bit of ``IRQ_STATUS`` in the clock in which its own event fires.
+- Cover point ``mw_dump_fifo_chk.c_push_pop_full``: ``fifo_traffic`` fills the FIFO (1,895 full clocks over both seeds) and pops it while records arrive, but never pushes and pops in one clock while it is full.
+- Cover point ``mw_acq_prop_chk.c_search_first_phase``: no acquisition test places its peak at half-chip 0. ``acq_wrap_low`` places it at half-chip 1 and ``acq_wrap_high`` at 2,045.
 
 Targets not measured
 --------------------
 
 - ``make pnr`` does not lay out the acquisition's capture RAM and own logic, or the time solution's own logic. The tracking bank (85,055 cells with twelve channels), the search core (41,071 cells) and the noncoherent store (45,650 cells, both at the smallest acquisition size) are over the 40,000-cell limit, so they are laid out at reduced sizes: the bank whole with two channels (``MW_NCH=2``, 19,661 cells), and the search core and noncoherent store with 32 correlators (``MW_ACQ_TAPS=32``, 11,351 and 13,256 cells). The twelve-channel bank and the 128-correlator search are not laid out. The time solution (57,744 cells) is laid out as its eight modules.
 - The layout stops at the routed netlist. The GDS is not merged, and no DRC or LVS run of the kit's own decks has been made. The design rule count is the router's own check of the final layout.
-- Line and branch coverage (``make coverage``) is not part of CI, because it takes about 28 minutes with two jobs. It leaves out the whole-block tests (chain, multi-satellite and cold start) and the unit tests listed in its skip list, which under Verilator run past the runner's 600 s limit or reach no line the other tests miss.
-- The test plan has no cover points, so ``make coverage`` reports line and branch coverage only.
+- Line and branch coverage (``make coverage``) is not part of CI, because it takes about 30 minutes with two jobs (41 minutes on a loaded machine). It leaves out the whole-block tests (chain, multi-satellite and cold start) and the unit tests listed in its skip list, which under Verilator run past the runner's 600 s limit or reach no line the other tests miss. A cover point that only those tests reach is not counted.
 
 Open review findings
 --------------------
 
-The findings below come from the review of the loop engine's carrier loop modes in the design review, and have no fix yet.
-
-- C1: the narrow mode is left only for a trial and a failed trial returns to it, so a channel that loses its signal in the narrow mode never returns to the wide mode. There the two-quadrant FLL and the Costas PLL both read zero at 500 Hz, and in the Python model a channel whose signal was blanked for 10 s after it entered the narrow mode declared lock on the alias 500 Hz away in 6 of 12 runs (1 of 12 after 5 s). The carrier aiding then leaves the first-order DLL about 79 ns off (computed, not run) with lock shown.
-- C2: a lock loss keeps the rate integrator ``a``, which nothing changes in the wide mode with ``FLL_K2`` = 0, so it is added to ``f`` at every dump (0.05 Hz a dump with ``a`` at -50 Hz/s, as ``multi_twelve`` reached before its loss, or 500 Hz in 10 s if the signal is gone).
-- C3: ``CH_STATUS`` bits 1 and 2 are both clear during a PLL trial and bit 2 sets again after a failed trial with no event, and the register chapter does not say so.
+No review finding is open.
 
 Other weaknesses
 ----------------
@@ -47,10 +46,13 @@ Other weaknesses
 - At a change from a long to a short period with large offsets of opposite sign, the next edge can still fall while the pin is high, so the two pulses meet.
 - The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. No test checks the C/N0 at the top level, and ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.
-- A trial starts the PLL with ``a`` restarted at 0 and the narrow FLL's frequency, which at 35 dB-Hz can be several hertz off. The third-order PLL (complex poles near 2.1 Hz, damping ratio about 0.22, about 0.19 at 35 dB-Hz) then rings for several tenths of a second, and the trial can pass before the phase error peaks, so a declared lock at 35 dB-Hz can be lost soon after (``multi_twelve``, channel 1, at the second peak 216 dumps after the trial started). In a floating-point model started 5 Hz off, 34% to 70% of the declared locks were lost, and a damping ratio of 0.5 lowered that only to 25% to 50%. A hand-off that leaves the PLL closer to the signal has not been designed, and the loss rate after a hand-off at 35 to 37 dB-Hz has not been measured in the closed loop.
-- At 35 to 37 dB-Hz the time to phase lock varies widely (71 ms to over 250 ms in ``multi_twelve``), because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. The closed-loop tests check lock at 38 dB-Hz and above against the 700-dump bound (``loop_cn0`` at 35 dB-Hz against 1,000 dumps), and only ``multi_twelve`` checks 250 ms at 35 to 37 dB-Hz. Lock below 35 dB-Hz has not been measured.
-- The carrier loop modes of the loop engine (wide four-quadrant FLL, narrow FLL, PLL trial) were reviewed after they were built, and its three findings are open (Design review, section Loop engine carrier loop modes).
-- The pull-in weakens between 400 and 500 Hz. A start 480 Hz off at 38 dB-Hz in ``loop_false_lock`` was driven away from the signal, and a channel so driven wanders without signal and is never flagged, so the host must restart it. The settle limit, its count and the narrow FLL's half gain are fixed, not registers.
+- The hand-off is well damped, but the locked loop is still the configured third-order PLL, whose complex poles near 2.1 Hz have a damping ratio of about 0.22 (about 0.19 at 35 dB-Hz). A disturbance after lock, such as a phase hit or a Doppler step, still rings for several tenths of a second, and at 35 dB-Hz a ring of 30 degrees or more can lose the lock. No test applies such a step at 35 to 37 dB-Hz.
+- The loss rate after a hand-off at 35 to 37 dB-Hz is measured on 20 starts per C/N0 with the C channel model and on 100 to 150 starts with a dump-level model, both outside the test suite (Loop engine, section Hand-off at low C/N0). Losses are too rare there to resolve a rate below about 1%, and the closed-loop tests check 18 channels at 35 to 37 dB-Hz. Lock below 35 dB-Hz is measured only in the dump-level model (34 dB-Hz, one loss in 150 starts).
+- The second-order trial changed the carrier loop after the review of its modes and has not been reviewed by anyone who had no part in it.
+- The trial's gains are the PLL registers with their products raised by one bit (``PLL_K1``) and two bits (``PLL_K2``), fixed in the design. Gains other than the recommended ones have not been run through a trial at low C/N0.
+- At 35 to 37 dB-Hz the time to phase lock varies widely, because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. From starts up to 150 Hz off the C channel model locked in a median of 265 to 290 dumps and at most 619, and ``loop_weak`` on three seeds from dump 93 to 362, against the chapter's 1,000. ``multi_twelve`` asks for 250 ms from warm starts about 19 Hz off, which the 36 dB-Hz channel misses. Lock below 35 dB-Hz has not been measured in the closed loop.
+- The return to the wide FLL (review finding C1) was built with a limit of a quarter cycle and in the locked mode as well, where the reviewed proposal had 125 Hz and the narrow and trial modes only. The rule as built has not been reviewed by a reviewer who had no part in it. Its rate of returns on the signal at 35 dB-Hz (4e-7 to 2e-6 a dump, which raise ``LOCK_LOST`` from a lock) was computed for Gaussian prompts outside the test suite. A closed-loop run of the Python model with four channels at 35 dB-Hz for 6,000 dumps each, also outside the test suite, saw no return, which does not resolve such a rate, and no test checks it.
+- The pull-in weakens between 400 and 500 Hz. A start 480 Hz off at 38 dB-Hz in ``loop_false_lock`` was driven away from the signal, and so were four of the eight channels of ``loop_alias_step`` (480 to 520 Hz off at 45 dB-Hz) and one of the two channels of ``loop_blank`` brought back near the alias. A channel so driven wanders without signal and is never flagged, so the host must restart it. A channel that loses its signal returns to the wide FLL, where each noise reading moves ``f`` by about 7.7 Hz rms, so after about 1 s without signal it is likely to lie outside the pull-in range when the signal returns. The settle limit, the return limit, their counts and the narrow FLL's half gain are fixed, not registers.
 - The C/N0 bound of the loop engine chapter is met at 38 dB-Hz with little margin: the mean lies about 2.4 dB below the signal, and single 160 ms estimates spread by about 1 dB. On 1,200 dumps one channel of ``loop_handover_edge`` read 3.2 dB low, so that test and ``loop_pullin`` run 2,000 dumps.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
 - Synthesized alone with twelve channels (``make pnr-track_bank track_bank_DEFINES=``, which stops at the cell limit after synthesis), the tracking bank misses the clock by 0.75 ns at the slow corner on every channel's NCO path, from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``chip_step_reg``. The whole design meets the clock (``make synth``), and so does the bank with two channels after layout (``make pnr``). The path was already 0.62 ns short behind the time-step path, which now has its register stage, and it has not been given one.
@@ -62,9 +64,10 @@ Other weaknesses
 - The carrier table offset raises the correlation loss of the replica from 0.471 to 0.505 dB where the phase sweeps the cycle within a dump (a Doppler well above the loop bandwidth), because it gives more of the cycle to the indices near the boundary between two table step pairs, where the mean table vector is shortest. A loop at rest keeps its loss of 0.505 dB. The figures are computed by the table generator and have not been measured in the closed loop.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. A computation of each dump's replica phase from the LFSR sequence gives 0.21 degrees of scatter from dump to dump against 0.15 with independent dither values and the same mean, below 0.04 degrees after the loop, so the register is kept (Loop engine, section Thermal noise). A closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with the C model's dither register stepped 24 times a sample instead, changed the jitter by 5% or less and the code noise by 14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees), within the scatter of 8 s of data. That C model was a copy for the experiment only.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
-- Only the C channel-and-signal model and the Python signal model have the front-end filter. The chain and multi-satellite signal models still send chips with sharp edges, so a chain scenario within a few Hz of zero code Doppler would carry a code bias of up to 30.5 ns from the model, not from the design.
+- The front end's removal of the code bias at zero code Doppler is checked only in the loop engine's closed loop (``loop_bias_band_1``, ``loop_bias_band_5``). At the top level the satellite at 150 Hz in ``multi_twelve`` and ``multi_steer`` has a code Doppler of about 0.1 chip/s and moves about half a sample in a run, where sharp chips would have left it a bias of up to 30.5 ns, but no test checks the code phase of a single channel against truth, only the weighted bias.
+- The chain, multi-satellite and cold tests take their tolerances from the thermal-noise formula at the scenario's C/N0 ahead of the front end, and ``multi_cn0`` compares each reading with that C/N0. Through the 2.0 MHz front end the correlators see about 1.0 dB less, so these bounds assume a signal about 1 dB stronger than the one tracked. The formula counts the quantization loss but not the front end's.
 - The code bias is measured with one signal at 65 dB-Hz, where its mean has about 0.2 ns of noise. At 50 dB-Hz the mean over 0.8 s has about 1 ns of noise, too much to resolve the bound. Four signals that all sat at zero code Doppler gave mean code errors of up to 14 ns at 65 dB-Hz in the loop model (from -7.4 to +14.4 ns over four offsets), and under 2.5 ns at 50 and 55 dB-Hz, where noise hides a bias of that size. This was not examined further. Satellites seldom share a code Doppler that small. CI checks the bound at two offsets, and the other six run only in ``make code-bias-figure``.
-- The front-end model is a Gaussian filter with zero phase. Group-delay ripple, asymmetry about the IF and the filtering of the noise are not modelled, and no bandwidth other than 2.0 MHz has been run in the closed loop.
+- The front-end model is a Gaussian filter with zero phase. Group-delay ripple, asymmetry about the IF and the filtering of the noise are not modelled, and no bandwidth other than 2.0 MHz has been run in the closed loop. Because the noise stays white, the correlation loss of about 1.0 dB at 2.0 MHz falls whole on the C/N0 at the correlators. A front end that filtered the noise as well would lose about 0.27 dB at that bandwidth (computed from the C/A spectrum, not run).
 - Not exercised in simulation: saturation of ``FIFO_DROPS`` at 2^32 - 1, the 2^48 wrap of T, a W1C write in the clock of its own event at the top level, a host code write and a channel fetch of the same word in one clock, and the worst-case solve of about 1,940 clocks.
 - Under Verilator ``chain_long`` takes about 34 minutes, and ``timing_steps_1s`` and the other chain tests run close to the runner's 600 s limit on a loaded machine.
 - The ``pps_one_pulse`` proof holds the pulse width constant.
