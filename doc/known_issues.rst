@@ -8,6 +8,7 @@ Failing tests
 
 - ``multi_twelve``: channels 6 (36 dB-Hz, warm-started about 19 Hz off) and 10 (37 dB-Hz) do not reach phase lock within the test's 250 ms. The signals now pass through the 2.0 MHz front end, whose correlation loss of about 1.0 dB falls whole on the C/N0 at the correlators (Tracking bank, section Code bias at zero code Doppler), so these channels work at about 35 and 36 dB-Hz. With sharp chips the same seed missed the lock bound on channel 6 alone, and channel 1 (35 dB-Hz), locked at 115 ms, raised ``LOCK_LOST`` at 280.5 ms. That loss was the ring of the third-order PLL after its hand-off, not the first steering frame at 262 ms (Loop engine, section Pull-in range). The trial started 5.2 Hz off with ``a`` at 0, and 150 to 250 dumps later the ring held a mean phase error of 30 to 50 degrees, which fails the ratio test at 35 dB-Hz. The same samples with steering off gave failing runs of 16 and at least 12 dumps before the run ended. Through the front end channel 1 locks at 156.5 ms and keeps its lock to the end of the run. Noise alone on a channel with no mean phase error loses lock about once in 10^5 to 10^7 dumps at 35 dB-Hz (Loop engine, section Phase-lock detector). No change to the loop has been made. Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs) failed in the same way before the pull-in change (a 35 dB-Hz channel locked late and lost lock once) and has not been run since.
 - ``multi_cn0``: through the 2.0 MHz front end the channels at 35 and 38 dB-Hz (channels 0 and 2) do not reach phase lock within 250 ms, nor by the end of the run 462 ms after reset, so neither has a C/N0 reading. The front end's correlation loss of about 1.0 dB puts them at about 34 and 37 dB-Hz at the correlators. With sharp chips the same seed passed, with every channel locked within 220 ms. The three channels that lock read 2.0 to 3.2 dB below their signals' C/N0 ahead of the filter, within the test's bounds.
+- ``loop_pullin``: channel 8 (38 dB-Hz) reads a mean C/N0 of 35.0 dB-Hz, just past the -3 dB bound (1 of 21,962 checks fails). The code dither of two samples (review finding V16) lowers the prompt correlation by 0.139 dB with the sharp chips of this test (0.028 dB through the 2.0 MHz front end), and every channel of the run reads 0.0 to 0.1 dB lower than before. Before the change the same channel read 35.0 dB-Hz and passed. The bound is met at 38 dB-Hz with little margin (see the C/N0 bound under Other weaknesses). Every update still equals the loop model, and every channel locks on the signal.
 
 Targets not met
 ---------------
@@ -62,6 +63,7 @@ Other weaknesses
 - The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
 - The carrier table offset (review finding V14) has been checked against the table vectors and against both channel models, but ``make noise-figure`` has not been run with it. Before it was built, a closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with a copy of the C channel model that carried the offset, lowered the jitter at 0.5 Hz from 4.24 to 1.24 degrees at 50 dB-Hz, from 5.30 to 3.34 at 44 dB-Hz and only from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler may remain, its cause not found.
 - The carrier table offset raises the correlation loss of the replica from 0.471 to 0.505 dB where the phase sweeps the cycle within a dump (a Doppler well above the loop bandwidth), because it gives more of the cycle to the indices near the boundary between two table step pairs, where the mean table vector is shortest. A loop at rest keeps its loss of 0.505 dB. The figures are computed by the table generator and have not been measured in the closed loop.
+- The code dither of two samples (review finding V16) has been checked against the box computed from the code and against both channel models, and through the code bias runs, but ``make noise-figure`` has not been run with it. Its effect on the code noise near zero Doppler (2.03 m against 0.69 m at 50 dB-Hz and 0.5 Hz) comes from a closed-loop run with a copy of the C channel model over 8 s.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. A computation of each dump's replica phase from the LFSR sequence gives 0.21 degrees of scatter from dump to dump against 0.15 with independent dither values and the same mean, below 0.04 degrees after the loop, so the register is kept (Loop engine, section Thermal noise). A closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with the C model's dither register stepped 24 times a sample instead, changed the jitter by 5% or less and the code noise by 14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees), within the scatter of 8 s of data. That C model was a copy for the experiment only.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
 - The front end's removal of the code bias at zero code Doppler is checked only in the loop engine's closed loop (``loop_bias_band_1``, ``loop_bias_band_5``). At the top level the satellite at 150 Hz in ``multi_twelve`` and ``multi_steer`` has a code Doppler of about 0.1 chip/s and moves about half a sample in a run, where sharp chips would have left it a bias of up to 30.5 ns, but no test checks the code phase of a single channel against truth, only the weighted bias.

@@ -136,17 +136,17 @@ x^31 + x^28 + 1. One step computes b = R[30] xor R[27] and sets R to
 {R[29:0], b}. A start sets R to the channel's seed, 0x4D57_0000 + 0x1111
 (c + 1) for channel c (channel 0 is 0x4D57_1111, channel 11 is 0x4D57_CCCC).
 R steps once per processed sample, after the replica has used it. The carrier
-dither is DC = R[7:0] and the code dither is DK = R[23:16]. Each is applied as
-the odd value 2 DC - 255 (or 2 DK - 255), from -255 to +255, so that the
-dither is centred on zero. The carrier table alone would still leave the mean
-replica ahead of or behind the NCO, which the table offset corrects (see
-Carrier table offset).
+dither is DC = R[7:0], applied as the odd value 2 DC - 255 (from -255 to
++255). The code dither is DK = R[23:16], applied as 4 DK - 510 (from -510 to
++510 in steps of 4). Both are centred on zero. The carrier table alone would
+still leave the mean replica ahead of or behind the NCO, which the table
+offset corrects (see Carrier table offset).
 The dither values are whole units of the phase bits they are added to, so
 comparing the truncated phase plus the dither with a boundary gives the same
 result as comparing the full phase plus the dither, and truncation adds no
 offset either. Over the LFSR period every value of DC and DK occurs 2^23
 times except zero, which occurs once less, so the remaining mean offset is
-below 2^-22 of a dither unit.
+below 2^-22 of a unit of those phase bits.
 
 The carrier table index is
 
@@ -187,13 +187,14 @@ step either side. The table is
      - -2
      - -1
 
-The code position of the prompt replica is dithered the same way:
+The code position of the prompt replica is dithered over two samples:
 
-    v = F[31:19] + 2 DK - 255 (a signed value), h = floor(v / 4096)
+    v = F[31:19] + 4 DK - 510 (a signed value), h = floor(v / 4096)
 
-so the dither is added in units of 2^19 of the chip fraction and spans 2^28
-(one sample at the nominal code rate), half a sample either side. h is -1, 0,
-1 or 2. The replica chips, as offsets from K, are:
+so the dither is added in units of 2^19 of the chip fraction, in steps of
+2^21, and spans 2^29 (two samples at the nominal code rate), one sample either
+side. v lies from -510 to 8,701, so h is -1, 0, 1 or 2. The replica chips, as
+offsets from K, are:
 
 .. list-table::
    :header-rows: 1
@@ -227,6 +228,27 @@ in the channel.
 Chip n of channel c is bit (n mod 32) of code RAM word 32 c + (n >> 5). A bit
 of 0 is the chip value +1 and a bit of 1 is -1. Bit 31 of word 31 is never
 used.
+
+Averaged over the dither, each replica is the code smoothed by a box two
+samples (1/8 chip) wide. The width is chosen for the image of the signal.
+The samples are real and the IF is a quarter of the sample rate, so after the
+carrier wipe-off the image lies at half the sample rate and changes sign from
+one sample to the next. A chip is 16 samples, so at zero code Doppler every
+chip edge falls at the same sample parity, and the image's part of the
+band-limited signal edge against the replica edge adds up over every
+transition of the period. A box of two samples has a null at half the sample
+rate, so early and late get equal image terms and the early-minus-late
+envelope cancels them. With a box of one sample early and late get image
+terms of opposite sign, which turn at twice the Doppler, and near zero Doppler
+the 1 Hz DLL passes them.
+
+The wider box costs little correlation. Through the 2.0 MHz front end the
+prompt correlation falls from 0.8908 to 0.8879 (0.028 dB), and with sharp
+chips from 0.9844 to 0.9687 (0.139 dB). Both figures are computed by the
+generator of ``track_code_dither`` from the code's autocorrelation. That test
+takes the mean replica of one channel over all 256 code dither values at 270
+fixed code phases, among them the first and last chips, and checks it against
+the box computed from the code within 1/256, the weight of one dither value.
 
 Carrier table offset
 --------------------
@@ -309,7 +331,7 @@ sample, and no replica position or dither can recover it. The DLL then holds
 the code (0.5 - u) samples from the truth, up to 30.5 ns either way. A real
 front end band-limits the signal ahead of the sampler, so the samples next to
 an edge take values that depend on u, and the dither, which spreads the replica
-edge evenly over one sample, lets the discriminator use them.
+edge evenly over two samples, lets the discriminator use them.
 
 Every signal model used for verification (the C channel-and-signal model, the
 chain and multi-satellite signal models and the Python signal model) has a
@@ -337,7 +359,8 @@ code. The loop generator checks this on every run that uses the filter.
 A sharp replica correlates with the filtered code at 1 - 4 d sigma / sqrt(2 pi)
 of the full amplitude, with d code transitions a chip and sigma the filter's
 standard deviation in chips (0.1355 at 2.0 MHz). A C/A code has about half a
-transition a chip, which gives about 0.89, a loss of about 1.0 dB. The C/N0 of
+transition a chip, which gives about 0.89, a loss of about 1.0 dB. The replica
+averaged over the dither correlates at 0.8879 (see Replica and dither). The C/N0 of
 a scenario is that of the signal ahead of the filter, and because the noise is
 not filtered the whole loss falls on the C/N0 at the correlators.
 
