@@ -416,6 +416,9 @@ Phase-lock detector. The rates computed at those amplitudes are therefore
 pessimistic for 35 dB-Hz, and the case of 1.8 times stands for about
 33.5 dB-Hz.
 
+Finding K2 came from closed-loop runs made after this review, and its fix
+has not been reviewed by anyone who had no part in it.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 8 30 17
@@ -430,3 +433,8 @@ pessimistic for 35 dB-Hz, and the case of 1.8 times stands for about
      - high
      - The return takes readings beyond a quarter cycle (250 Hz), where the two-quadrant reading folds. Noise alone then completes eight in a row at 3e-8 to 3e-7 a dump at 35 dB-Hz, and the four channels above lost no lock in 20,000 dumps each. Channels at 35 dB-Hz whose carrier was stepped 480 or 500 Hz as they turned narrow declared no lock more than 250 Hz off in 400 runs at dump level.
      - ``loop_modes`` (readings of 240 Hz keep a narrow channel, 260 Hz return it). The rates are computed, not tested.
+   * - K2
+     - Through the 2.0 MHz front end the code error of a channel near zero Doppler carries a sine at twice the Doppler. The image of the real signal at half the sample rate adds up over every chip edge, because every edge falls at the same sample parity, and with a code dither of one sample early and late get image terms of opposite sign. A closed-loop run with a copy of the C channel model (8 s, 50 dB-Hz at 0.5 Hz) gave 2.03 m of code noise, 2.87 times the formula, with a line of 1.78 m at 1.0 Hz.
+     - medium
+     - The code dither spans two samples (4 DK - 510 instead of 2 DK - 255) in the RTL and in both channel models (Tracking bank, section Replica and dither). The mean replica is then the code smoothed by a two-sample box, whose null at half the sample rate gives early and late equal image terms. The prompt correlation falls by 0.028 dB through the front end and by 0.139 dB with sharp chips. The same closed-loop run with the two-sample dither gave 0.69 m, 0.97 times the formula, with the jitter unchanged.
+     - ``track_code_dither`` (mean replica over the dither at 270 fixed code phases against the box computed from the code), every ``track_*`` test (the RTL against both channel models), ``loop_bias_band_1``, ``loop_bias_band_5`` and ``make code-bias-figure``; ``make noise-figure`` has not been run with it

@@ -7,6 +7,7 @@ Failing tests
 -------------
 
 - ``multi_twelve``: channels 1 (35 dB-Hz), 6 (36 dB-Hz) and 10 (37 dB-Hz), warm-started about 19 Hz off, do not reach phase lock within the test's 250 ms (1 of 3,819 checks). The signals pass through the 2.0 MHz front end, whose correlation loss of about 1.0 dB falls whole on the C/N0 at the correlators, so these channels work at about 34 to 36 dB-Hz, and their lock time is spread by failed trials (Loop engine, section Hand-off at low C/N0). No ``LOCK_LOST`` is raised. With sharp chips and the third-order trial channel 1 lost its lock at 280.5 ms in the ring of the PLL after its hand-off, and with sharp chips and the second-order trial it locked at 114.6 ms and kept it, with only channel 6 late. Every other check passes: the range error is rejected at every epoch, the bias is within 0.6 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs, seed 11) was run with sharp chips and the second-order trial and failed on 1 of 18,508 checks, the 35 and 36 dB-Hz channels late, with no ``LOCK_LOST`` over the 100 epochs.
+- ``loop_pullin``: channel 8 (38 dB-Hz) reads a mean C/N0 of 35.0 dB-Hz, just past the -3 dB bound (1 of 21,962 checks fails). The code dither of two samples (review finding K2) lowers the prompt correlation by 0.139 dB with the sharp chips of this test (0.028 dB through the 2.0 MHz front end), and every channel of the run reads 0.0 to 0.1 dB lower than before. Before the change the same channel read 35.0 dB-Hz and passed. The bound is met at 38 dB-Hz with little margin (see the C/N0 bound under Other weaknesses). Every update still equals the loop model, and every channel locks on the signal.
 
 Targets not met
 ---------------
@@ -62,6 +63,7 @@ Other weaknesses
 - The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
 - The carrier table offset (review finding V14) has been checked against the table vectors and against both channel models, but ``make noise-figure`` has not been run with it. Before it was built, a closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with a copy of the C channel model that carried the offset, lowered the jitter at 0.5 Hz from 4.24 to 1.24 degrees at 50 dB-Hz, from 5.30 to 3.34 at 44 dB-Hz and only from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler may remain, its cause not found.
 - The carrier table offset raises the correlation loss of the replica from 0.471 to 0.505 dB where the phase sweeps the cycle within a dump (a Doppler well above the loop bandwidth), because it gives more of the cycle to the indices near the boundary between two table step pairs, where the mean table vector is shortest. A loop at rest keeps its loss of 0.505 dB. The figures are computed by the table generator and have not been measured in the closed loop.
+- The code dither of two samples (review finding K2) has been checked against the box computed from the code and against both channel models, and through the code bias runs, but ``make noise-figure`` has not been run with it. Its effect on the code noise near zero Doppler (2.03 m against 0.69 m at 50 dB-Hz and 0.5 Hz) comes from a closed-loop run with a copy of the C channel model over 8 s.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. A computation of each dump's replica phase from the LFSR sequence gives 0.21 degrees of scatter from dump to dump against 0.15 with independent dither values and the same mean, below 0.04 degrees after the loop, so the register is kept (Loop engine, section Thermal noise). A closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with the C model's dither register stepped 24 times a sample instead, changed the jitter by 5% or less and the code noise by 14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees), within the scatter of 8 s of data. That C model was a copy for the experiment only.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
 - The front end's removal of the code bias at zero code Doppler is checked only in the loop engine's closed loop (``loop_bias_band_1``, ``loop_bias_band_5``). At the top level the satellite at 150 Hz in ``multi_twelve`` and ``multi_steer`` has a code Doppler of about 0.1 chip/s and moves about half a sample in a run, where sharp chips would have left it a bias of up to 30.5 ns, but no test checks the code phase of a single channel against truth, only the weighted bias.
