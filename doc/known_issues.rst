@@ -8,6 +8,7 @@ Failing tests
 
 - ``multi_twelve``: channels 1 (35 dB-Hz), 6 (36 dB-Hz) and 10 (37 dB-Hz), warm-started about 19 Hz off, do not reach phase lock within the test's 250 ms (1 of 3,819 checks). The signals pass through the 2.0 MHz front end, whose correlation loss of about 1.0 dB falls whole on the C/N0 at the correlators, so these channels work at about 34 to 36 dB-Hz, and their lock time is spread by failed trials (Loop engine, section Hand-off at low C/N0). No ``LOCK_LOST`` is raised. With sharp chips and the third-order trial channel 1 lost its lock at 280.5 ms in the ring of the PLL after its hand-off, and with sharp chips and the second-order trial it locked at 114.6 ms and kept it, with only channel 6 late. Every other check passes: the range error is rejected at every epoch, the bias is within 0.6 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs, seed 11) was run with sharp chips and the second-order trial and failed on 1 of 18,508 checks, the 35 and 36 dB-Hz channels late, with no ``LOCK_LOST`` over the 100 epochs.
 - ``loop_pullin``: channel 8 (38 dB-Hz) reads a mean C/N0 of 35.0 dB-Hz, just past the -3 dB bound (1 of 21,962 checks fails). The code dither of two samples (review finding K2) lowers the prompt correlation by 0.139 dB with the sharp chips of this test (0.028 dB through the 2.0 MHz front end), and every channel of the run reads 0.0 to 0.1 dB lower than before. Before the change the same channel read 35.0 dB-Hz and passed. The bound is met at 38 dB-Hz with little margin (see the C/N0 bound under Other weaknesses). Every update still equals the loop model, and every channel locks on the signal.
+- ``loop_pullin_seed2``: channel 8 (38 dB-Hz) reads a mean C/N0 of 34.9 dB-Hz, past the -3 dB bound, for the same reason as ``loop_pullin``.
 
 Targets not met
 ---------------
