@@ -974,14 +974,15 @@ state (Loop engine, section Phase-lock detector):
 Both bits are clear during a PLL trial, which lasts at most ``N_LOCK`` dumps
 while the channel is tracked, because the trial runs the PLL alone and has not
 declared lock. A running channel (bit 0) with bits 1 and 2 clear is in a
-trial, or its first dump has not been served yet. A failed trial returns the channel to the narrow
-mode and sets bit 2 again, and a narrow or trial channel whose frequency
-reading stays beyond a quarter cycle for eight dumps returns to the wide mode.
-Neither raises ``LOCK_LOST``. ``LOCK_LOST`` is raised when a running channel
-leaves the locked mode, by the lock detector or by the same frequency rule. A
-restart or an enable clear of a locked channel clears bit 1 without the event.
-Both bits read 0 from a start until the loop engine has served the first dump
-of the new generation, and from reset until the channel's first dump.
+trial, or its first dump has not been served yet. A failed trial returns the
+channel to the narrow mode and sets bit 2 again, and a narrow or trial channel
+whose frequency reading stays beyond a quarter cycle for eight dumps returns
+to the wide mode. Neither raises ``LOCK_LOST``. ``LOCK_LOST`` is raised when a
+running channel leaves the locked mode, by the lock detector or by the same
+frequency rule. A restart or an enable clear of a locked channel clears bit 1
+without the event. Both bits read 0 from a start until the loop engine has
+served the first dump of the new generation, and from reset until the
+channel's first dump.
 
 Code RAM window
 ~~~~~~~~~~~~~~~
