@@ -7,8 +7,6 @@ Failing tests
 -------------
 
 - ``multi_twelve``: channels 1 (35 dB-Hz), 6 (36 dB-Hz) and 10 (37 dB-Hz), warm-started about 19 Hz off, do not reach phase lock within the test's 250 ms (1 of 3,819 checks). The signals pass through the 2.0 MHz front end, whose correlation loss of about 1.0 dB falls whole on the C/N0 at the correlators, so these channels work at about 34 to 36 dB-Hz, and their lock time is spread by failed trials (Loop engine, section Hand-off at low C/N0). No ``LOCK_LOST`` is raised. With sharp chips and the third-order trial channel 1 lost its lock at 280.5 ms in the ring of the PLL after its hand-off, and with sharp chips and the second-order trial it locked at 114.6 ms and kept it, with only channel 6 late. Every other check passes: the range error is rejected at every epoch, the bias is within 0.6 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs, seed 11) was run with sharp chips and the second-order trial and failed on 1 of 18,508 checks, the 35 and 36 dB-Hz channels late, with no ``LOCK_LOST`` over the 100 epochs.
-- ``loop_pullin``: channel 8 (38 dB-Hz) reads a mean C/N0 of 35.0 dB-Hz, just past the -3 dB bound (1 of 21,962 checks fails). The code dither of two samples (review finding K2) lowers the prompt correlation by 0.139 dB with the sharp chips of this test (0.028 dB through the 2.0 MHz front end), and every channel of the run reads 0.0 to 0.1 dB lower than before. Before the change the same channel read 35.0 dB-Hz and passed. The bound is met at 38 dB-Hz with little margin (see the C/N0 bound under Other weaknesses). Every update still equals the loop model, and every channel locks on the signal.
-- ``loop_pullin_seed2``: channel 8 (38 dB-Hz) reads a mean C/N0 of 34.93 dB-Hz, 3.07 dB below its signal and past the -3 dB bound (1 of 22,250 checks fails). With the two-sample code dither and the third-order trial, run on the Python model of the loop engine outside the test suite, the same channel locks at dump 387 instead of 325 and reads 2.98 dB below, so the earlier lock, which moves the C/N0 windows, tips it over a bound that is met with little margin at 38 dB-Hz. ``loop_pullin`` (seed 21) fails on channel 8 with the third-order trial as well (3.02 dB below in the model).
 
 Targets not met
 ---------------
@@ -53,7 +51,7 @@ Other weaknesses
 - At 35 to 37 dB-Hz the time to phase lock varies widely, because the narrow FLL leaves several hertz of frequency noise and a trial that starts too far off fails and returns to the FLL. From starts up to 150 Hz off the C channel model locked in a median of 265 to 290 dumps and at most 619, and ``loop_weak`` on four seeds from dump 93 to 459, against the chapter's 1,000. ``multi_twelve`` asks for 250 ms from warm starts about 19 Hz off, which the 36 dB-Hz channel misses. Lock below 35 dB-Hz has not been measured in the closed loop.
 - The return to the wide FLL (review finding C1) was built with a limit of a quarter cycle and in the locked mode as well, where the reviewed proposal had 125 Hz and the narrow and trial modes only. Its rate of returns on the signal at 35 dB-Hz (4e-7 to 2e-6 a dump, which raise ``LOCK_LOST`` from a lock) was computed for Gaussian prompts outside the test suite. Closed-loop runs of the Python model around the C channel model, also outside the test suite, saw no return with four channels at 35 dB-Hz for 6,000 dumps each, and no lock loss with four channels for 20,000 dumps each (Design review, section Carrier replica and carrier mode fixes), which does not resolve such a rate, and no test checks it.
 - The pull-in weakens between 400 and 500 Hz. A start 480 Hz off at 38 dB-Hz in ``loop_false_lock`` was driven away from the signal, and so were four of the eight channels of ``loop_alias_step`` (480 to 520 Hz off at 45 dB-Hz) and one of the two channels of ``loop_blank`` brought back near the alias. A channel so driven wanders without signal and is never flagged, so the host must restart it. A channel that loses its signal returns to the wide FLL, where each noise reading moves ``f`` by about 7.7 Hz rms, so after about 1 s without signal it is likely to lie outside the pull-in range when the signal returns. The settle limit, the return limit, their counts and the narrow FLL's half gain are fixed, not registers.
-- The C/N0 bound of the loop engine chapter is met at 38 dB-Hz with little margin: the mean lies about 2.4 dB below the signal, and single 160 ms estimates spread by about 1 dB. On 1,200 dumps one channel of ``loop_handover_edge`` read 3.2 dB low, so that test and ``loop_pullin`` run 2,000 dumps.
+- The C/N0 bound of the loop engine chapter is met at 38 dB-Hz with little margin: the mean lies about 2 dB below the signal since the C/N0 table gives back the carrier table's 0.5 dB (about 2.5 dB before, when ``loop_pullin`` and ``loop_pullin_seed2`` read 3.04 and 3.07 dB below with the two-sample code dither), and single 160 ms estimates spread by about 1 dB. On 1,200 dumps one channel of ``loop_handover_edge`` read 3.2 dB low, so that test and ``loop_pullin`` run 2,000 dumps.
 - The second-order trial still loses locks below 35 dB-Hz. At a prompt amplitude of 1.8 times the noise deviation of IP (about 33.5 dB-Hz), 20 of 200 starts 10 to 150 Hz off in the dump-level loop model lost their first lock within 2,000 dumps, most of them within 80 dumps of the declaration with ``f`` 2 to 4 Hz off, where the configured third-order loop takes over. These runs were made outside the test suite (Design review, section Carrier replica and carrier mode fixes).
 - The loop engine chapter takes the prompt amplitude at 35 dB-Hz as 1.8 to 2.0 times the noise deviation of IP, but four locked channels closed around the C channel model showed 2.1 to 2.2 times, so the lock-loss rates that the chapter computes at 35 dB-Hz are pessimistic.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.

@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Write rtl/mw_cn0_table.v, the C/N0 tables of the loop engine.
 
-EXP[p] = 300 + round(100 (p - 16) log10 2) and
+EXP[p] = 305 + round(100 (p - 16) log10 2) and
 MANT[m] = round(100 log10(1 + (2 m + 1) / 64)), both in 0.1 dB-Hz and
 rounded half away from zero. The loop engine adds them for a quotient whose
-leading one is at bit p with the five bits m below it.
+leading one is at bit p with the five bits m below it. The 5 in EXP gives back
+the correlation loss of the replica's carrier table (0.47 dB).
 """
 
 import math
@@ -12,6 +13,7 @@ import sys
 
 POSITIONS = 48
 MANTISSAS = 32
+REPLICA_LOSS = 5
 
 
 def round_half_away(value):
@@ -20,7 +22,7 @@ def round_half_away(value):
 
 
 def exponent_entry(position):
-    return 300 + round_half_away(100 * (position - 16) * math.log10(2))
+    return 300 + REPLICA_LOSS + round_half_away(100 * (position - 16) * math.log10(2))
 
 
 def mantissa_entry(mantissa):

@@ -24,7 +24,7 @@ def round_half_away(value):
 
 
 # constant tables recomputed from their definitions
-EXP = [300 + round_half_away(100 * (p - 16) * math.log10(2)) for p in range(47)]
+EXP = [305 + round_half_away(100 * (p - 16) * math.log10(2)) for p in range(47)]
 MANT = [round_half_away(100 * math.log10(1 + (2 * m + 1) / 64)) for m in range(32)]
 
 
