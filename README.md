@@ -96,12 +96,12 @@ not laid out, as `doc/known_issues.rst` explains. `make pnr` also runs
 | Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +1.81 ns, 344,933 cells | `make synth` |
 | Layout of the 27 units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 27 of 27 pass: every net routed, no violation, setup +0.96 ns (slow) and +3.17 ns (fast), hold +0.18 ns (slow) and +0.15 ns (fast), all proved | `make pnr` |
 | Top-level test `top_regs_reset` on the whole synthesized netlist, started from unknown values | passes, with every control output known in reset | passes (1,899 checks) | `make pnr` |
-| C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | through the 2.0 MHz front end, 2.0 to 3.2 dB below at 42, 46 and 50 dB-Hz; the 35 and 38 dB-Hz channels do not lock and give no reading (fails, known issue) | `make test` (`multi_cn0`) |
+| C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | through the 2.0 MHz front end, 2.4 to 3.6 dB below the C/N0 ahead of the filter at 35, 38, 42, 46 and 50 dB-Hz (the front end takes about 1.0 dB) | `make test` (`multi_cn0`) |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 | Line and branch coverage of `rtl/` and the cover points of the test plan, from 117 unit, register and closed-loop tests without the whole-block tests (outside CI, about 30 minutes with two jobs) | 90% of lines and branches, every cover point hit | 99.5% of lines (4,484 of 4,506), 99.1% of branches (1,292 of 1,304); 67 of 70 cover points hit | `make coverage` |
 | Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.211 ns (16.44 ns rms with sharp chips) | `make code-bias-figure` |
 | Phase lock at 35 to 37 dB-Hz after a start up to 150 Hz off, closed loop, 18 channels on three seeds | lock by dump 1,000 and no lock lost over the 2,000 dumps after it (Loop engine chapter) | locked from dump 93 to 362, no lock lost | `make test` (`loop_weak`, `loop_weak_seed2`, `loop_weak_seed3`) |
-| Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.84 to 10.59 mHz here), no lock lost | 2.92 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
+| Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.84 to 10.60 mHz here), no lock lost | 1.42 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
 | PLL phase jitter against the thermal-noise formula (15 Hz, 1 ms, 2-bit samples), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 1.12 to 1.22 times; 0.5 Hz: 1.63 to 5.60 times | `make noise-figure` |
 | Pseudorange noise against the thermal-noise formula (1 Hz DLL, one-chip spacing), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 0.83 to 1.29 times; 0.5 Hz without the front-end filter: 1.36 to 4.62 times | `make noise-figure` |
 
@@ -132,7 +132,7 @@ seeds and `loop_false_lock`) start channels up to 400 Hz off at 38 and
 50 dB-Hz, and on the alias 500 Hz off, and find no lock off the signal.
 `loop_weak` on three seeds starts channels at 35 to 37 dB-Hz up to 150 Hz
 off and requires every declared lock to hold.
-`multi_twelve` and `multi_cn0` fail and are listed in `doc/known_issues.rst`.
+`multi_twelve` fails and is listed in `doc/known_issues.rst`.
 `make multi-long` failed as `multi_twelve` did before the loop engine's
 pull-in change and has not been run since.
 
