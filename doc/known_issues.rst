@@ -8,6 +8,8 @@ Failing tests
 
 - ``multi_twelve``: channels 6 (36 dB-Hz, warm-started about 19 Hz off) and 10 (37 dB-Hz) do not reach phase lock within the test's 250 ms. The signals now pass through the 2.0 MHz front end, whose correlation loss of about 1.0 dB falls whole on the C/N0 at the correlators (Tracking bank, section Code bias at zero code Doppler), so these channels work at about 35 and 36 dB-Hz. With sharp chips the same seed missed the lock bound on channel 6 alone, and channel 1 (35 dB-Hz), locked at 115 ms, raised ``LOCK_LOST`` at 280.5 ms. That loss was the ring of the third-order PLL after its hand-off, not the first steering frame at 262 ms (Loop engine, section Pull-in range). The trial started 5.2 Hz off with ``a`` at 0, and 150 to 250 dumps later the ring held a mean phase error of 30 to 50 degrees, which fails the ratio test at 35 dB-Hz. The same samples with steering off gave failing runs of 16 and at least 12 dumps before the run ended. Through the front end channel 1 locks at 156.5 ms and keeps its lock to the end of the run. Noise alone on a channel with no mean phase error loses lock about once in 10^5 to 10^7 dumps at 35 dB-Hz (Loop engine, section Phase-lock detector). No change to the loop has been made. Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs) failed in the same way before the pull-in change (a 35 dB-Hz channel locked late and lost lock once) and has not been run since.
 - ``multi_cn0``: through the 2.0 MHz front end the channels at 35 and 38 dB-Hz (channels 0 and 2) do not reach phase lock within 250 ms, nor by the end of the run 462 ms after reset, so neither has a C/N0 reading. The front end's correlation loss of about 1.0 dB puts them at about 34 and 37 dB-Hz at the correlators. With sharp chips the same seed passed, with every channel locked within 220 ms. The three channels that lock read 2.0 to 3.2 dB below their signals' C/N0 ahead of the filter, within the test's bounds.
+- ``loop_pullin``: channel 8 (38 dB-Hz) reads its C/N0 as 35.0 dB-Hz, just over 3.0 dB below the signal and so outside the test's bound of -3.0 dB. On the same RTL with the carrier table offset set to zero it reads 34.9 dB-Hz and fails the same way, and before the code dither over two samples and the loop engine's second-order trial it read 35.0 dB-Hz and passed, so the channel sits on the bound (see the C/N0 margin at 38 dB-Hz under Other weaknesses).
+- ``loop_pullin_seed2``: channel 8 (38 dB-Hz) reads its C/N0 as 34.9 dB-Hz, 3.1 dB below the signal and outside the bound of -3.0 dB. With the carrier table offset set to zero it read 35.0 dB-Hz and passed. The channel sits on the bound as in ``loop_pullin``.
 
 Targets not met
 ---------------
