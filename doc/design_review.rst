@@ -210,7 +210,7 @@ no fix yet unless stated, and each open one is in the known-issues list.
    * - V15
      - At zero code Doppler a signal with chip edges sharper than a sample carries no information on the edge position within the sample, so the code dither cannot remove that bias.
      - medium
-     - The signal models band-limit the signal as a front end does (a 2.0 MHz Gaussian filter, a scenario setting, on in every chain, multi-satellite and cold scenario). The RTL is unchanged: with a band-limited signal the dither removes the bias, at most 0.211 ns over eight offsets against a bound of 1.562 ns.
+     - The signal models band-limit the signal as a front end does (a 2.0 MHz Gaussian filter, a scenario setting, on in every chain, multi-satellite and cold scenario). The RTL is unchanged: with a band-limited signal the dither removes the bias, at most 0.196 ns over eight offsets against a bound of 1.562 ns with the code dither of finding K2 (0.211 ns before it).
      - ``loop_bias_band_1``, ``loop_bias_band_5`` (bound at two offsets), ``make code-bias-figure`` (eight offsets, with and without the filter); every ``chain_*``, ``multi_*`` and ``cold_*`` test runs through the filter, none at zero code Doppler
 
 Fourth review

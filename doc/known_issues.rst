@@ -7,7 +7,8 @@ Failing tests
 -------------
 
 - ``multi_twelve``: channels 6 (36 dB-Hz, warm-started about 19 Hz off) and 10 (37 dB-Hz) do not reach phase lock within the test's 250 ms. The signals now pass through the 2.0 MHz front end, whose correlation loss of about 1.0 dB falls whole on the C/N0 at the correlators (Tracking bank, section Code bias at zero code Doppler), so these channels work at about 35 and 36 dB-Hz. With sharp chips the same seed missed the lock bound on channel 6 alone, and channel 1 (35 dB-Hz), locked at 115 ms, raised ``LOCK_LOST`` at 280.5 ms. That loss was the ring of the third-order PLL after its hand-off, not the first steering frame at 262 ms (Loop engine, section Pull-in range). The trial started 5.2 Hz off with ``a`` at 0, and 150 to 250 dumps later the ring held a mean phase error of 30 to 50 degrees, which fails the ratio test at 35 dB-Hz. The same samples with steering off gave failing runs of 16 and at least 12 dumps before the run ended. Through the front end channel 1 locks at 156.5 ms and keeps its lock to the end of the run. Noise alone on a channel with no mean phase error loses lock about once in 10^5 to 10^7 dumps at 35 dB-Hz (Loop engine, section Phase-lock detector). No change to the loop has been made. Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs) failed in the same way before the pull-in change (a 35 dB-Hz channel locked late and lost lock once) and has not been run since.
-- ``loop_pullin``: channel 8 (38 dB-Hz) reads a mean C/N0 of 35.0 dB-Hz, just past the -3 dB bound (1 of 21,962 checks fails). The code dither of two samples (review finding K2) lowers the prompt correlation by 0.139 dB with the sharp chips of this test (0.028 dB through the 2.0 MHz front end), and every channel of the run reads 0.0 to 0.1 dB lower than before. Before the change the same channel read 35.0 dB-Hz and passed. The bound is met at 38 dB-Hz with little margin (see the C/N0 bound under Other weaknesses). Every update still equals the loop model, and every channel locks on the signal.
+- ``loop_pullin``: channel 8 (38 dB-Hz) reads a mean C/N0 of 35.0 dB-Hz, just past the -3 dB bound (1 of 22,267 checks fails). It failed in the same way before the code dither of two samples (review finding K2), on the loop engine with the second-order trial and the one-sample dither (1 of 22,160). The bound is met at 38 dB-Hz with little margin (see the C/N0 bound under Other weaknesses). Every update equals the loop model, and every channel locks on the signal.
+- ``loop_pullin_seed2``: channel 8 (38 dB-Hz) reads a mean C/N0 of 34.9 dB-Hz, past the -3 dB bound (1 of 22,250 checks fails). The test passed with the one-sample dither, where the same channel read 35.0 dB-Hz. The code dither of two samples (review finding K2) lowers the prompt correlation by 0.139 dB with the sharp chips of this test (0.028 dB through the 2.0 MHz front end), and every channel of the run reads 0.1 to 0.2 dB lower than with the one-sample dither. Every update equals the loop model, and every channel locks on the signal.
 
 Targets not met
 ---------------

@@ -390,33 +390,33 @@ signals at 65 dB-Hz the loop model showed mean errors of up to 14 ns.
      - Mean code error, 2.0 MHz front end
      - Mean code error, sharp chips
    * - 0.0625
-     - -0.016 ns
-     - 25.15 ns
+     - 0.066 ns
+     - 25.27 ns
    * - 0.1875
-     - 0.092 ns
-     - 17.99 ns
+     - 0.093 ns
+     - 18.11 ns
    * - 0.3125
-     - 0.058 ns
-     - 10.80 ns
+     - 0.076 ns
+     - 10.93 ns
    * - 0.4375
-     - 0.075 ns
-     - 3.62 ns
+     - 0.186 ns
+     - 3.73 ns
    * - 0.5625
-     - 0.165 ns
-     - -3.55 ns
+     - 0.186 ns
+     - -3.41 ns
    * - 0.6875
-     - 0.179 ns
-     - -10.71 ns
+     - 0.190 ns
+     - -10.65 ns
    * - 0.8125
-     - 0.211 ns
-     - -17.88 ns
+     - 0.166 ns
+     - -17.80 ns
    * - 0.9375
-     - 0.193 ns
-     - -25.06 ns
+     - 0.196 ns
+     - -24.98 ns
 
 With the front end the dither removes the bias. The largest mean error over the
-eight offsets is 0.211 ns (0.141 ns rms), well within the bound of 1.562 ns.
-With sharp chips the errors lie close to (0.5 - u) samples, 16.44 ns rms, far
+eight offsets is 0.196 ns (0.154 ns rms), well within the bound of 1.562 ns.
+With sharp chips the errors lie close to (0.5 - u) samples, 16.46 ns rms, far
 beyond it. Both columns come from ``make code-bias-figure``, whose runs share
 one PRN, channel and carrier Doppler. The tests ``loop_bias_band_1`` and
 ``loop_bias_band_5`` check the bound at u = 3/16 and u = 11/16 in CI.

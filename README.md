@@ -99,7 +99,7 @@ not laid out, as `doc/known_issues.rst` explains. `make pnr` also runs
 | C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | through the 2.0 MHz front end, 3.0, 3.6, 3.0, 3.0 and 2.4 dB below at 35, 38, 42, 46 and 50 dB-Hz (one 160 ms reading each; the 38 dB-Hz reading is outside the bound, which the chapter states for the mean, and inside the test's bound for one reading) | `make test` (`multi_cn0`) |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 | Line and branch coverage of `rtl/` and the cover points of the test plan, from 117 unit, register and closed-loop tests without the whole-block tests (outside CI, about 30 minutes with two jobs) | 90% of lines and branches, every cover point hit | 99.5% of lines (4,484 of 4,506), 99.1% of branches (1,292 of 1,304); 67 of 70 cover points hit | `make coverage` |
-| Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.211 ns (16.44 ns rms with sharp chips) | `make code-bias-figure` |
+| Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.196 ns (16.46 ns rms with sharp chips) | `make code-bias-figure` |
 | Phase lock at 35 to 37 dB-Hz after a start up to 150 Hz off, closed loop, 18 channels on three seeds | lock by dump 1,000 and no lock lost over the 2,000 dumps after it (Loop engine chapter) | locked from dump 93 to 362, no lock lost | `make test` (`loop_weak`, `loop_weak_seed2`, `loop_weak_seed3`) |
 | Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.84 to 10.59 mHz here), no lock lost | 2.92 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
 | PLL phase jitter against the thermal-noise formula (15 Hz, 1 ms, 2-bit samples), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 1.12 to 1.22 times; 0.5 Hz: 1.63 to 5.60 times | `make noise-figure` |
@@ -132,12 +132,16 @@ seeds and `loop_false_lock`) start channels up to 400 Hz off at 38 and
 50 dB-Hz, and on the alias 500 Hz off, and find no lock off the signal.
 `loop_weak` on three seeds starts channels at 35 to 37 dB-Hz up to 150 Hz
 off and requires every declared lock to hold.
-`multi_twelve` fails and is listed in `doc/known_issues.rst`.
+`multi_twelve`, `loop_pullin` and `loop_pullin_seed2` fail and are listed in
+`doc/known_issues.rst`.
 `make multi-long` failed as `multi_twelve` did before the loop engine's
 pull-in change and has not been run since.
 
 The noise figure misses its target at most points. Near zero Doppler the PLL
 followed a bias of the carrier table, which an offset of the table index now
-removes, and `make noise-figure` has not been run since. Its run used the
+removes. Through the front end the code error near zero Doppler also carried
+the signal's image at half the sample rate, which a code dither spanning two
+samples now removes. `make noise-figure` has not been run since either
+change. Its run used the
 signal model without the front-end filter, so the code noise at low Doppler
 was not measured through the band limit. The open items are listed in `doc/known_issues.rst`.
