@@ -444,8 +444,8 @@ multiplied by four and the rate term is 0, so ``a`` stays at 0. The configured
 third-order loop takes over at the dump after the one that declares lock, with
 ``a`` starting from 0. With the recommended gains the trial loop has a damping
 ratio of 1.14 and a noise bandwidth of about 27 Hz (33.4 Hz with the two-dump
-update delay), and its slower pole has a
-time constant of 42 ms. Section Pull-in range gives the reason.
+update delay), and its slower pole has a time constant of 42 ms. Section
+Hand-off at low C/N0 gives the reason.
 
 Carrier aiding
 ~~~~~~~~~~~~~~
@@ -959,18 +959,19 @@ nominal slope of the discriminator and for 0.8 of it.
      - 7.8, 9.8
 
 The table below compares the third-order trial (before) with the design
-(after), closed around two signal models. The C channel-and-signal model ran
-12 channels per run (four each at 35, 36 and 37 dB-Hz) over 1,500 dumps, five
-seeded runs for each loop on the same seeds, so every row has 20 starts. The
-dump-level model of ``dv/model/gen_loop.py`` (``Source``, with data bits, the
-update delay and the code held aligned, an amplitude of 1 dB below the
-signal's C/N0 for the quantization and replica losses) ran one channel per
-start over 2,500 dumps, with 100 starts per row (150 after the change at 34
-and 35 dB-Hz). Every start was drawn up to 150 Hz off the signal. The lock
-time is the first dump with phase lock, and a loss is any lock lost after it.
-The largest 20-dump mean of the phase error after lock (dump-level model, 90th
-percentile over the starts) shows the ring. Both models and the monitor were
-copies outside the test suite.
+(after), closed around two signal models. The C channel-and-signal model, with
+sharp chips and as it was before the offset of the carrier table and the code
+dither over two samples, ran 12 channels per run (four each at 35, 36 and 37
+dB-Hz) over 1,500 dumps, five seeded runs for each loop on the same seeds, so
+every row has 20 starts. The dump-level model of ``dv/model/gen_loop.py``
+(``Source``, with data bits, the update delay and the code held aligned, an
+amplitude of 1 dB below the signal's C/N0 for the quantization and replica
+losses) ran one channel per start over 2,500 dumps, with 100 starts per row
+(150 after the change at 34 and 35 dB-Hz). Every start was drawn up to 150 Hz
+off the signal. The lock time is the first dump with phase lock, and a loss is
+any lock lost after it. The largest 20-dump mean of the phase error after lock
+(dump-level model, 90th percentile over the starts) shows the ring. Both
+models and the monitor were copies outside the test suite.
 
 .. list-table::
    :header-rows: 1
@@ -1061,16 +1062,21 @@ the C model against 1.9, and 1.2 against 1.7 at 36 dB-Hz), so the lock comes
 sooner. Losses are too rare in 20 starts to separate the two loops, and in the
 dump-level model they fall from about 2% to under 1% at 34 and 35 dB-Hz. The
 ``multi_twelve`` channel at 35 dB-Hz, which lost its lock at 280.5 ms at the
-second peak of the ring, keeps it with the design (lock at 114.6 ms, no
-``LOCK_LOST``).
+second peak of the ring, keeps it with the design. With sharp chips it locked
+at 114.6 ms and ``make multi-long`` raised no ``LOCK_LOST`` over its 100
+epochs, where it raised two before. Through the 2.0 MHz front end it locks
+after 250 ms, and no ``LOCK_LOST`` is raised either.
 
 With the recommended settings, a channel at 35 to 37 dB-Hz started up to
-150 Hz off reaches phase lock by dump 1,000 and keeps it. ``loop_weak``,
-``loop_weak_seed2`` and ``loop_weak_seed3`` check this in the closed loop with
+150 Hz off reaches phase lock by dump 1,000 and keeps it. ``loop_weak`` and
+``loop_weak_seed2`` to ``loop_weak_seed4`` check this in the closed loop with
 two channels at each of 35, 36 and 37 dB-Hz over 3,000 dumps: every channel
 locked at every dump from dump 1,000, no ``lock_lost_evt`` at any dump, the
 carrier of the last 200 dumps within 2 Hz and the C/N0 bound from dump 1,200.
-On their seeds the channels locked between dump 93 and dump 362.
+On their seeds the channels locked between dump 93 and dump 459. The seed of
+``loop_weak_seed4`` is the one of seven on which the Python model with the
+third-order trial lost a lock: a 35 dB-Hz channel locked at dump 630, lost the
+lock at dump 652 and locked again only at dump 1,003.
 
 Thermal noise
 ~~~~~~~~~~~~~
@@ -1412,7 +1418,8 @@ with the rest. Both pass when sby runs them from their own folder, as
 The bound checker ``mw_loop_filter_chk`` asserts that the rate and frequency
 integrators take the saturated exact sum of their addends, clamped to [-2^47,
 2^47 - 1], that the rate integrator is cleared at the hand-off and at a return
-to the wide mode, and that the DLL step fits its 21 bits. The bound checker
+to the wide mode, that the rate product is 0 during a trial, and that the DLL
+step fits its 21 bits. The bound checker
 ``mw_loop_lock_chk`` asserts the return to the wide mode: a reading beyond a
 quarter cycle outside the wide mode adds one to ``ocount`` and keeps the mode,
 one within it clears ``ocount``, a dump without a reading keeps it, the eighth
