@@ -132,7 +132,7 @@ seeds and `loop_false_lock`) start channels up to 400 Hz off at 38 and
 50 dB-Hz, and on the alias 500 Hz off, and find no lock off the signal.
 `loop_weak` on four seeds starts channels at 35 to 37 dB-Hz up to 150 Hz
 off and requires every declared lock to hold.
-`multi_twelve`, `loop_pullin` and `loop_pullin_seed2` fail and are listed in
+`multi_twelve` fails and is listed in
 `doc/known_issues.rst`, and `make multi-long` fails as `multi_twelve` does:
 a 35 or 36 dB-Hz channel is not locked 250 ms after its start, while no lock
 is lost.
