@@ -15,6 +15,7 @@ SAMPLE_RATE = 16.368e6
 CHIP_RATE = 1.023e6
 IF_HZ = 4.092e6
 METRES_PER_CHIP = 299792458.0 / CHIP_RATE
+CHIPS_PER_PERIOD = 1023
 
 # points: C/N0 in dB-Hz, each at a Doppler above 1 kHz and one near zero
 CN0_POINTS = (35.0, 38.0, 41.0, 44.0, 47.0, 50.0)
@@ -31,6 +32,8 @@ SPACING_CHIPS = 1.0
 NOISE_SIGMA = 1.0
 THRESHOLD = 1.0
 LIMIT = 0.20
+# front end ahead of the sampler, two-sided -3 dB bandwidth
+BANDWIDTH_HZ = 2.0e6
 
 
 # two runs of six channels; channels at one Doppler sit where their codes' cross-correlation is -1/1023
@@ -64,14 +67,18 @@ def formulas(cn0_dbhz):
 
 
 def cross_correlation(first, second):
+    """Periodic cross-correlation: entry k is the sum of chip n of the first code times chip n + k of
+    the second."""
     x = 1.0 - 2.0 * signal.ca_code(first)
     y = 1.0 - 2.0 * signal.ca_code(second)
-    return np.rint(np.real(np.fft.ifft(np.fft.fft(x) * np.conj(np.fft.fft(y))))).astype(int)
+    return np.rint(np.real(np.fft.ifft(np.conj(np.fft.fft(x)) * np.fft.fft(y)))).astype(int)
 
 
 def quiet_offsets(rng, prns):
-    """Code phases for channels of one Doppler with every pair two chips or more from a large
-    cross-correlation value, so that no channel disturbs another."""
+    """Code phases for channels of one Doppler with every pair three chips or more from a large
+    cross-correlation value, so that no channel disturbs another. Channels of one Doppler keep
+    their code lag and carrier phase difference for the whole run, so one large value in the
+    correlators' reach adds an interference that only the data bits modulate."""
     table = {(a, b): cross_correlation(a, b) for a in prns for b in prns if a != b}
     while True:
         chips = rng.uniform(0, 1023, len(prns))
@@ -80,12 +87,28 @@ def quiet_offsets(rng, prns):
             for j, b in enumerate(prns):
                 if i == j:
                     continue
+                # chip n of channel i's replica meets chip n + lag of signal j
                 lag = int(np.floor(chips[j] - chips[i])) % 1023
-                lags = [(lag + k) % 1023 for k in range(-2, 4)]
+                lags = [(lag + k) % 1023 for k in range(-3, 5)]
                 if np.any(np.abs(table[(a, b)][lags]) > 1):
                     quiet = False
         if quiet:
             return [float(c) for c in chips]
+
+
+def filter_power(prn, bandwidth=BANDWIDTH_HZ, steps=64):
+    """Power of the band-limited code waveform of a PRN, relative to sharp chips, over one period."""
+    scale = signal.front_end_scale(bandwidth)
+    trajectory = signal.Trajectory(prn)
+    chips = (np.arange(CHIPS_PER_PERIOD * steps) + 0.5) / steps
+    return float(np.mean(np.square(trajectory.band_limited_level(chips, bandwidth))))
+
+
+def filter_correlation(prn, bandwidth=BANDWIDTH_HZ, steps=64):
+    """Correlation of the band-limited code waveform with the sharp code, relative to sharp chips."""
+    trajectory = signal.Trajectory(prn)
+    chips = (np.arange(CHIPS_PER_PERIOD * steps) + 0.5) / steps
+    return float(np.mean(trajectory.band_limited_level(chips, bandwidth) * trajectory.chip_level(chips)))
 
 
 def channel_line(rng, ch, prn, chip0, cn0, doppler):
@@ -99,8 +122,10 @@ def channel_line(rng, ch, prn, chip0, cn0, doppler):
     frac = int((chip_start - math.floor(chip_start)) * 2 ** 32)
     # whole code periods move the bit edges off the first dump without moving the code
     bit_offset = int(rng.integers(0, 20))
+    # the C/N0 of a point holds at the sampler input, behind the front end
+    model_cn0 = cn0 - 10.0 * math.log10(filter_power(prn))
     signal_values = (chip0 + 1023.0 * bit_offset, CHIP_RATE + doppler / 1540.0, 0.0, carrier0, IF_HZ + doppler,
-                     0.0, cn0)
+                     0.0, model_cn0)
     return (f"{ch} {prn} " + " ".join(f"{v:.17g}" for v in signal_values) + " " +
             " ".join(f"{v:x}" for v in (carr, code, chip, frac, int(rng.integers(0, 1 << 40)),
                                         int(rng.integers(1, 1 << 40)))))
@@ -155,7 +180,7 @@ def write_run(directory, seed, points, seconds):
     with open(os.path.join(directory, "noise.txt"), "w") as handle:
         handle.write(f"{tick0:x} {len(lines)} {dumps}\n")
         handle.write(" ".join(f"{v:x}" for v in config) + "\n")
-        handle.write(f"{int(rng.integers(1, 1 << 31))} {NOISE_SIGMA} {THRESHOLD}\n")
+        handle.write(f"{int(rng.integers(1, 1 << 31))} {NOISE_SIGMA} {THRESHOLD} {BANDWIDTH_HZ}\n")
         handle.write("\n".join(lines) + "\n")
 
 
@@ -205,18 +230,25 @@ def measure(directory, ch, skip_dumps):
 
     code = kept[:, 7]
     code_noise = float(np.std(code))
-
-    # against the sample-grid code phase: without band limiting the signal carries no
-    # information on the code phase within a sample
-    chip0, chip_rate, chip_accel = values[:3]
-    t = kept[:, 2] / SAMPLE_RATE
-    chips = chip0 + chip_rate * t + 0.5 * chip_accel * t * t
-    samples = chips * SAMPLE_RATE / CHIP_RATE
-    grid = code + ((np.floor(samples) + 0.5) - samples) * CHIP_RATE / SAMPLE_RATE
-    grid_noise = float(np.std(grid))
     return dict(dumps=int(data.shape[0]), unlocked=unlocked, lost=lost, slips=slips, jitter=jitter,
-                carrier_mean=360.0 * centre, code_noise=code_noise, code_mean=float(np.mean(code)),
-                grid_noise=grid_noise)
+                carrier_mean=360.0 * centre, code_noise=code_noise, code_mean=float(np.mean(code)))
+
+
+def largest_cross_correlation(directory):
+    """Largest periodic cross-correlation, in chips, that one channel's correlators can meet from a
+    signal of the same Doppler in the run."""
+    with open(os.path.join(directory, "noise.txt")) as handle:
+        lines = [line.split() for line in handle.read().split("\n")[3:] if line.strip()]
+    largest = 0
+    for first in lines:
+        for second in lines:
+            if first is second or abs(float(first[6]) - float(second[6])) > 1.0:
+                continue
+            table = cross_correlation(int(first[1]), int(second[1]))
+            lag = int(np.floor(float(second[2]) - float(first[2])))
+            reach = [(lag + k) % CHIPS_PER_PERIOD for k in range(-2, 4)]
+            largest = max(largest, int(np.max(np.abs(table[reach]))))
+    return largest
 
 
 def check(args):
@@ -227,9 +259,21 @@ def check(args):
     pll_bn, dll_bn = loop_bandwidths()
     print(f"noise bandwidths of the configured loops with their update delay: PLL {pll_bn:.2f} Hz, "
           f"DLL {dll_bn:.3f} Hz")
-    print(f"{'point':<14} {'s':>5} {'PLL deg':>8} {'formula':>8} {'ratio':>6} {'DLL m':>7} {'formula':>8} "
-          f"{'ratio':>6} {'grid m':>7} {'slips':>5} {'unlock':>6}")
+    prns = [int(line.split()[1]) for name, _ in RUNS
+            for line in open(os.path.join(args.out, name, "noise.txt")).read().split("\n")[3:] if line.strip()]
+    power = [filter_power(prn) for prn in prns]
+    mismatch = [20.0 * math.log10(filter_correlation(prn)) - 10.0 * math.log10(filter_power(prn)) for prn in prns]
+    print(f"front end {BANDWIDTH_HZ / 1e6:g} MHz: passes {min(power):.3f} to {max(power):.3f} of the code power, "
+          f"which the signal amplitude makes up; the sharp replica then loses {-max(mismatch):.2f} to "
+          f"{-min(mismatch):.2f} dB")
+    crossed = 0
+    for name, _ in RUNS:
+        largest = largest_cross_correlation(os.path.join(args.out, name))
+        print(f"{name}: largest cross-correlation within reach between channels of one Doppler {largest}/1023")
+        crossed += 1 if largest > 1 else 0
     failed = 0
+    print(f"{'point':<14} {'s':>5} {'PLL deg':>8} {'formula':>8} {'ratio':>6} {'DLL m':>7} {'formula':>8} "
+          f"{'ratio':>6} {'slips':>5} {'unlock':>6}")
     for cn0 in CN0_POINTS:
         for label, doppler in DOPPLER_POINTS:
             name = f"{cn0:.0f} dB-Hz {label}"
@@ -246,14 +290,13 @@ def check(args):
             ok = (abs(pll_ratio - 1.0) <= LIMIT and abs(dll_ratio - 1.0) <= LIMIT and result["slips"] == 0
                   and result["unlocked"] == 0 and result["lost"] == 0)
             failed += 0 if ok else 1
-            grid = f"{result['grid_noise'] * METRES_PER_CHIP:.2f}" if abs(doppler) < 200.0 else "-"
             print(f"{name:<14} {(result['dumps'] - skip) * DUMP_S:5.0f} {result['jitter']:8.2f} {pll:8.2f} "
                   f"{pll_ratio:6.2f} {result['code_noise'] * METRES_PER_CHIP:7.2f} {dll * METRES_PER_CHIP:8.2f} "
-                  f"{dll_ratio:6.2f} {grid:>7} {result['slips']:5d} "
+                  f"{dll_ratio:6.2f} {result['slips']:5d} "
                   f"{result['unlocked']:6d}  {'PASS' if ok else 'FAIL'}")
     print(f"noise-figure: {len(CN0_POINTS) * len(DOPPLER_POINTS) - failed} points within "
-          f"{LIMIT * 100:.0f}%, {failed} outside")
-    return 1 if failed else 0
+          f"{LIMIT * 100:.0f}%, {failed} outside" + (f", {crossed} runs with a large cross-correlation" if crossed else ""))
+    return 1 if failed or crossed else 0
 
 
 def main():

@@ -14,6 +14,7 @@ module tb_loop_noise;
     output real carrier,
     output real code
   );
+  import "DPI-C" function void mw_sig_filter(input real bandwidth_hz);
 
   longint cycle = 0;
   longint cycle_limit = 5_000_000;
@@ -37,6 +38,7 @@ module tb_loop_noise;
     longint seed;
     real sigma;
     real threshold;
+    real bandwidth;
     longint sample;
     int pending_total;
     bit idle;
@@ -50,8 +52,8 @@ module tb_loop_noise;
       code = $fscanf(fd, " %h", cfg[i]);
       if (code != 1) $fatal(1, "noise.txt: bad configuration line");
     end
-    code = $fscanf(fd, " %d %f %f", seed, sigma, threshold);
-    if (code != 3) $fatal(1, "noise.txt: bad noise line");
+    code = $fscanf(fd, " %d %f %f %f", seed, sigma, threshold, bandwidth);
+    if (code != 4) $fatal(1, "noise.txt: bad noise line");
     cycle_limit = 64'd400 * dumps * nch + 100_000;
 
     trace = $fopen({out_dir, "/errors.txt"}, "w");
@@ -60,6 +62,7 @@ module tb_loop_noise;
     mw_bank_reset();
     mw_sig_clear();
     mw_sig_noise(seed, sigma, threshold);
+    mw_sig_filter(bandwidth);
     updates = 0;
     for (int c = 0; c < NCH; c++) begin
       served[c] = 0;
