@@ -16,6 +16,8 @@ CHIP_RATE = 1.023e6
 IF_HZ = 4.092e6
 METRES_PER_CHIP = 299792458.0 / CHIP_RATE
 CHIPS_PER_PERIOD = 1023
+# code lags about a channel pair's offset that its correlators can meet, with a chip of margin
+REACH = range(-3, 5)
 
 # points: C/N0 in dB-Hz, each at a Doppler above 1 kHz and one near zero
 CN0_POINTS = (35.0, 38.0, 41.0, 44.0, 47.0, 50.0)
@@ -89,7 +91,7 @@ def quiet_offsets(rng, prns):
                     continue
                 # chip n of channel i's replica meets chip n + lag of signal j
                 lag = int(np.floor(chips[j] - chips[i])) % 1023
-                lags = [(lag + k) % 1023 for k in range(-3, 5)]
+                lags = [(lag + k) % CHIPS_PER_PERIOD for k in REACH]
                 if np.any(np.abs(table[(a, b)][lags]) > 1):
                     quiet = False
         if quiet:
@@ -246,7 +248,7 @@ def largest_cross_correlation(directory):
                 continue
             table = cross_correlation(int(first[1]), int(second[1]))
             lag = int(np.floor(float(second[2]) - float(first[2])))
-            reach = [(lag + k) % CHIPS_PER_PERIOD for k in range(-2, 4)]
+            reach = [(lag + k) % CHIPS_PER_PERIOD for k in REACH]
             largest = max(largest, int(np.max(np.abs(table[reach]))))
     return largest
 
