@@ -11,14 +11,15 @@ Failing tests
 Targets not met
 ---------------
 
-- PLL jitter near zero Doppler (``make noise-figure``): at 0.5 Hz the jitter is 1.63 to 5.60 times the thermal-noise formula from 35 to 50 dB-Hz (4.20 degrees at 50 dB-Hz against 0.75), far outside the 20% limit, because the PLL follows the carrier table's bias (review finding V14).
-- PLL jitter at 1,500 Hz (``make noise-figure``): 1.21 and 1.22 times the thermal-noise formula at 35 and 38 dB-Hz, outside the 20% limit, and 1.12 to 1.19 times from 41 to 50 dB-Hz. The two-dump update delay widens the configured 15 Hz loop to 16.5 Hz and the replica loses 0.47 dB, which together account for about 11%.
-- Pseudorange noise (``make noise-figure``): at 1,500 Hz it is 0.83 times the formula at 35 dB-Hz, 1.29 times at 41 dB-Hz and 1.23 times at 47 dB-Hz, outside the 20% limit, and 0.96 to 1.10 times at 38, 44 and 50 dB-Hz. At 0.5 Hz it is 1.36 to 4.62 times the formula against the truth and 0.85 to 1.59 times against the sample grid, because the run used the signal model without the front-end filter, whose sharp chip edges leave the code phase within a sample unobservable (review finding V15). The noise run has not been repeated through the 2.0 MHz front-end filter.
+- PLL jitter (``make noise-figure NOISE_SECONDS=30``): 1.26 and 1.27 times the thermal-noise formula at 35 dB-Hz (1,500 Hz and 0.5 Hz), 1.25 and 1.22 at 38 dB-Hz, 1.21 at 41 dB-Hz and 1,500 Hz, and 1.22 at 47 dB-Hz and 0.5 Hz, outside the 20% limit. The other six points lie at 1.15 to 1.20. The update delay (16.5 Hz instead of 15 Hz), the carrier table's 0.505 dB, the sharp replica's 0.26 to 0.29 dB against the 2.0 MHz front end and, at low C/N0, the arctangent discriminator give 1.15 at high C/N0, 1.20 at 38 dB-Hz and 1.23 at 35 dB-Hz by computation, and the rest is not accounted for.
+- Pseudorange noise at 0.5 Hz (``make noise-figure NOISE_SECONDS=30``): 1.78, 1.24 and 3.17 times the formula at 44, 47 and 50 dB-Hz (0.90 to 1.02 at 35 to 41 dB-Hz). At an IF of a quarter of the sample rate and zero code Doppler the real signal's image adds up over the band-limited chip edges in the early and late correlators, and the DLL follows a sine at twice the Doppler of 0.3 to 3.7 m (computed), whatever the C/N0. A code dither spanning two samples (v = F[31:19] + 4 DK - 510) removes it in computation and gave 0.97 and 0.84 times the formula at 50 and 44 dB-Hz in 8 s runs with a copy of the C model. It is not built in the channel RTL or the channel models (Loop engine, section Thermal noise).
+- Pseudorange noise at 35 dB-Hz and 1,500 Hz (``make noise-figure NOISE_SECONDS=30``): 0.56 times the formula, below the 20% limit. The DLL divides by E + L, which at low C/N0 holds much of the noise, so the discriminator's slope falls to 0.77 of its nominal value and the DLL's bandwidth to about 0.4 Hz. Computed for the discriminator alone, the ratio is 0.75 at 35 dB-Hz and 0.90 at 38 dB-Hz.
 
 Targets not measured
 --------------------
 
 - ``make pnr`` does not lay out the acquisition's capture RAM and own logic, or the time solution's own logic. The tracking bank (85,055 cells with twelve channels), the search core (41,071 cells) and the noncoherent store (45,650 cells, both at the smallest acquisition size) are over the 40,000-cell limit, so they are laid out at reduced sizes: the bank whole with two channels (``MW_NCH=2``, 19,661 cells), and the search core and noncoherent store with 32 correlators (``MW_ACQ_TAPS=32``, 11,351 and 13,256 cells). The twelve-channel bank and the 128-correlator search are not laid out. The time solution (57,744 cells) is laid out as its eight modules.
+- ``make noise-figure`` was last run with 30 s a point (28 s after the pull-in) rather than its 100 s, because on the shared machine the simulation served about 500 dumps a channel a minute and 100 s would have taken over three hours. A jitter figure then resolves about 2% and a code noise figure about 9% (15% at 35 dB-Hz).
 - The layout stops at the routed netlist. The GDS is not merged, and no DRC or LVS run of the kit's own decks has been made. The design rule count is the router's own check of the final layout.
 - Line and branch coverage (``make coverage``) is not part of CI, because it takes about 28 minutes with two jobs. It leaves out the whole-block tests (chain, multi-satellite and cold start) and the unit tests listed in its skip list, which under Verilator run past the runner's 600 s limit or reach no line the other tests miss.
 - The test plan has no cover points, so ``make coverage`` reports line and branch coverage only.
@@ -57,7 +58,7 @@ Other weaknesses
 - The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample. The specification states it, and such a sample sets ``CADENCE``, but the running channels then lag the signal by one sample until they are restarted, and the first sample after ``CTRL.RUN`` is ignored the same way without ``CADENCE``.
 - The loop engine keeps each channel's loop state with the 4-bit generation it was stored with, and shows the lock of that state while the tag equals ``ch_gen``. After a multiple of 16 starts and enable clears with no dump served in between, the old satellite's lock shows again on ``ch_lock`` and the first dump of the new satellite continues the old loop state. A pending dump and a loop update in flight carry the generation in the same way, across one service (239 clocks) or while the dump waits. The time solution clears its tags at a wrap, the loop engine and the tracking bank do not.
 - The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
-- The carrier table offset (review finding V14) has been checked against the table vectors and against both channel models, but ``make noise-figure`` has not been run with it. Before it was built, a closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with a copy of the C channel model that carried the offset, lowered the jitter at 0.5 Hz from 4.24 to 1.24 degrees at 50 dB-Hz, from 5.30 to 3.34 at 44 dB-Hz and only from 7.87 to 7.39 at 38 dB-Hz, so a second effect near zero Doppler may remain, its cause not found.
+- Two satellites within a few hertz of each other keep their code lag and carrier phase difference, and where that lag meets a large cross-correlation of their codes (-24 dB) the stronger one disturbs the weaker one for as long as it lasts. In an earlier noise run whose placement missed such lags, a 38 dB-Hz channel beside a 50 dB-Hz signal at the same Doppler showed 7.4 degrees of jitter against 3.1 from the formula. The block has no cross-correlation detection, and the noise figure places its channels away from these lags.
 - The carrier table offset raises the correlation loss of the replica from 0.471 to 0.505 dB where the phase sweeps the cycle within a dump (a Doppler well above the loop bandwidth), because it gives more of the cycle to the indices near the boundary between two table step pairs, where the mean table vector is shortest. A loop at rest keeps its loss of 0.505 dB. The figures are computed by the table generator and have not been measured in the closed loop.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. A computation of each dump's replica phase from the LFSR sequence gives 0.21 degrees of scatter from dump to dump against 0.15 with independent dither values and the same mean, below 0.04 degrees after the loop, so the register is kept (Loop engine, section Thermal noise). A closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with the C model's dither register stepped 24 times a sample instead, changed the jitter by 5% or less and the code noise by 14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees), within the scatter of 8 s of data. That C model was a copy for the experiment only.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.

@@ -910,13 +910,24 @@ The constants are those of the recommended settings and of the signal model:
 ``make noise-figure`` measures both on the loop engine RTL closed around the C
 channel-and-signal model under Verilator, outside CI. Every C/N0 of 35, 38,
 41, 44, 47 and 50 dB-Hz is run at a Doppler of 1,500 Hz and at 0.5 Hz, with
-navigation data, for 100 s of receiver time each. Two runs of six channels
-carry the twelve points, and the channels of one Doppler are placed at code
-phases where the cross-correlation of their codes is -1/1023 over the
-correlators' reach, so no channel disturbs another. Each channel starts up to
-5 Hz and 0.05 chip off. The first 2 s of every channel are left out, which
-covers the FLL pull-in, the hand-off and the DLL settling (time constant 0.25
-s).
+navigation data, for 100 s of receiver time each unless ``NOISE_SECONDS`` sets
+another length. Every signal passes the 2.0 MHz front-end filter of the signal
+model (Tracking bank, section Code bias at zero code Doppler). The filter
+passes 0.837 to 0.856 of a code's power, depending on its number of chip
+transitions, and each signal's amplitude is raised by that factor, so that the
+stated C/N0 holds at the sampler input.
+
+Two runs of six channels carry the twelve points. Channels of one Doppler keep
+their code lag and carrier phase difference for the whole run, so a large
+cross-correlation within the correlators' reach would add an interference that
+only the data bits switch. They are therefore placed where the periodic
+cross-correlation of their codes is -1/1023 at every lag from three chips
+below to four chips above their code offset, taking chip n of one channel's
+replica against chip n plus the offset of the other signal. The check
+recomputes this for both runs and fails if any value within that reach
+exceeds 1/1023. Each channel starts up to 5 Hz and 0.05 chip off.
+The first 2 s of every channel are left out, which covers the FLL pull-in, the
+hand-off and the DLL settling (time constant 0.25 s).
 
 The jitter is measured against the truth of the signal model. After every dump
 the carrier phase of the NCO for the next sample is compared with the signal's
@@ -928,8 +939,11 @@ phase lock holds at every dump after the first 2 s and no half-cycle slip
 occurs. ``dv/model/gen_noise.py`` writes the runs and checks them, and the
 harness ``tb_loop_noise`` writes the errors of every dump.
 
-The last run of ``make noise-figure`` gave these results, on 98 s of every
-channel:
+The last run, ``make noise-figure NOISE_SECONDS=30``, gave these results on
+28 s of every channel. The runs were shortened from 100 s because the
+simulation, on a shared machine, served about 500 dumps a channel a minute. At
+that length a jitter figure resolves about 2% and a code noise figure, with
+the 1 Hz DLL, about 9%.
 
 .. list-table::
    :header-rows: 1
@@ -942,174 +956,212 @@ channel:
      - Code noise (m)
      - Formula (m)
      - Ratio
-     - Lock lost (dumps)
+     - Unlocked dumps
      - Result
    * - 35
      - 1,500
-     - 5.53
+     - 5.75
      - 4.57
-     - 1.21
-     - 4.28
+     - 1.26
+     - 2.86
      - 5.15
-     - 0.83
+     - 0.56
      - 0
      - fail
    * - 35
      - 0.5
-     - 7.46
+     - 5.82
      - 4.57
-     - 1.63
-     - 7.34
+     - 1.27
+     - 4.63
      - 5.15
-     - 1.43
+     - 0.90
      - 0
      - fail
    * - 38
      - 1,500
-     - 3.78
+     - 3.89
+     - 3.11
+     - 1.25
+     - 2.82
+     - 3.24
+     - 0.87
+     - 0
+     - fail
+   * - 38
+     - 0.5
+     - 3.80
      - 3.11
      - 1.22
-     - 3.10
+     - 3.20
      - 3.24
-     - 0.96
-     - 0
-     - fail
-   * - 38
-     - 0.5
-     - 7.90
-     - 3.11
-     - 2.54
-     - 4.42
-     - 3.24
-     - 1.36
+     - 0.99
      - 0
      - fail
    * - 41
      - 1,500
-     - 2.57
+     - 2.60
      - 2.15
-     - 1.19
-     - 2.75
+     - 1.21
+     - 2.10
      - 2.14
-     - 1.29
+     - 0.98
      - 0
      - fail
    * - 41
      - 0.5
-     - 4.84
+     - 2.49
      - 2.15
-     - 2.25
-     - 7.30
-     - 2.14
-     - 3.41
-     - 0
-     - fail
-   * - 44
-     - 1,500
-     - 1.74
-     - 1.51
      - 1.15
-     - 1.60
+     - 2.18
+     - 2.14
+     - 1.02
+     - 0
+     - pass
+   * - 44
+     - 1,500
+     - 1.78
+     - 1.51
+     - 1.18
+     - 1.50
      - 1.45
-     - 1.10
+     - 1.03
      - 0
      - pass
    * - 44
      - 0.5
-     - 5.14
+     - 1.75
      - 1.51
-     - 3.41
-     - 6.72
+     - 1.16
+     - 2.59
      - 1.45
-     - 4.62
+     - 1.78
      - 0
      - fail
    * - 47
      - 1,500
-     - 1.19
+     - 1.22
      - 1.06
-     - 1.12
-     - 1.24
+     - 1.15
+     - 0.91
      - 1.01
-     - 1.23
+     - 0.91
      - 0
-     - fail
+     - pass
    * - 47
      - 0.5
-     - 4.25
+     - 1.29
      - 1.06
-     - 4.00
-     - 3.03
+     - 1.22
+     - 1.25
      - 1.01
-     - 3.00
+     - 1.24
      - 0
      - fail
    * - 50
      - 1,500
-     - 0.85
+     - 0.86
      - 0.75
-     - 1.13
-     - 0.76
+     - 1.15
+     - 0.69
      - 0.71
-     - 1.08
+     - 0.97
      - 0
      - pass
    * - 50
      - 0.5
-     - 4.20
+     - 0.90
      - 0.75
-     - 5.60
-     - 2.91
+     - 1.20
+     - 2.24
      - 0.71
-     - 4.12
+     - 3.17
      - 0
      - fail
 
-At 1,500 Hz the jitter lies 1.12 to 1.22 times the formula. Two causes are
-part of the design. An update governs the second code period after its dump,
-and with this delay the configured PLL has a noise bandwidth of 16.5 Hz rather
-than 15 Hz (the DLL 1.008 Hz), which raises the jitter by 5%. The carrier
-table with its dither correlates 0.47 dB below an ideal replica, which adds
-another 6%. The rest, largest at 35 and 38 dB-Hz, is not accounted for. The
-code noise at 1,500 Hz lies 0.83 to 1.29 times the formula. It lies below the
-formula at 35 dB-Hz, where the squaring term of the power discriminator's
-formula is 1.72, and above it at high C/N0. The chip edges of the signal model
-are sharper than a sample, so at a code Doppler of 0.97 chip/s the DLL also
-follows a sawtooth of one sample at 15.6 Hz, which its 1 Hz bandwidth reduces
-to about 0.2 m rms.
+At 1,500 Hz the jitter lies 1.15 to 1.26 times the formula. Four causes are
+part of the design and of the front end, and together they give 1.15 at high
+C/N0. An update governs the second code period after its dump, and with this
+delay the configured PLL has a noise bandwidth of 16.5 Hz rather than 15 Hz
+(the DLL 1.008 Hz), which raises the jitter by 5%. The carrier table with its
+dither and offset correlates 0.505 dB below an ideal replica where the phase
+sweeps the cycle within a dump (Tracking bank, section Carrier table offset),
+which adds 6%. The sharp replica loses another 0.26 to 0.29 dB against the
+band-limited chips, which adds 3%. At low C/N0 the two-quadrant arctangent of
+a single dump is noisier than the squaring term of the formula allows, by 4.6%
+at 38 dB-Hz and 7% at 35 dB-Hz (computed for the discriminator alone, with the
+losses above), so the expected ratio there is 1.20 and 1.23. The measured
+ratios at 38 and 35 dB-Hz lie up to 0.05 above these, so those points miss by
+design and by a remainder that has not been accounted for.
 
-At 0.5 Hz the PLL follows the bias of the carrier table. The table vectors (2,
-1) and (1, 2) lie 4.07 degrees off the centres of their steps, so with the
-dither spanning one step the mean replica leads or lags the NCO by up to 4.1
-degrees (2.53 degrees rms), as a function of the NCO phase within a quarter
-cycle. The IF is a quarter of the sample rate, so every sample of a dump sees
-the same offset, and the offset sweeps at four times the Doppler. From the
-linear loop with its update delay, the NCO follows this bias with 2.5 degrees
-rms at Dopplers below 0.25 Hz, 4.1 degrees at 0.5 Hz (the sweep at 2 Hz falls
-on the loop's response peak of 1.7 at 2.2 Hz), 1.0 degree at 5 Hz, and less
-than 0.1 degree above 50 Hz. The measured 4.20 degrees at 50 dB-Hz agree with
-the prediction. At lower C/N0 the jitter exceeds the root sum of squares of
-the two terms (7.90 degrees against 5.3 at 38 dB-Hz). The bias also varies the
-slope of the replica phase against the NCO phase by up to 27%, which that
-estimate leaves out. The results above were taken before the table offset was
-built (Tracking bank, section Carrier table offset, and Design review, section
-Third review, finding V14). In a closed-loop run over the first 10 s of the
-38, 44 and 50 dB-Hz scenario, with a copy of the C channel model only, offsetting
-the table index by the inverse of the mean bias lowered the jitter at 0.5 Hz from
-4.24 to 1.24 degrees at 50 dB-Hz, from 5.30 to 3.34 at 44 dB-Hz and from 7.87
-to 7.39 at 38 dB-Hz. A second effect near zero Doppler therefore remains, and
-its cause has not been found.
+At 0.5 Hz the jitter lies 1.15 to 1.27 times the formula, as at 1,500 Hz.
+Before the carrier table offset was built (Design review, section Third
+review, finding V14), the PLL followed the table's bias and the jitter was
+1.63 to 5.60 times the formula. With the offset in a copy of the C model, 10 s
+runs still gave 7.39 degrees at 38 dB-Hz. That excess came from the placement
+of the channels in the noise run itself, which took the cross-correlation at
+the mirrored lag. At the real lags several pairs met -65/1023 or 63/1023, and
+the 38 dB-Hz channel at 0.5 Hz met -53/1023 at its prompt from the 50 dB-Hz
+channel of the same Doppler, whose amplitude is four times its own. Computed
+from the prompt cross-correlations with the data bits of both signals through
+the linear loop, this added 5.8, 2.9 and 0.8 degrees at 38, 44 and 50 dB-Hz,
+which with a thermal part of 1.15 times the formula gives 6.9, 3.4 and
+1.2 degrees against the 7.4, 3.4 and 1.2 degrees measured. The same
+computation gives at most 0.5 degree for the channels at 1,500 Hz, whose
+prompts met smaller values.
 
-At 0.5 Hz the code Doppler is 0.0003 chip/s, so the signal's chip edges stay
-at one position within a sample for tens of seconds. With edges sharper than a
-sample (review finding V15), the signal carries no information on that
-position, the DLL settles on the middle of the sample and its error against
-the truth holds a bias of up to 1/32 chip that jumps when an edge crosses a
-sample. The check also prints the code noise against this sample grid (0.85 to
-1.59 times the formula at 0.5 Hz). The noise run uses the signal model without
-its front-end filter (Tracking bank, section Code bias at zero code Doppler)
-and has not been repeated with the filter, so the code noise at low Doppler
-has not been measured against the truth through the band limit.
+The cause was isolated with 10 s runs of the loop model closed around a copy
+of the C model with the offset. The 38 dB-Hz channel at 0.5 Hz gave
+3.62 degrees (1.17 times) alone, 7.28 degrees with only the other two 0.5 Hz
+signals, and 3.79 degrees with only the three 1,500 Hz signals, whose
+cross-correlation sweeps past it at about one chip a second. In every run
+every dump after the first 2 s was taken in phase lock, where the FLL terms
+are zero. The run alone also bounds what the dither at an IF of a quarter of
+the sample rate, the carrier and code dither taken 16 samples apart from one
+register, and the 2-bit quantizer can add near zero Doppler. Together they
+added nothing beyond the value at 1,500 Hz, within the 5% that 8 s of data
+resolve. The measurement takes the truth and the NCO phase at the same sample,
+and a constant offset between them would only move the mean, which is removed.
+
+The code noise at 1,500 Hz lies 0.56 to 1.03 times the formula. The DLL
+divides the early-minus-late envelope by E + L, which at low C/N0 holds much
+of the noise, so the discriminator's slope falls below its nominal 2 per chip:
+to 1.19 at 38 dB-Hz and 0.77 at 35 dB-Hz. The DLL's bandwidth falls with it,
+and the code noise falls below the formula. Computed for the discriminator
+alone (its noise and slope, with the losses above), the expected ratio is 0.75
+at 35 dB-Hz, 0.90 at 38 dB-Hz and 1.01 to 1.09 from 41 to 50 dB-Hz. The point
+at 35 dB-Hz therefore misses low by design. Its DLL bandwidth is then about
+0.4 Hz, so 28 s resolve its code noise only to about 15%.
+
+At 0.5 Hz the code error carries a sine at twice the Doppler, and the code
+noise lies 0.90 to 3.17 times the formula. The samples are real and the IF is
+a quarter of the sample rate, so once the carrier is removed the signal's
+negative-frequency image lies at half the sample rate. At zero code Doppler a
+chip lasts exactly 16 samples, so every chip edge falls on the same sample
+parity, and the alternating sum of the band-limited edge against the sharp
+replica edge adds up over the 500 or so transitions of a period instead of
+cancelling. The early and late correlators take image terms of up to 5% of the
+signal with opposite signs. They turn against the signal at twice the Doppler,
+and the DLL follows them with a gain of 0.54 at 1 Hz. Computed from the
+band-limited codes at the runs' code positions, the sine has an amplitude of
+0.3 to 3.7 m, depending on the edge position within a sample and on the code
+error, and not on the C/N0. In 8 s runs of the 50 dB-Hz channel alone it was
+1.78 m at 1.00 Hz (computed 1.85 m), and at a Doppler of 2.0 Hz it moved to
+4.00 Hz and fell to 0.63 m. With sharp chips the image terms do not add up and
+the line is absent. The prompt's own image term moves the carrier phase by at
+most 0.4 degree.
+
+A code dither spanning two samples instead of one (v = F[31:19] + 4 DK - 510)
+would remove the line. The mean replica is then the code smoothed over two
+samples, which has a null at half the sample rate, and the early and late
+image terms become equal, so the normalized envelope discriminator cancels
+them. Computed over three codes and eight edge positions, it leaves no line
+(up to 4.31 m with the present dither) and lowers the prompt correlation by
+0.03 dB. With the change in a copy of the C model, 8 s runs of a channel alone
+gave 0.69 m at 50 dB-Hz (0.97 times the formula, against 2.03 m) and 1.22 m at
+44 dB-Hz (0.84 times), with the jitter unchanged. The change is not built, and
+the bias at zero code Doppler (Tracking bank, section Code bias at zero code
+Doppler) would have to be measured again with it.
 
 The dither register shifts one bit a sample, so successive carrier dither
 values share seven bits. The replica phase of each dump, computed from the
@@ -1119,11 +1171,10 @@ against 0.15 and 0.13 degrees with independent uniform dither values, with the
 same mean. A dump's own thermal phase error is 4.3 degrees at 50 dB-Hz, and
 after the loop the difference is below 0.04 degrees, so the correlation does
 not matter for these targets. A closed-loop run of the 38, 44 and 50 dB-Hz
-scenario over its first 10 s, with the C model's dither register stepped 24
-times a sample instead, changed the jitter by 5% or less and the code noise by
-14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees),
-within the scatter of 8 s of data. That C model was a copy for the experiment
-only.
+scenario over its first 10 s, before the table offset, with the C model's
+dither register stepped 24 times a sample instead, changed the jitter by 5% or
+less and the code noise by 14% or less at every point, within the scatter of
+8 s of data. That C model was a copy for the experiment only.
 
 Implementation
 --------------
