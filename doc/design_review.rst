@@ -206,12 +206,12 @@ no fix yet unless stated, and each open one is in the known-issues list.
      - With the dither spanning one carrier table step, the mean replica is still up to 4.07 degrees off (2.53 degrees rms), which the PLL tracks near zero Doppler: about 33% above the thermal jitter at 38 dB-Hz.
      - medium
      - The carrier table index is offset by a constant function of the NCO phase bits 29:20 (at most 46 units of 2^-12 cycle), generated with its figures, in the RTL and in both channel models (Tracking bank, section Carrier table offset). The mean replica then lies within 0.155 degrees of the NCO phase (0.059 degrees rms). A loop at rest loses no correlation, while a phase that sweeps the cycle within a dump loses 0.034 dB more. A dither spanning two steps was rejected because it leaves 0.6 degrees and loses 0.7 dB more. Before the fix the noise run gave 1.63 to 5.60 times the formula near zero Doppler, and a closed-loop run with a copy of the C channel model and the offset (10 s) lowered the jitter at 0.5 Hz from 4.24 to 1.24 degrees at 50 dB-Hz but only from 7.87 to 7.39 at 38 dB-Hz. That remainder came from the noise run's placement of its channels, which met large code cross-correlations at the same Doppler, not from the replica (Loop engine, section Thermal noise).
-     - ``track_carrier_offset`` (mean replica against a floating-point mean of the table vectors at every phase position), every ``track_*`` test (the RTL against both channel models), and ``make noise-figure`` (jitter at 0.5 Hz 1.15 to 1.27 times the formula, as at 1,500 Hz)
+     - ``track_carrier_offset`` (mean replica against a floating-point mean of the table vectors at every phase position), every ``track_*`` test (the RTL against both channel models), and ``make noise-figure`` (jitter at 0.5 Hz 1.16 to 1.28 times the formula, as at 1,500 Hz)
    * - V15
      - At zero code Doppler a signal with chip edges sharper than a sample carries no information on the edge position within the sample, so the code dither cannot remove that bias.
      - medium
      - The signal models band-limit the signal as a front end does (a 2.0 MHz Gaussian filter, a scenario setting, on in every chain, multi-satellite and cold scenario). The RTL is unchanged: with a band-limited signal the dither removes the bias, at most 0.211 ns over eight offsets against a bound of 1.562 ns.
-     - ``loop_bias_band_1``, ``loop_bias_band_5`` (bound at two offsets), ``make code-bias-figure`` (eight offsets, with and without the filter); every ``chain_*``, ``multi_*`` and ``cold_*`` test runs through the filter, none at zero code Doppler; ``make noise-figure`` runs every point through the filter, the 0.5 Hz points among them
+     - ``loop_bias_band_1``, ``loop_bias_band_5`` (bound at two offsets), ``make code-bias-figure`` (eight offsets, with and without the filter); every ``chain_*``, ``multi_*`` and ``cold_*`` test runs through the filter, none at zero code Doppler; ``make noise-figure`` runs every point through the filter, the 0.5 Hz points among them (code noise at 0.5 Hz 0.77 to 1.08 times the formula with the code dither over two samples)
 
 Fourth review
 -------------

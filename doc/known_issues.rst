@@ -12,9 +12,8 @@ Failing tests
 Targets not met
 ---------------
 
-- PLL jitter (``make noise-figure NOISE_SECONDS=30``): 1.26 and 1.27 times the thermal-noise formula at 35 dB-Hz (1,500 Hz and 0.5 Hz), 1.25 and 1.22 at 38 dB-Hz, 1.21 at 41 dB-Hz and 1,500 Hz, and 1.22 at 47 dB-Hz and 0.5 Hz, outside the 20% limit. The other six points lie at 1.15 to 1.20. The update delay (16.5 Hz instead of 15 Hz), the carrier table's 0.505 dB, the sharp replica's 0.26 to 0.29 dB against the 2.0 MHz front end and, at low C/N0, the arctangent discriminator give 1.15 at high C/N0, 1.20 at 38 dB-Hz and 1.23 at 35 dB-Hz by computation, and the rest is not accounted for.
-- Pseudorange noise at 0.5 Hz (``make noise-figure NOISE_SECONDS=30``): 1.78, 1.24 and 3.17 times the formula at 44, 47 and 50 dB-Hz (0.90 to 1.02 at 35 to 41 dB-Hz). At an IF of a quarter of the sample rate and zero code Doppler the real signal's image adds up over the band-limited chip edges in the early and late correlators, and the DLL follows a sine at twice the Doppler of 0.3 to 3.7 m (computed), whatever the C/N0. A code dither spanning two samples (v = F[31:19] + 4 DK - 510) removes it in computation and gave 0.97 and 0.84 times the formula at 50 and 44 dB-Hz in 8 s runs with a copy of the C model. It is not built in the channel RTL or the channel models (Loop engine, section Thermal noise).
-- Pseudorange noise at 35 dB-Hz and 1,500 Hz (``make noise-figure NOISE_SECONDS=30``): 0.56 times the formula, below the 20% limit. The DLL divides by E + L, which at low C/N0 holds much of the noise, so the discriminator's slope falls to 0.77 of its nominal value and the DLL's bandwidth to about 0.4 Hz. Computed for the discriminator alone, the ratio is 0.75 at 35 dB-Hz and 0.90 at 38 dB-Hz.
+- PLL jitter (``make noise-figure NOISE_SECONDS=30``): 1.23 and 1.28 times the thermal-noise formula at 35 dB-Hz (1,500 Hz and 0.5 Hz), 1.25 and 1.24 at 38 dB-Hz, and 1.21 at 47 dB-Hz and 0.5 Hz, outside the 20% limit. The other seven points lie at 1.14 to 1.19. The update delay (16.5 Hz instead of 15 Hz), the carrier table's 0.505 dB, the sharp replica's 0.26 to 0.29 dB against the 2.0 MHz front end and, at low C/N0, the arctangent discriminator give 1.15 at high C/N0, 1.20 at 38 dB-Hz and 1.23 at 35 dB-Hz by computation, and the rest is not accounted for.
+- Pseudorange noise at 35 dB-Hz (``make noise-figure NOISE_SECONDS=30``): 0.55 times the formula at 1,500 Hz and 0.77 at 0.5 Hz, below the 20% limit. The DLL divides by E + L, which at low C/N0 holds much of the noise, so the discriminator's slope falls to 0.77 of its nominal value and the DLL's bandwidth to about 0.4 Hz. Computed for the discriminator alone, the ratio is 0.75 at 35 dB-Hz and 0.90 at 38 dB-Hz.
 - Cover points of the test plan (``make coverage``): 67 of 70 are hit, so ``make coverage`` fails. The three points below are missed and are not excluded.
 - Cover point ``mw_regs_chk.c_w1c_own_clock``: no test writes a W1C bit of ``IRQ_STATUS`` in the clock in which its own event fires.
 - Cover point ``mw_dump_fifo_chk.c_push_pop_full``: ``fifo_traffic`` fills the FIFO (1,895 full clocks over both seeds) and pops it while records arrive, but never pushes and pops in one clock while it is full.

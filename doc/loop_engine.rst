@@ -1165,22 +1165,22 @@ the 1 Hz DLL, about 9%.
      - Result
    * - 35
      - 1,500
-     - 5.75
+     - 5.61
      - 4.57
-     - 1.26
-     - 2.86
+     - 1.23
+     - 2.84
      - 5.15
-     - 0.56
+     - 0.55
      - 0
      - fail
    * - 35
      - 0.5
-     - 5.82
+     - 5.85
      - 4.57
-     - 1.27
-     - 4.63
+     - 1.28
+     - 3.98
      - 5.15
-     - 0.90
+     - 0.77
      - 0
      - fail
    * - 38
@@ -1188,103 +1188,103 @@ the 1 Hz DLL, about 9%.
      - 3.89
      - 3.11
      - 1.25
-     - 2.82
+     - 2.90
      - 3.24
-     - 0.87
+     - 0.90
      - 0
      - fail
    * - 38
      - 0.5
-     - 3.80
+     - 3.86
      - 3.11
-     - 1.22
-     - 3.20
+     - 1.24
+     - 2.99
      - 3.24
-     - 0.99
+     - 0.92
      - 0
      - fail
    * - 41
      - 1,500
-     - 2.60
+     - 2.57
      - 2.15
-     - 1.21
-     - 2.10
+     - 1.19
+     - 2.08
      - 2.14
-     - 0.98
+     - 0.97
      - 0
-     - fail
+     - pass
    * - 41
      - 0.5
      - 2.49
      - 2.15
-     - 1.15
-     - 2.18
+     - 1.16
+     - 1.96
      - 2.14
-     - 1.02
+     - 0.92
      - 0
      - pass
    * - 44
      - 1,500
-     - 1.78
+     - 1.80
      - 1.51
-     - 1.18
-     - 1.50
+     - 1.19
+     - 1.49
      - 1.45
      - 1.03
      - 0
      - pass
    * - 44
      - 0.5
-     - 1.75
+     - 1.76
      - 1.51
      - 1.16
-     - 2.59
+     - 1.57
      - 1.45
-     - 1.78
+     - 1.08
      - 0
-     - fail
+     - pass
    * - 47
      - 1,500
-     - 1.22
+     - 1.21
      - 1.06
-     - 1.15
-     - 0.91
+     - 1.14
+     - 0.87
      - 1.01
-     - 0.91
+     - 0.86
      - 0
      - pass
    * - 47
      - 0.5
      - 1.29
      - 1.06
-     - 1.22
-     - 1.25
+     - 1.21
+     - 1.00
      - 1.01
-     - 1.24
+     - 1.00
      - 0
      - fail
    * - 50
      - 1,500
-     - 0.86
+     - 0.87
      - 0.75
-     - 1.15
-     - 0.69
+     - 1.16
      - 0.71
-     - 0.97
+     - 0.71
+     - 1.01
      - 0
      - pass
    * - 50
      - 0.5
-     - 0.90
+     - 0.89
      - 0.75
-     - 1.20
-     - 2.24
+     - 1.19
+     - 0.65
      - 0.71
-     - 3.17
+     - 0.92
      - 0
-     - fail
+     - pass
 
-At 1,500 Hz the jitter lies 1.15 to 1.26 times the formula. Four causes are
+At 1,500 Hz the jitter lies 1.14 to 1.25 times the formula. Four causes are
 part of the design and of the front end, and together they give 1.15 at high
 C/N0. An update governs the second code period after its dump, and with this
 delay the configured PLL has a noise bandwidth of 16.5 Hz rather than 15 Hz
@@ -1296,10 +1296,11 @@ band-limited chips, which adds 3%. At low C/N0 the two-quadrant arctangent of
 a single dump is noisier than the squaring term of the formula allows, by 4.6%
 at 38 dB-Hz and 7% at 35 dB-Hz (computed for the discriminator alone, with the
 losses above), so the expected ratio there is 1.20 and 1.23. The measured
-ratios at 38 and 35 dB-Hz lie up to 0.05 above these, so those points miss by
-design and by a remainder that has not been accounted for.
+ratios at 35 and 38 dB-Hz, at both Dopplers, lie 1.23 to 1.28, up to 0.05
+above these, so those points miss by design and by a remainder that has not
+been accounted for. The point at 47 dB-Hz and 0.5 Hz lies at 1.21.
 
-At 0.5 Hz the jitter lies 1.15 to 1.27 times the formula, as at 1,500 Hz.
+At 0.5 Hz the jitter lies 1.16 to 1.28 times the formula, as at 1,500 Hz.
 Before the carrier table offset was built (Design review, section Third
 review, finding V14), the PLL followed the table's bias and the jitter was
 1.63 to 5.60 times the formula. With the offset in a copy of the C model, 10 s
@@ -1328,45 +1329,44 @@ added nothing beyond the value at 1,500 Hz, within the 5% that 8 s of data
 resolve. The measurement takes the truth and the NCO phase at the same sample,
 and a constant offset between them would only move the mean, which is removed.
 
-The code noise at 1,500 Hz lies 0.56 to 1.03 times the formula. The DLL
+The code noise at 1,500 Hz lies 0.55 to 1.03 times the formula. The DLL
 divides the early-minus-late envelope by E + L, which at low C/N0 holds much
 of the noise, so the discriminator's slope falls below its nominal 2 per chip:
 to 1.19 at 38 dB-Hz and 0.77 at 35 dB-Hz. The DLL's bandwidth falls with it,
 and the code noise falls below the formula. Computed for the discriminator
 alone (its noise and slope, with the losses above), the expected ratio is 0.75
-at 35 dB-Hz, 0.90 at 38 dB-Hz and 1.01 to 1.09 from 41 to 50 dB-Hz. The point
-at 35 dB-Hz therefore misses low by design. Its DLL bandwidth is then about
-0.4 Hz, so 28 s resolve its code noise only to about 15%.
+at 35 dB-Hz, 0.90 at 38 dB-Hz and 1.01 to 1.09 from 41 to 50 dB-Hz. The points
+at 35 dB-Hz therefore miss low by design, at 1,500 Hz and at 0.5 Hz (0.77).
+Their DLL bandwidth is then about 0.4 Hz, so 28 s resolve their code noise
+only to about 15%.
 
-At 0.5 Hz the code error carries a sine at twice the Doppler, and the code
-noise lies 0.90 to 3.17 times the formula. The samples are real and the IF is
-a quarter of the sample rate, so once the carrier is removed the signal's
-negative-frequency image lies at half the sample rate. At zero code Doppler a
-chip lasts exactly 16 samples, so every chip edge falls on the same sample
-parity, and the alternating sum of the band-limited edge against the sharp
-replica edge adds up over the 500 or so transitions of a period instead of
-cancelling. The early and late correlators take image terms of up to 5% of the
-signal with opposite signs. They turn against the signal at twice the Doppler,
-and the DLL follows them with a gain of 0.54 at 1 Hz. Computed from the
-band-limited codes at the runs' code positions, the sine has an amplitude of
-0.3 to 3.7 m, depending on the edge position within a sample and on the code
-error, and not on the C/N0. In 8 s runs of the 50 dB-Hz channel alone it was
-1.78 m at 1.00 Hz (computed 1.85 m), and at a Doppler of 2.0 Hz it moved to
-4.00 Hz and fell to 0.63 m. With sharp chips the image terms do not add up and
-the line is absent. The prompt's own image term moves the carrier phase by at
-most 0.4 degree.
+At 0.5 Hz the code noise lies 0.77 to 1.08 times the formula. The code dither
+spans two samples (v = F[31:19] + 4 DK - 510), because with a dither of one
+sample the code error near zero Doppler carried a sine at twice the Doppler.
+The samples are real and the IF is a quarter of the sample rate, so once the
+carrier is removed the signal's negative-frequency image lies at half the
+sample rate. At zero code Doppler a chip lasts exactly 16 samples, so every
+chip edge falls on the same sample parity, and the alternating sum of the
+band-limited edge against a replica edge dithered over one sample adds up over
+the 500 or so transitions of a period instead of cancelling. The early and
+late correlators then took image terms of up to 5% of the signal with opposite
+signs, which turn against the signal at twice the Doppler, and the DLL
+followed them with a gain of 0.54 at 1 Hz. Computed from the band-limited
+codes at the runs' code positions, the sine had an amplitude of 0.3 to 3.7 m,
+depending on the edge position within a sample and on the code error, and not
+on the C/N0. In 8 s runs of the 50 dB-Hz channel alone it was 1.78 m at
+1.00 Hz (computed 1.85 m), and at a Doppler of 2.0 Hz it moved to 4.00 Hz and
+fell to 0.63 m. With sharp chips the image terms do not add up and the line is
+absent. A run of this figure with the one-sample dither, otherwise as above,
+gave 1.78, 1.24 and 3.17 times the formula at 44, 47 and 50 dB-Hz and 0.5 Hz.
 
-A code dither spanning two samples instead of one (v = F[31:19] + 4 DK - 510)
-would remove the line. The mean replica is then the code smoothed over two
-samples, which has a null at half the sample rate, and the early and late
+With the dither spread over two samples, the mean replica is the code smoothed
+over two samples, which has a null at half the sample rate. The early and late
 image terms become equal, so the normalized envelope discriminator cancels
-them. Computed over three codes and eight edge positions, it leaves no line
-(up to 4.31 m with the present dither) and lowers the prompt correlation by
-0.03 dB. With the change in a copy of the C model, 8 s runs of a channel alone
-gave 0.69 m at 50 dB-Hz (0.97 times the formula, against 2.03 m) and 1.22 m at
-44 dB-Hz (0.84 times), with the jitter unchanged. The change is not built, and
-the bias at zero code Doppler (Tracking bank, section Code bias at zero code
-Doppler) would have to be measured again with it.
+them. Computed over three codes and eight edge positions, no line is left (up
+to 4.31 m with one sample) and the prompt correlation falls by 0.03 dB. The
+prompt's own image term still moves the carrier phase by up to 0.4 degree at
+twice the Doppler.
 
 The dither register shifts one bit a sample, so successive carrier dither
 values share seven bits. The replica phase of each dump, computed from the

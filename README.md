@@ -102,8 +102,8 @@ not laid out, as `doc/known_issues.rst` explains. `make pnr` also runs
 | Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.211 ns (16.44 ns rms with sharp chips) | `make code-bias-figure` |
 | Phase lock at 35 to 37 dB-Hz after a start up to 150 Hz off, closed loop, 18 channels on three seeds | lock by dump 1,000 and no lock lost over the 2,000 dumps after it (Loop engine chapter) | locked from dump 93 to 362, no lock lost | `make test` (`loop_weak`, `loop_weak_seed2`, `loop_weak_seed3`) |
 | Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.84 to 10.59 mHz here), no lock lost | 2.92 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
-| PLL phase jitter against the thermal-noise formula (15 Hz, 1 ms, 2-bit samples), 35 to 50 dB-Hz through a 2.0 MHz front end, 30 s a point | within 20% | 1,500 Hz Doppler: 1.15 to 1.26 times; 0.5 Hz: 1.15 to 1.27 times; 6 of 12 points within | `make noise-figure NOISE_SECONDS=30` |
-| Pseudorange noise against the thermal-noise formula (1 Hz DLL, one-chip spacing), 35 to 50 dB-Hz through a 2.0 MHz front end, 30 s a point | within 20% | 1,500 Hz Doppler: 0.56 to 1.03 times; 0.5 Hz: 0.90 to 3.17 times; 8 of 12 points within | `make noise-figure NOISE_SECONDS=30` |
+| PLL phase jitter against the thermal-noise formula (15 Hz, 1 ms, 2-bit samples), 35 to 50 dB-Hz through a 2.0 MHz front end, 30 s a point | within 20% | 1,500 Hz Doppler: 1.14 to 1.25 times; 0.5 Hz: 1.16 to 1.28 times; 7 of 12 points within | `make noise-figure NOISE_SECONDS=30` |
+| Pseudorange noise against the thermal-noise formula (1 Hz DLL, one-chip spacing), 35 to 50 dB-Hz through a 2.0 MHz front end, 30 s a point | within 20% | 1,500 Hz Doppler: 0.55 to 1.03 times; 0.5 Hz: 0.77 to 1.08 times; 10 of 12 points within | `make noise-figure NOISE_SECONDS=30` |
 
 The warm-start chain tests (`make test`, `chain_steer`, `chain_steer_seed5`,
 `chain_measure`, `chain_long` and `chain_fifo_full`) close the whole block
@@ -136,8 +136,9 @@ off and requires every declared lock to hold.
 `make multi-long` failed as `multi_twelve` did before the loop engine's
 pull-in change and has not been run since.
 
-The noise figure meets its target at 4 of 12 points. The PLL jitter lies
-1.15 to 1.27 times the formula at both Dopplers, and the losses of the design
-account for 1.15 to 1.23 of it. Near zero Doppler the code noise follows the
-signal's image at an IF of a quarter of the sample rate, which a wider code
-dither would remove. The open items are listed in `doc/known_issues.rst`.
+The noise figure meets its target at 7 of 12 points. The PLL jitter lies
+1.14 to 1.28 times the formula at both Dopplers, and the losses of the design
+account for 1.15 to 1.23 of it, so the points at 35 and 38 dB-Hz miss. At
+35 dB-Hz the code noise lies below the formula, because the DLL's normalized
+discriminator loses gain in noise. The open items are listed in
+`doc/known_issues.rst`.
