@@ -59,7 +59,6 @@ Other weaknesses
 - The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
 - Two satellites within a few hertz of each other keep their code lag and carrier phase difference, and where that lag meets a large cross-correlation of their codes (-24 dB) the stronger one disturbs the weaker one for as long as it lasts. In an earlier noise run whose placement missed such lags, a 38 dB-Hz channel beside a 50 dB-Hz signal at the same Doppler showed 7.4 degrees of jitter against 3.1 from the formula. The block has no cross-correlation detection, and the noise figure places its channels away from these lags.
 - The carrier table offset raises the correlation loss of the replica from 0.471 to 0.505 dB where the phase sweeps the cycle within a dump (a Doppler well above the loop bandwidth), because it gives more of the cycle to the indices near the boundary between two table step pairs, where the mean table vector is shortest. A loop at rest keeps its loss of 0.505 dB. The figures are computed by the table generator and have not been measured in the closed loop.
-- The code dither of two samples (review finding K2) has been checked against the box computed from the code and against both channel models, and through the code bias runs, but ``make noise-figure`` has not been run with it. Its effect on the code noise near zero Doppler (2.03 m against 0.69 m at 50 dB-Hz and 0.5 Hz) comes from a closed-loop run with a copy of the C channel model over 8 s.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. A computation of each dump's replica phase from the LFSR sequence gives 0.21 degrees of scatter from dump to dump against 0.15 with independent dither values and the same mean, below 0.04 degrees after the loop, so the register is kept (Loop engine, section Thermal noise). A closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with the C model's dither register stepped 24 times a sample instead, changed the jitter by 5% or less and the code noise by 14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees), within the scatter of 8 s of data. That C model was a copy for the experiment only.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
 - The front end's removal of the code bias at zero code Doppler is checked only in the loop engine's closed loop (``loop_bias_band_1``, ``loop_bias_band_5``). At the top level the satellite at 150 Hz in ``multi_twelve`` and ``multi_steer`` has a code Doppler of about 0.1 chip/s and moves about half a sample in a run, where sharp chips would have left it a bias of up to 30.5 ns, but no test checks the code phase of a single channel against truth, only the weighted bias.
