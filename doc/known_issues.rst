@@ -7,6 +7,13 @@ Failing tests
 -------------
 
 - ``multi_twelve``: channel 6 (36 dB-Hz, warm-started about 19 Hz off) does not reach phase lock within the test's 250 ms, and channel 1 (35 dB-Hz), locked at 115 ms, raises ``LOCK_LOST`` at 280.5 ms. The loss is the ring of the third-order PLL after its hand-off, not the first steering frame at 262 ms (Loop engine, section Pull-in range). The trial started 5.2 Hz off with ``a`` at 0, and 150 to 250 dumps later the ring held a mean phase error of 30 to 50 degrees, which fails the ratio test at 35 dB-Hz. The same samples with steering off gave failing runs of 16 and at least 12 dumps before the run ended. Noise alone on a channel with no mean phase error loses lock about once in 10^5 to 10^7 dumps at 35 dB-Hz (Loop engine, section Phase-lock detector). No change to the loop has been made. Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs) failed in the same way before the pull-in change (a 35 dB-Hz channel locked late and lost lock once) and has not been run since.
+- ``loop_modes_blank_5s``: channel 6 (40 dB-Hz) lost its signal when its first trial started, stayed in the narrow mode without signal, and when the signal came back after 5 s with the carrier 256 Hz off it declared lock 492 Hz off the signal, on the alias, and held it to the end (finding C1).
+- ``loop_modes_blank_10s``: after 10 s without signal in an FLL mode every channel came back outside the pull-in range (161 to 548 Hz and 1.1 to 1.7 chip off), so the relock after the return could not be checked. No channel declared lock, on the alias or elsewhere.
+- ``loop_modes_lost``: after a lock loss without signal the carrier of every channel left the 400 Hz pull-in range within 3 s (worst 414 to 629 Hz), and channel 1 came back 520 Hz off and never locked again (finding C2).
+- ``loop_modes_lost_seed2``: as ``loop_modes_lost``, with three channels beyond 400 Hz (worst 407 to 641 Hz) and two that came back 618 and 553 Hz off and never locked again (finding C2).
+- ``loop_modes_narrow_step``: every one of six channels at 45 dB-Hz whose signal stepped by 480 to 520 Hz while it was in an FLL mode declared lock on the alias, 498 to 503 Hz off the signal, and held it (finding C1).
+- ``loop_modes_narrow_step_seed2``: as ``loop_modes_narrow_step``, six of six channels locked on the alias (finding C1).
+- ``loop_weak_35``: channel 5 (35 dB-Hz, handed over 500 Hz off) declared lock at dump 390 with the carrier 4.1 Hz off and lost it 34 dumps later, far short of the 2,000-dump hold. This is the ring after the hand-off (Loop engine, section Pull-in range).
 
 Targets not met
 ---------------
@@ -36,6 +43,10 @@ The findings below come from the third review and from the review of the loop en
 Other weaknesses
 ----------------
 
+- A channel without signal in the wide mode integrates noise. The four-quadrant reading of noise is spread evenly over +-500 Hz (289 Hz rms), and the first-order FLL moves the carrier word by about 7.7 Hz rms a dump, a random walk of about 420 Hz rms over 3 s. Clearing ``a`` at a lock loss (finding C2) therefore does not by itself keep a channel that has lost its signal for a few seconds within the 400 Hz pull-in range. This follows from the gains and was not run on a changed design.
+- Carrier aiding moves the code with the wandering carrier, so a channel without signal for 5 to 10 s comes back with its code more than a chip off (1.1 to 1.7 chip in ``loop_modes_blank_10s``) and cannot lock again even when its carrier is close. Nothing in the status outputs tells the host that such a channel has no signal.
+- A hand-off one bin off (500 Hz), which the acquisition target allows, lies outside the 400 Hz pull-in range. In the weak-signal tests at 35 to 38 dB-Hz, 11 of 22 channels handed over 500 Hz off locked on the signal and 11 were driven 560 to 1,434 Hz away and never locked.
+- The loop engine chapter gives no time to phase lock below 38 dB-Hz. The weak-signal tests at 35 to 37 dB-Hz require the first lock by dump 1,000, a bound of their own, and their 31 starts within 400 Hz locked at dumps 94 to 723.
 - The acquisition target at 38 dB-Hz is met with little margin. On the model's derivation streams one attempt finds the signal 46% of the time, so four attempts find it with a chance of about 0.91, and ten seeded signals give 9 or more with a chance of about 0.77 (``make acq-thresholds``). ``make acq-figure`` found 9 of 10 on its own seeds.
 - A set change whose step is within ``SLEW_LIMIT`` leaves the transition offset at zero, so the output bias jumps, the loop pulls the jump in and the drift rest is not set for it.
 - When every signal goes while the samples go on, the channels keep their phase lock until the lock detector gives up, and their measurements of noise enter the solution and steer the loop until then. In ``multi_signal_loss`` that lasted seven epochs (70 ms at 10 ms periods), with the bias up to 0.8 ns off truth. The last of these biases is the one that holdover keeps, so the pulses of that holdover are not checked against truth.
