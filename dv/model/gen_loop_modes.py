@@ -123,6 +123,10 @@ def blank_narrow(scenario, blank_dumps):
     scenario.dumps = trial_wait
 
 
+def scenario_blank_1s(scenario):
+    blank_narrow(scenario, 1000)
+
+
 def scenario_blank_5s(scenario):
     blank_narrow(scenario, 5000)
 
@@ -191,6 +195,7 @@ def weak(scenario, cn0):
 
 
 SCENARIOS = dict(
+    modes_blank_1s=scenario_blank_1s,
     modes_blank_5s=scenario_blank_5s,
     modes_blank_10s=scenario_blank_10s,
     modes_lost=scenario_lost,
