@@ -8,13 +8,10 @@ Failing tests
 
 - ``multi_twelve``: channels 6 (36 dB-Hz, warm-started about 19 Hz off) and 10 (37 dB-Hz) do not reach phase lock within the test's 250 ms. The signals now pass through the 2.0 MHz front end, whose correlation loss of about 1.0 dB falls whole on the C/N0 at the correlators (Tracking bank, section Code bias at zero code Doppler), so these channels work at about 35 and 36 dB-Hz. With sharp chips the same seed missed the lock bound on channel 6 alone, and channel 1 (35 dB-Hz), locked at 115 ms, raised ``LOCK_LOST`` at 280.5 ms. That loss was the ring of the third-order PLL after its hand-off, not the first steering frame at 262 ms (Loop engine, section Pull-in range). The trial started 5.2 Hz off with ``a`` at 0, and 150 to 250 dumps later the ring held a mean phase error of 30 to 50 degrees, which fails the ratio test at 35 dB-Hz. The same samples with steering off gave failing runs of 16 and at least 12 dumps before the run ended. Through the front end channel 1 locks at 156.5 ms and keeps its lock to the end of the run. Noise alone on a channel with no mean phase error loses lock about once in 10^5 to 10^7 dumps at 35 dB-Hz (Loop engine, section Phase-lock detector). No change to the loop has been made. Every other check passes: the range error is rejected at every epoch, the bias is within 0.8 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs) failed in the same way before the pull-in change (a 35 dB-Hz channel locked late and lost lock once) and has not been run since.
 - ``multi_cn0``: through the 2.0 MHz front end the channels at 35 and 38 dB-Hz (channels 0 and 2) do not reach phase lock within 250 ms, nor by the end of the run 462 ms after reset, so neither has a C/N0 reading. The front end's correlation loss of about 1.0 dB puts them at about 34 and 37 dB-Hz at the correlators. With sharp chips the same seed passed, with every channel locked within 220 ms. The three channels that lock read 2.0 to 3.2 dB below their signals' C/N0 ahead of the filter, within the test's bounds.
-- ``loop_modes_blank_5s``: channel 6 (40 dB-Hz) lost its signal when its first trial started, stayed in the narrow mode without signal, and when the signal came back after 5 s with the carrier 256 Hz off it declared lock 492 Hz off the signal, on the alias, and held it to the end (finding C1).
-- ``loop_modes_blank_10s``: after 10 s without signal in an FLL mode every channel came back outside the pull-in range (161 to 548 Hz and 1.1 to 1.7 chip off), so the relock after the return could not be checked. No channel declared lock, on the alias or elsewhere.
-- ``loop_modes_lost``: after a lock loss without signal the carrier of every channel left the 400 Hz pull-in range within 3 s (worst 414 to 629 Hz), and channel 1 came back 520 Hz off and never locked again (finding C2).
-- ``loop_modes_lost_seed2``: as ``loop_modes_lost``, with three channels beyond 400 Hz (worst 407 to 641 Hz) and two that came back 618 and 553 Hz off and never locked again (finding C2).
-- ``loop_modes_narrow_step``: every one of six channels at 45 dB-Hz whose signal stepped by 480 to 520 Hz while it was in an FLL mode declared lock on the alias, 498 to 503 Hz off the signal, and held it (finding C1).
-- ``loop_modes_narrow_step_seed2``: as ``loop_modes_narrow_step``, six of six channels locked on the alias (finding C1).
-- ``loop_weak_35``: channel 5 (35 dB-Hz, handed over 500 Hz off) declared lock at dump 390 with the carrier 4.1 Hz off and lost it 34 dumps later, far short of the 2,000-dump hold. This is the ring after the hand-off (Loop engine, section Pull-in range).
+- ``loop_modes_blank_5s``: after 5 s without signal in an FLL mode every channel came back outside the pull-in range, two more than 400 Hz off (443 and 756 Hz) and three more than a chip off (1.45 to 1.64 chip), so the relock after the return could not be checked. Channel 6 (443 Hz and 0.05 chip off) locked on the signal anyway, and the other three never locked. No channel locked off the signal. The wander is the one the loop engine chapter states (section Pull-in range).
+- ``loop_modes_blank_10s``: after 10 s without signal in an FLL mode every channel came back outside the pull-in range. Two came back 736 and 1,495 Hz off and never locked, and two came back within 400 Hz but 0.15 chip off, beyond the 0.13 chip of the chapter's pull-in statement, and locked on the signal anyway. The relock after the return was therefore not checked. No channel locked off the signal.
+- ``loop_modes_lost``: after a lock loss without signal the carrier of three of four channels left the 400 Hz pull-in range within 3 s (worst 433 to 696 Hz), although every channel came back within it and locked again. The test asks that a lost channel stay within the range it can pull in from, and the loop engine chapter now states instead that a channel without signal wanders in the wide FLL (section Pull-in range).
+- ``loop_modes_lost_seed2``: as ``loop_modes_lost``, channel 1 reached 657 Hz off without signal, came back 563 Hz and 0.79 chip off and never locked again. The other three came back within the range and locked again.
 
 Targets not met
 ---------------
@@ -42,10 +39,9 @@ No review finding is open.
 Other weaknesses
 ----------------
 
-- A channel without signal in the wide mode integrates noise. The four-quadrant reading of noise is spread evenly over +-500 Hz (289 Hz rms), and the first-order FLL moves the carrier word by about 7.7 Hz rms a dump, a random walk of about 420 Hz rms over 3 s. Clearing ``a`` at a lock loss (finding C2) therefore does not by itself keep a channel that has lost its signal for a few seconds within the 400 Hz pull-in range. This follows from the gains and was not run on a changed design.
-- Carrier aiding moves the code with the wandering carrier, so a channel without signal for 5 to 10 s comes back with its code more than a chip off (1.1 to 1.7 chip in ``loop_modes_blank_10s``) and cannot lock again even when its carrier is close. Nothing in the status outputs tells the host that such a channel has no signal.
-- A hand-off one bin off (500 Hz), which the acquisition target allows, lies outside the 400 Hz pull-in range. In the weak-signal tests at 35 to 38 dB-Hz, 11 of 22 channels handed over 500 Hz off locked on the signal and 11 were driven 560 to 1,434 Hz away and never locked.
-- The loop engine chapter gives no time to phase lock below 38 dB-Hz. The weak-signal tests at 35 to 37 dB-Hz require the first lock by dump 1,000, a bound of their own, and their 31 starts within 400 Hz locked at dumps 94 to 723.
+- Carrier aiding moves the code with the wandering carrier, so a channel without signal for 5 to 10 s often comes back with its code more than a chip off (up to 5.8 chip in ``loop_modes_blank_10s``) and cannot lock again even when its carrier is close. Nothing in the status outputs tells the host that such a channel has no signal.
+- A hand-off one bin off (500 Hz), which the acquisition target allows, lies outside the 400 Hz pull-in range. In the weak-signal tests at 35 to 38 dB-Hz, 11 of 22 channels handed over 500 Hz off locked on the signal and 11 were driven 290 to 1,480 Hz away and never locked. In ``loop_modes_alias`` on three seeds, 6 of 12 starts 480 to 520 Hz off at 38 dB-Hz and 1 of 6 at 45 dB-Hz were driven away.
+- Below 38 dB-Hz the loop engine chapter bounds the time to phase lock only for starts up to 150 Hz off. The weak-signal tests hold starts from 150 to 400 Hz at 35 to 37 dB-Hz to the same 1,000 dumps as a bound of their own, and their 31 starts within 400 Hz locked at dumps 117 to 647.
 - The acquisition target at 38 dB-Hz is met with little margin. On the model's derivation streams one attempt finds the signal 46% of the time, so four attempts find it with a chance of about 0.91, and ten seeded signals give 9 or more with a chance of about 0.77 (``make acq-thresholds``). ``make acq-figure`` found 9 of 10 on its own seeds.
 - A set change whose step is within ``SLEW_LIMIT`` leaves the transition offset at zero, so the output bias jumps, the loop pulls the jump in and the drift rest is not set for it.
 - When every signal goes while the samples go on, the channels keep their phase lock until the lock detector gives up, and their measurements of noise enter the solution and steer the loop until then. In ``multi_signal_loss`` that lasted seven epochs (70 ms at 10 ms periods), with the bias up to 0.8 ns off truth. The last of these biases is the one that holdover keeps, so the pulses of that holdover are not checked against truth.
