@@ -101,7 +101,7 @@ not laid out, as `doc/known_issues.rst` explains. `make pnr` also runs
 | Line and branch coverage of `rtl/` and the cover points of the test plan, from 117 unit, register and closed-loop tests without the whole-block tests (outside CI, about 30 minutes with two jobs) | 90% of lines and branches, every cover point hit | 99.5% of lines (4,484 of 4,506), 99.1% of branches (1,292 of 1,304); 67 of 70 cover points hit | `make coverage` |
 | Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.211 ns (16.44 ns rms with sharp chips) | `make code-bias-figure` |
 | Phase lock at 35 to 37 dB-Hz after a start up to 150 Hz off, closed loop, 24 channels on four seeds | lock by dump 1,000 and no lock lost over the 2,000 dumps after it (Loop engine chapter) | locked from dump 93 to 459, no lock lost | `make test` (`loop_weak`, `loop_weak_seed2` to `loop_weak_seed4`) |
-| Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.84 to 10.59 mHz here), no lock lost | 2.92 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
+| Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.84 to 10.60 mHz here), no lock lost | 1.42 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
 | PLL phase jitter against the thermal-noise formula (15 Hz, 1 ms, 2-bit samples), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 1.12 to 1.22 times; 0.5 Hz: 1.63 to 5.60 times | `make noise-figure` |
 | Pseudorange noise against the thermal-noise formula (1 Hz DLL, one-chip spacing), 35 to 50 dB-Hz, 100 s a point | within 20% | 1,500 Hz Doppler: 0.83 to 1.29 times; 0.5 Hz without the front-end filter: 1.36 to 4.62 times | `make noise-figure` |
 
