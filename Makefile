@@ -22,6 +22,13 @@ COVERAGE_SKIP ?= chain_steer chain_measure chain_steer_seed5 chain_long chain_fi
   timing_offsets_seed5 timing_early_edge_step timing_cable_sign timing_resets \
   disc_holdover_steer_gain disc_period_change disc_holdover_slew disc_holdover disc_holdover_pullin \
   disc_loop loop_cn0 loop_handover loop_closed acq_full
+# closed-loop tests of further seeds and long signal outages, outside CI: make test-long runs them
+LONG_TESTS ?= loop_weak_seed2 loop_weak_seed3 \
+  loop_modes_blank_5s loop_modes_blank_5s_seed2 loop_modes_blank_10s loop_modes_blank_1s_seed2 \
+  loop_modes_lost loop_modes_lost_seed2 loop_modes_alias_seed2 loop_modes_alias_seed3 \
+  loop_modes_narrow_step_seed2 loop_modes_range_seed2 loop_modes_range_seed3 \
+  loop_weak_35_seed2 loop_weak_35_seed3 loop_weak_36 loop_weak_36_seed2 loop_weak_36_seed3 \
+  loop_weak_37 loop_weak_37_seed2 loop_weak_37_seed3 loop_weak_38_seed2
 FORMAL_PROOFS ?= $(wildcard dv/formal/*/*.sby)
 
 # units whose mutants run in CI
@@ -56,7 +63,7 @@ export MW_VLT_BUILD MW_VLT_RUN MW_COV_BUILD MW_COV_RUN
 
 RUN_TESTS = python3 dv/run_tests.py $(if $(T),--only $(T))
 
-.PHONY: all check-tools lint test test-verilator elab formal coverage mutants synth pnr pnr-gls pnr-report clean
+.PHONY: all check-tools lint test test-long test-verilator elab formal coverage mutants synth pnr pnr-gls pnr-report clean
 all: lint test elab
 
 check-tools:
@@ -79,7 +86,10 @@ lint:
 	done
 
 test:
-	$(RUN_TESTS) --sim sim --build-dir $(BUILD)/test
+	$(RUN_TESTS) --sim sim --build-dir $(BUILD)/test $(if $(T),,$(addprefix --skip ,$(LONG_TESTS)))
+
+test-long:
+	python3 dv/run_tests.py $(addprefix --only ,$(LONG_TESTS)) --sim sim --build-dir $(BUILD)/test-long
 
 test-verilator:
 	$(RUN_TESTS) --sim vlt --build-dir $(BUILD)/verilator
@@ -107,7 +117,7 @@ formal:
 coverage:
 	rm -rf $(BUILD)/coverage
 	status=0; \
-	$(RUN_TESTS) --sim cov --jobs $(COVERAGE_JOBS) $(addprefix --skip ,$(COVERAGE_SKIP)) \
+	$(RUN_TESTS) --sim cov --jobs $(COVERAGE_JOBS) $(addprefix --skip ,$(COVERAGE_SKIP) $(LONG_TESTS)) \
 	  --build-dir $(BUILD)/coverage --results $(BUILD)/coverage/results.json || status=1; \
 	python3 dv/coverage.py --results $(BUILD)/coverage/results.json --exclude dv/coverage_exclusions.txt \
 	  --min $(COVERAGE_MIN) --out $(BUILD)/coverage || status=1; \

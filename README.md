@@ -66,7 +66,9 @@ make lint test elab formal mutants
 ```
 
 `make lint` runs Verilator and slang on the shipped build, `make test` runs
-every self-checking test in `dv/tb/*/tests.list` on the simulator,
+every self-checking test in `dv/tb/*/tests.list` on the simulator except the
+further seeds and long signal outages of the closed-loop tests, which
+`make test-long` runs outside CI (`LONG_TESTS` in the `Makefile`),
 `make elab` checks the whole design for latches, loops and undriven or
 multiply driven nets, `make formal` runs the SymbiYosys proofs and
 `make mutants` runs the mutant table. `make coverage`, `make synth` and
@@ -100,7 +102,7 @@ not laid out, as `doc/known_issues.rst` explains. `make pnr` also runs
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 | Line and branch coverage of `rtl/` and the cover points of the test plan, from 117 unit, register and closed-loop tests without the whole-block tests (outside CI, about 30 minutes with two jobs) | 90% of lines and branches, every cover point hit | 99.5% of lines (4,484 of 4,506), 99.1% of branches (1,292 of 1,304); 67 of 70 cover points hit. The other three (`c_w1c_own_clock`, `c_push_pop_full`, `c_search_first_phase`) were hit since by `top_regs_irq`, `fifo_long_records` and `acq_wrap_zero` run alone under the coverage build, not by a new `make coverage` run | `make coverage` |
 | Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.196 ns (16.46 ns rms with sharp chips) | `make code-bias-figure` |
-| Phase lock at 35 to 37 dB-Hz after a start up to 150 Hz off, closed loop, 24 channels on four seeds | lock by dump 1,000 and no lock lost over the 2,000 dumps after it (Loop engine chapter) | locked from dump 93 to 459, no lock lost | `make test` (`loop_weak`, `loop_weak_seed2` to `loop_weak_seed4`) |
+| Phase lock at 35 to 37 dB-Hz after a start up to 150 Hz off, closed loop, 24 channels on four seeds | lock by dump 1,000 and no lock lost over the 2,000 dumps after it (Loop engine chapter) | locked from dump 93 to 459, no lock lost | `make test` (`loop_weak`, `loop_weak_seed4`), `make test-long` (`loop_weak_seed2`, `loop_weak_seed3`) |
 | Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.84 to 10.60 mHz here), no lock lost | 1.42 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
 | PLL phase jitter against the thermal-noise formula (15 Hz, 1 ms, 2-bit samples), 35 to 50 dB-Hz through a 2.0 MHz front end, 30 s a point | within 20% | 1,500 Hz Doppler: 1.14 to 1.25 times; 0.5 Hz: 1.16 to 1.28 times; 7 of 12 points within | `make noise-figure NOISE_SECONDS=30` |
 | Pseudorange noise against the thermal-noise formula (1 Hz DLL, one-chip spacing), 35 to 50 dB-Hz through a 2.0 MHz front end, 30 s a point | within 20% | 1,500 Hz Doppler: 0.55 to 1.03 times; 0.5 Hz: 0.77 to 1.08 times; 10 of 12 points within | `make noise-figure NOISE_SECONDS=30` |
