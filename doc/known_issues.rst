@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Tests that fail, targets not met and open findings are listed here, one line each with its reason.
+Tests that fail, targets not met and open findings are listed here, one line each with its reason. The four ``loop_modes`` tests below run in ``make test-long``, outside CI.
 
 Failing tests
 -------------
