@@ -267,3 +267,101 @@
       if (waited > SERVICE_LIMIT) $fatal(1, "watchdog: no update of channel %0d", ch);
     end while (!m_upd_valid);
   endtask
+
+  import "DPI-C" function void mw_sig_filter(input real bandwidth_hz);
+
+  // scenario and service state
+  string out_dir;
+  longint unsigned tick0;
+  int nch;
+  int dumps;
+  int served[NCH];
+  int used[NCH];
+  longint seed;
+  real sigma;
+  real threshold;
+  real bandwidth;
+  longint sample;
+  int pending_total;
+  bit idle;
+
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+  longint cycle_limit = 5_000_000;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > cycle_limit) $fatal(1, "watchdog: no end after %0d cycles", cycle_limit);
+  end
+
+  // first line and configuration words of a scenario file
+  task automatic open_scenario(input string name, output int fd);
+    int code;
+    fd = $fopen({out_dir, "/", name}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/%s", out_dir, name);
+    code = $fscanf(fd, "%h %d %d\n", tick0, nch, dumps);
+    if (code != 3) $fatal(1, "%s: bad first line", name);
+    for (int i = 0; i < 9; i++) begin
+      code = $fscanf(fd, " %h", cfg[i]);
+      if (code != 1) $fatal(1, "%s: bad configuration line", name);
+    end
+  endtask
+
+  task automatic reset_models();
+    mw_bank_reset();
+    mw_sig_clear();
+    mw_sig_noise(seed, sigma, threshold);
+    mw_sig_filter(bandwidth);
+    for (int c = 0; c < NCH; c++) served[c] = 0;
+  endtask
+
+  // engine out of reset, then the first access in its first clock
+  task automatic release_reset();
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+  endtask
+
+  task automatic run_bank();
+    sample += mw_bank_run(sample, 100000, tick0 + 1000 + 5 * sample);
+    pending_total = mw_bank_event_count();
+    idle = 0;
+  endtask
+
+  function automatic bit dump_event(input int e, output int ch);
+    int kind;
+    longint v[8];
+    mw_bank_event(e, kind, ch, v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7]);
+    return kind == 0;
+  endfunction
+
+  task automatic take_dump(input int ch, output longint d[11]);
+    mw_bank_dump(ch, d[0], d[1], d[2], d[3], d[4], d[5], d[6], d[7], d[8], d[9], d[10]);
+    mw_bank_ack(ch);
+  endtask
+
+  task automatic idle_clock();
+    void'(mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0));
+  endtask
+
+  // words back into the bank, then the engine's status a clock later
+  task automatic return_update();
+    mw_bank_update(m_upd_ch, m_upd_gen, m_upd_carr, m_upd_code);
+    idle_clock();
+    idle = 1;
+    @(posedge clk);
+  endtask
+
+  // the bank drops a sample in the clock after a used one, so the frame gets an idle clock
+  task automatic close_frame();
+    if (!idle) idle_clock();
+  endtask
+
+  // verdict
+  task automatic finish_test(input string counted);
+    $display("%0d checks, %0d errors, %0d samples", checks, errors, sample);
+    if (checks == 0) $fatal(1, "no check made");
+    if (errors != 0) $fatal(1, "%0d %s", errors, counted);
+    $display("TEST PASSED");
+    $finish;
+  endtask

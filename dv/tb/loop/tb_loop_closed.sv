@@ -7,13 +7,8 @@ module tb_loop_closed;
 
   `include "loop_closed_harness.svh"
 
-  import "DPI-C" function void mw_sig_filter(input real bandwidth_hz);
   import "DPI-C" function longint mw_bank_code_phase(input int ch);
 
-  int checks = 0;
-  int errors = 0;
-  int cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
 
   // expected updates and records, in order per channel
   typedef logic [63:0] row_t[12];
@@ -59,7 +54,6 @@ module tb_loop_closed;
   logic [`MW_NCO_W-1:0] last_carr[NCH];
 
   // code error against the signal's truth, from dump bias_from on
-  real bandwidth;
   int bias_from;
   real bias_limit;
   real truth_code[NCH][3];
@@ -233,31 +227,12 @@ module tb_loop_closed;
 
   // closed loop: run the C channel to its next dump, let the engine serve it, feed the words back
   initial begin
-    string out_dir;
     int fd;
     int code;
-    longint unsigned tick0;
-    int nch;
-    int dumps;
-    int served[NCH];
-    int used[NCH];
-    longint seed;
-    real sigma;
-    real threshold;
-    longint sample;
-    int pending_total;
-    bit idle;
 
     if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "no +out=DIR");
     load_expected(out_dir);
-    fd = $fopen({out_dir, "/closed.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/closed.txt", out_dir);
-    code = $fscanf(fd, "%h %d %d\n", tick0, nch, dumps);
-    if (code != 3) $fatal(1, "closed.txt: bad first line");
-    for (int i = 0; i < 9; i++) begin
-      code = $fscanf(fd, " %h", cfg[i]);
-      if (code != 1) $fatal(1, "closed.txt: bad configuration line");
-    end
+    open_scenario("closed.txt", fd);
     code = $fscanf(fd, " %d %f %f", seed, sigma, threshold);
     if (code != 3) $fatal(1, "closed.txt: bad noise line");
     code = $fscanf(
@@ -276,12 +251,8 @@ module tb_loop_closed;
     if (code != 3) $fatal(1, "closed.txt: bad front-end line");
     load_changes(out_dir);
 
-    mw_bank_reset();
-    mw_sig_clear();
-    mw_sig_noise(seed, sigma, threshold);
-    mw_sig_filter(bandwidth);
+    reset_models();
     for (int c = 0; c < NCH; c++) begin
-      served[c] = 0;
       locked_from[c] = 0;
       lock_losses[c] = 0;
       frequency_sum[c] = 0.0;
@@ -305,9 +276,7 @@ module tb_loop_closed;
     end
     $fclose(fd);
 
-    // engine out of reset, then the first access in its first clock
-    repeat (5) @(posedge clk);
-    rst_n <= 1;
+    release_reset();
 
     sample = 0;
     forever begin
@@ -315,18 +284,12 @@ module tb_loop_closed;
       done = 1;
       for (int c = 0; c < NCH; c++) if (used[c] && served[c] < dumps) done = 0;
       if (done) break;
-      sample += mw_bank_run(sample, 100000, tick0 + 1000 + 5 * sample);
-      pending_total = mw_bank_event_count();
-      idle = 0;
+      run_bank();
       for (int e = 0; e < pending_total; e++) begin
-        int kind;
         int ch;
-        longint v[8];
         longint d[11];
-        mw_bank_event(e, kind, ch, v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7]);
-        if (kind != 0) continue;
-        mw_bank_dump(ch, d[0], d[1], d[2], d[3], d[4], d[5], d[6], d[7], d[8], d[9], d[10]);
-        mw_bank_ack(ch);
+        if (!dump_event(e, ch)) continue;
+        take_dump(ch, d);
         if (served[ch] >= dumps) continue;
         served[ch]++;
         apply_changes(ch, served[ch], sample);
@@ -348,10 +311,7 @@ module tb_loop_closed;
           got[2] = m_upd_code;
           got[7] = lock_lost_evt[m_upd_ch];
           last_carr[ch] = m_upd_carr;
-          mw_bank_update(m_upd_ch, m_upd_gen, m_upd_carr, m_upd_code);
-          void'(mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0));
-          idle = 1;
-          @(posedge clk);
+          return_update();
           got[3] = ch_lock[m_upd_ch];
           got[4] = ch_fll[m_upd_ch];
           got[5] = ch_bitsync[m_upd_ch];
@@ -399,9 +359,7 @@ module tb_loop_closed;
         end
         repeat (20) @(posedge clk);
       end
-
-      // the bank drops a sample in the clock after a used one, so the frame gets an idle clock
-      if (!idle) void'(mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0));
+      close_frame();
     end
     repeat (100) @(posedge clk);
     if (record_words > 0) check_record();
@@ -496,16 +454,7 @@ module tb_loop_closed;
                  rows_left(1, c));
       end
     end
-    $display("%0d checks, %0d errors, %0d samples", checks, errors, sample);
-    if (checks == 0) $fatal(1, "no check made");
-    if (errors != 0) $fatal(1, "%0d mismatches", errors);
-    $display("TEST PASSED");
-    $finish;
-  end
-
-  initial begin
-    #(10 * 5_000_000);
-    $fatal(1, "watchdog: no end after 5,000,000 cycles");
+    finish_test("mismatches");
   end
 
 endmodule

@@ -9,13 +9,8 @@ module tb_loop_modes;
 
   `include "loop_closed_harness.svh"
 
-  import "DPI-C" function void mw_sig_filter(input real bandwidth_hz);
   import "DPI-C" function longint mw_bank_code_phase(input int ch);
 
-  int checks = 0;
-  int errors = 0;
-  longint cycle = 0;
-  longint cycle_limit = 5_000_000;
 
   // scenario bounds
   int lock_by_default;
@@ -64,11 +59,6 @@ module tb_loop_modes;
   real frequency_sum[NCH];
   int frequency_count[NCH];
   int events_seen[NCH];
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > cycle_limit) $fatal(1, "watchdog: no end after %0d cycles", cycle_limit);
-  end
 
   // events and status outputs against the commit clock
   logic [NCH-1:0] lock_seen;
@@ -303,34 +293,14 @@ module tb_loop_modes;
   endtask
 
   initial begin
-    string out_dir;
     int fd;
     int code;
-    longint unsigned tick0;
-    int nch;
-    int dumps;
-    int served[NCH];
-    int used[NCH];
-    longint seed;
-    real sigma;
-    real threshold;
-    longint sample;
-    int pending_total;
-    bit idle;
     int unused_int[3];
     real unused_real[3];
-    real bandwidth;
     longint longest;
 
     if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "no +out=DIR");
-    fd = $fopen({out_dir, "/modes.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/modes.txt", out_dir);
-    code = $fscanf(fd, "%h %d %d\n", tick0, nch, dumps);
-    if (code != 3) $fatal(1, "modes.txt: bad first line");
-    for (int i = 0; i < 9; i++) begin
-      code = $fscanf(fd, " %h", cfg[i]);
-      if (code != 1) $fatal(1, "modes.txt: bad configuration line");
-    end
+    open_scenario("modes.txt", fd);
     n_lock = cfg[6][19:12];
     code   = $fscanf(fd, " %d %f %f", seed, sigma, threshold);
     if (code != 3) $fatal(1, "modes.txt: bad noise line");
@@ -348,17 +318,13 @@ module tb_loop_modes;
     code = $fscanf(fd, " %f %d %f", bandwidth, unused_int[1], unused_real[2]);
     if (code != 3) $fatal(1, "modes.txt: bad front-end line");
 
-    mw_bank_reset();
-    mw_sig_clear();
-    mw_sig_noise(seed, sigma, threshold);
-    mw_sig_filter(bandwidth);
+    reset_models();
     start_channels(fd, "modes.txt", nch, tick0, used, sig);
     read_plan(fd, nch);
     $fclose(fd);
 
     longest = dumps;
     for (int c = 0; c < NCH; c++) begin
-      served[c] = 0;
       end_dump[c] = dumps;
       blanked[c] = 0;
       blank_start[c] = 0;
@@ -391,9 +357,7 @@ module tb_loop_modes;
     end
     cycle_limit = 64'd400 * longest * nch + 100_000;
 
-    // engine out of reset, then the first access in its first clock
-    repeat (5) @(posedge clk);
-    rst_n <= 1;
+    release_reset();
 
     sample = 0;
     forever begin
@@ -401,20 +365,14 @@ module tb_loop_modes;
       done = 1;
       for (int c = 0; c < NCH; c++) if (used[c] && served[c] < end_dump[c]) done = 0;
       if (done) break;
-      sample += mw_bank_run(sample, 100000, tick0 + 1000 + 5 * sample);
-      pending_total = mw_bank_event_count();
-      idle = 0;
+      run_bank();
       for (int e = 0; e < pending_total; e++) begin
-        int kind;
         int ch;
-        longint v[8];
         longint d[11];
         bit lost;
         real carrier;
-        mw_bank_event(e, kind, ch, v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7]);
-        if (kind != 0) continue;
-        mw_bank_dump(ch, d[0], d[1], d[2], d[3], d[4], d[5], d[6], d[7], d[8], d[9], d[10]);
-        mw_bank_ack(ch);
+        if (!dump_event(e, ch)) continue;
+        take_dump(ch, d);
         if (served[ch] >= end_dump[ch]) continue;
         served[ch]++;
 
@@ -424,10 +382,7 @@ module tb_loop_modes;
           $fatal(1, "update of channel %0d while serving channel %0d", m_upd_ch, ch);
         lost = lock_lost_evt[ch];
         carrier = real'(m_upd_carr) * WORD_HZ;
-        mw_bank_update(m_upd_ch, m_upd_gen, m_upd_carr, m_upd_code);
-        void'(mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0));
-        idle = 1;
-        @(posedge clk);
+        return_update();
         observe(ch, served[ch], ch_lock[ch], ch_fll[ch], lost, carrier);
 
         // signal plan for the samples after this dump
@@ -460,9 +415,7 @@ module tb_loop_modes;
         end
         repeat (20) @(posedge clk);
       end
-
-      // the bank drops a sample in the clock after a used one, so the frame gets an idle clock
-      if (!idle) void'(mw_bank_clock(0, 0, tick0 + 1000 + 5 * sample - 1, 0));
+      close_frame();
     end
     repeat (10) @(posedge clk);
 
@@ -570,11 +523,7 @@ module tb_loop_modes;
       end
     end
 
-    $display("%0d checks, %0d errors, %0d samples", checks, errors, sample);
-    if (checks == 0) $fatal(1, "no check made");
-    if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    finish_test("errors");
   end
 
 endmodule
