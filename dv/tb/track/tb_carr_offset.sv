@@ -6,88 +6,10 @@ module tb_carr_offset;
   localparam UNITS = 4096;
   localparam SAMPLES = 3 * UNITS;
   localparam SAMPLE_CLOCKS = 5;
+  localparam WATCHDOG_CLOCKS = (SAMPLES + 200) * SAMPLE_CLOCKS;
   localparam [NCO_W-1:0] CARR_WORD = 32'h4019_e377;
 
-  logic clk = 0;
-  always #5 clk = ~clk;
-
-  logic rst_n = 1'b0;
-  logic smp_valid = 1'b0;
-  logic [1:0] smp_data = 2'd0;
-  logic start_load = 1'b0;
-  logic code_gnt = 1'b0;
-
-  wire code_req;
-  wire [4:0] code_addr;
-  wire dump_pending;
-  wire running;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  mw_track_channel u_channel (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .smp_valid      (smp_valid),
-      .smp_data       (smp_data),
-      .tick_lo_d1     (16'd0),
-      .tick_hi_d2     (32'd0),
-      .epoch_stb      (1'b0),
-      .enable         (1'b1),
-      .carr_aid       (32'd0),
-      .code_aid       (32'd0),
-      .code_carry     (1'b0),
-      .start_load     (start_load),
-      .start_host     (1'b1),
-      .start_carr     (CARR_WORD),
-      .start_code     (32'h1000_0000),
-      .start_chip     (10'd0),
-      .start_frac     (32'd0),
-      .start_tx_tick  (48'd0),
-      .start_tick     (48'd0),
-      .shift_valid    (1'b0),
-      .shift_lo_next  (24'd0),
-      .shift_hi       (24'd0),
-      .upd_we         (1'b0),
-      .upd_carr       (32'd0),
-      .upd_code       (32'd0),
-      .txc_we         (1'b0),
-      .txc_ticks      (32'd0),
-      .m_code_req     (code_req),
-      .m_code_addr    (code_addr),
-      .m_code_gnt     (code_gnt),
-      .code_rdata     (32'd0),
-      .dump_ack       (dump_pending),
-      .dump_pending   (dump_pending),
-      .dump_ie        (),
-      .dump_qe        (),
-      .dump_ip        (),
-      .dump_qp        (),
-      .dump_il        (),
-      .dump_ql        (),
-      .dump_tx_tick   (),
-      .dump_gen       (),
-      .dump_first     (),
-      .init_carr      (),
-      .init_code      (),
-      .meas_valid     (),
-      .meas_gen       (),
-      .meas_chip      (),
-      .meas_frac      (),
-      .meas_tx_tick   (),
-      .meas_carr_cyc  (),
-      .meas_carr_phase(),
-      .meas_txc       (),
-      .running        (running),
-      .waiting_host   (),
-      .gen            (),
-      .deadline_evt   (),
-      .overrun_evt    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // code reads granted at once
-  always @(posedge clk) begin
-    code_gnt <= code_req && !code_gnt;
-  end
+  `include "channel_harness.svh"
 
   real mean_angle[UNITS];
   real bound_max;
@@ -111,8 +33,6 @@ module tb_carr_offset;
   endtask
 
   // mean replica of every processed sample against its nco phase
-  int checks = 0;
-  int errors = 0;
   int processed = 0;
   real square_sum = 0.0;
   real largest = 0.0;
@@ -152,19 +72,14 @@ module tb_carr_offset;
     real rms;
     load_means();
     void'($urandom(seed));
+    start_carr = CARR_WORD;
+    start_code = 32'h1000_0000;
+    for (int word = 0; word < 32; word++) code_words[word] = 32'd0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
-    start_load <= 1'b1;
-    @(posedge clk);
-    start_load <= 1'b0;
-    for (int number = 0; number < SAMPLES + 40; number++) begin
-      smp_valid <= 1'b1;
-      smp_data  <= 2'($urandom());
-      @(posedge clk);
-      smp_valid <= 1'b0;
-      repeat (SAMPLE_CLOCKS - 1) @(posedge clk);
-    end
+    load_start();
+    for (int number = 0; number < SAMPLES + 40; number++) send_sample(SAMPLE_CLOCKS);
     repeat (4) @(posedge clk);
 
     positions = 0;
@@ -185,16 +100,7 @@ module tb_carr_offset;
     end
     $display("%0d samples, mean replica within %0.4f deg of the nco phase, %0.4f deg rms",
              processed, largest * 360.0 / UNITS, rms * 360.0 / UNITS);
-    $display("%0d checks, %0d errors", checks, errors);
-    if (errors != 0) $fatal(1, "%0d mismatches", errors);
-    $display("TEST PASSED");
-    $finish;
-  end
-
-  // cycle watchdog
-  initial begin
-    repeat ((SAMPLES + 200) * SAMPLE_CLOCKS) @(posedge clk);
-    $fatal(1, "watchdog: test did not finish");
+    finish_test();
   end
 
 endmodule
