@@ -73,7 +73,7 @@ First review
      - The noise figures need 100 s or more of receiver time per C/N0 point, hours at sample level, and a run of the loop engine on model dumps would skip the replica quantization where R9 lives.
      - medium
      - Noise runs close the loop engine RTL around a C channel-and-signal model, bit-exact to the channel RTL including the dither, which is checked against the RTL on short sample-level runs.
-     - The C model is checked against the channel RTL by ``track_cmodel_wrap``, ``track_cmodel_restart`` and ``track_csignal_basic``, and closed around the loop engine RTL by ``loop_closed``, and ``make noise-figure`` runs the noise figures this way (last run 30 s a point, Loop engine, section Thermal noise).
+     - The C model is checked against the channel RTL by ``track_cmodel_wrap``, ``track_cmodel_restart`` and ``track_csignal_basic``, and closed around the loop engine RTL by ``loop_closed``, and ``make noise-figure`` runs the noise figures this way (last run 100 s a point, Loop engine, section Thermal noise).
 
 Second review
 -------------
@@ -437,4 +437,4 @@ has not been reviewed by anyone who had no part in it.
      - Through the 2.0 MHz front end the code error of a channel near zero Doppler carries a sine at twice the Doppler. The image of the real signal at half the sample rate adds up over every chip edge, because every edge falls at the same sample parity, and with a code dither of one sample early and late get image terms of opposite sign. A closed-loop run with a copy of the C channel model (8 s, 50 dB-Hz at 0.5 Hz) gave 2.03 m of code noise, 2.87 times the formula, with a line of 1.78 m at 1.0 Hz.
      - medium
      - The code dither spans two samples (4 DK - 510 instead of 2 DK - 255) in the RTL and in both channel models (Tracking bank, section Replica and dither). The mean replica is then the code smoothed by a two-sample box, whose null at half the sample rate gives early and late equal image terms. The prompt correlation falls by 0.028 dB through the front end and by 0.139 dB with sharp chips. The same closed-loop run with the two-sample dither gave 0.69 m, 0.97 times the formula, with the jitter unchanged.
-     - ``track_code_dither`` (mean replica over the dither at 270 fixed code phases against the box computed from the code), every ``track_*`` test (the RTL against both channel models), ``loop_bias_band_1``, ``loop_bias_band_5``, ``make code-bias-figure`` and ``make noise-figure NOISE_SECONDS=30`` (pseudorange noise at 0.5 Hz through the front end 0.77 to 1.08 times the formula)
+     - ``track_code_dither`` (mean replica over the dither at 270 fixed code phases against the box computed from the code), every ``track_*`` test (the RTL against both channel models), ``loop_bias_band_1``, ``loop_bias_band_5``, ``make code-bias-figure`` and ``make noise-figure`` (pseudorange noise at 0.5 Hz through the front end 0.77 to 1.03 times the formula)

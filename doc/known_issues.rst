@@ -15,15 +15,14 @@ Failing tests
 Targets not met
 ---------------
 
-- PLL jitter (``make noise-figure NOISE_SECONDS=30``): 1.23 and 1.28 times the thermal-noise formula at 35 dB-Hz (1,500 Hz and 0.5 Hz), 1.25 and 1.24 at 38 dB-Hz, and 1.21 at 47 dB-Hz and 0.5 Hz, outside the 20% limit. The other seven points lie at 1.14 to 1.19. The update delay (16.5 Hz instead of 15 Hz), the carrier table's 0.505 dB, the sharp replica's 0.26 to 0.29 dB against the 2.0 MHz front end and, at low C/N0, the arctangent discriminator give 1.15 at high C/N0, 1.20 at 38 dB-Hz and 1.23 at 35 dB-Hz by computation, and the rest is not accounted for.
-- Pseudorange noise at 35 dB-Hz (``make noise-figure NOISE_SECONDS=30``): 0.55 times the formula at 1,500 Hz and 0.77 at 0.5 Hz, below the 20% limit. The DLL divides by E + L, which at low C/N0 holds much of the noise, so the discriminator's slope falls to 0.77 of its nominal value and the DLL's bandwidth to about 0.4 Hz. Computed for the discriminator alone, the ratio is 0.75 at 35 dB-Hz and 0.90 at 38 dB-Hz.
+- PLL jitter (``make noise-figure``, 100 s a point): 1.27 and 1.28 times the thermal-noise formula at 35 dB-Hz (1,500 Hz and 0.5 Hz) and 1.21 and 1.23 at 38 dB-Hz, outside the 20% limit. The other eight points lie at 1.15 to 1.18. The update delay (16.5 Hz instead of 15 Hz), the carrier table's 0.505 dB, the sharp replica's 0.26 to 0.29 dB against the 2.0 MHz front end and, at low C/N0, the arctangent discriminator give 1.15 at high C/N0, 1.20 at 38 dB-Hz and 1.23 at 35 dB-Hz by computation, and the rest is not accounted for. This is the third figure toward the target (after the first run and the run on the carrier loop modes), so it stands as measured.
+- Pseudorange noise at 35 dB-Hz (``make noise-figure``, 100 s a point): 0.76 times the formula at 1,500 Hz and 0.77 at 0.5 Hz, below the 20% limit. The DLL divides by E + L, which at low C/N0 holds much of the noise, so the discriminator's slope falls to 0.77 of its nominal value and the DLL's bandwidth to about 0.4 Hz. Computed for the discriminator alone, the ratio is 0.75 at 35 dB-Hz and 0.90 at 38 dB-Hz.
 - Cover points of the test plan (``make coverage``): 67 of 70 were hit in its last full run, so ``make coverage`` failed. The three missed points (``c_w1c_own_clock``, ``c_push_pop_full`` and ``c_search_first_phase``) are now hit by ``top_regs_irq``, ``fifo_long_records`` and ``acq_wrap_zero``, and the four points of the return to the wide FLL, added since, by ``loop_modes``, each in a coverage run of those tests alone. ``make coverage`` has not been run again since.
 
 Targets not measured
 --------------------
 
 - ``make pnr`` does not lay out the acquisition's capture RAM and own logic, or the time solution's own logic. The tracking bank (85,055 cells with twelve channels), the search core (41,071 cells) and the noncoherent store (45,650 cells, both at the smallest acquisition size) are over the 40,000-cell limit, so they are laid out at reduced sizes: the bank whole with two channels (``MW_NCH=2``, 19,661 cells), and the search core and noncoherent store with 32 correlators (``MW_ACQ_TAPS=32``, 11,351 and 13,256 cells). The twelve-channel bank and the 128-correlator search are not laid out. The time solution (57,744 cells) is laid out as its eight modules.
-- ``make noise-figure`` was last run with 30 s a point (28 s after the pull-in) rather than its 100 s, because on the shared machine the simulation served about 500 dumps a channel a minute and 100 s would have taken over three hours. A jitter figure then resolves about 2% and a code noise figure about 9% (15% at 35 dB-Hz).
 - The layout stops at the routed netlist. The GDS is not merged, and no DRC or LVS run of the kit's own decks has been made. The design rule count is the router's own check of the final layout.
 - Line and branch coverage (``make coverage``) is not part of CI, because it takes about 30 minutes with two jobs (41 minutes on a loaded machine). It leaves out the whole-block tests (chain, multi-satellite and cold start) and the unit tests listed in its skip list, which under Verilator run past the runner's 600 s limit or reach no line the other tests miss. A cover point that only those tests reach is not counted.
 

@@ -1152,11 +1152,9 @@ phase lock holds at every dump after the first 2 s and no half-cycle slip
 occurs. ``dv/model/gen_noise.py`` writes the runs and checks them, and the
 harness ``tb_loop_noise`` writes the errors of every dump.
 
-The last run, ``make noise-figure NOISE_SECONDS=30``, gave these results on
-28 s of every channel. The runs were shortened from 100 s because the
-simulation, on a shared machine, served about 500 dumps a channel a minute. At
-that length a jitter figure resolves about 2% and a code noise figure, with
-the 1 Hz DLL, about 9%.
+The last run, ``make noise-figure``, gave these results on 98 s of every
+channel (3,409 s on a shared machine). At that length a jitter figure resolves
+about 1% and a code noise figure, with the 1 Hz DLL, about 5%.
 
 .. list-table::
    :header-rows: 1
@@ -1173,17 +1171,17 @@ the 1 Hz DLL, about 9%.
      - Result
    * - 35
      - 1,500
-     - 5.61
+     - 5.82
      - 4.57
-     - 1.23
-     - 2.84
+     - 1.27
+     - 3.93
      - 5.15
-     - 0.55
+     - 0.76
      - 0
      - fail
    * - 35
      - 0.5
-     - 5.85
+     - 5.82
      - 4.57
      - 1.28
      - 3.98
@@ -1193,106 +1191,106 @@ the 1 Hz DLL, about 9%.
      - fail
    * - 38
      - 1,500
-     - 3.89
+     - 3.77
      - 3.11
-     - 1.25
-     - 2.90
+     - 1.21
+     - 2.77
      - 3.24
-     - 0.90
+     - 0.86
      - 0
      - fail
    * - 38
      - 0.5
-     - 3.86
+     - 3.82
      - 3.11
-     - 1.24
-     - 2.99
+     - 1.23
+     - 2.66
      - 3.24
-     - 0.92
+     - 0.82
      - 0
      - fail
    * - 41
      - 1,500
-     - 2.57
+     - 2.53
      - 2.15
-     - 1.19
-     - 2.08
+     - 1.17
+     - 2.16
      - 2.14
-     - 0.97
+     - 1.01
      - 0
      - pass
    * - 41
      - 0.5
-     - 2.49
+     - 2.55
      - 2.15
-     - 1.16
-     - 1.96
+     - 1.18
+     - 2.10
      - 2.14
-     - 0.92
+     - 0.98
      - 0
      - pass
    * - 44
      - 1,500
-     - 1.80
+     - 1.77
      - 1.51
-     - 1.19
-     - 1.49
+     - 1.17
+     - 1.56
      - 1.45
-     - 1.03
+     - 1.08
      - 0
      - pass
    * - 44
      - 0.5
      - 1.76
      - 1.51
-     - 1.16
-     - 1.57
+     - 1.17
+     - 1.50
      - 1.45
-     - 1.08
+     - 1.03
      - 0
      - pass
    * - 47
      - 1,500
-     - 1.21
+     - 1.22
      - 1.06
-     - 1.14
-     - 0.87
+     - 1.15
+     - 0.92
      - 1.01
-     - 0.86
+     - 0.92
      - 0
      - pass
    * - 47
      - 0.5
-     - 1.29
+     - 1.24
      - 1.06
-     - 1.21
-     - 1.00
+     - 1.17
+     - 0.98
      - 1.01
-     - 1.00
+     - 0.97
      - 0
-     - fail
+     - pass
    * - 50
      - 1,500
      - 0.87
      - 0.75
      - 1.16
+     - 0.67
      - 0.71
-     - 0.71
-     - 1.01
+     - 0.95
      - 0
      - pass
    * - 50
      - 0.5
      - 0.89
      - 0.75
-     - 1.19
-     - 0.65
+     - 1.18
+     - 0.69
      - 0.71
-     - 0.92
+     - 0.97
      - 0
      - pass
 
-At 1,500 Hz the jitter lies 1.14 to 1.25 times the formula. Four causes are
+At 1,500 Hz the jitter lies 1.15 to 1.27 times the formula. Four causes are
 part of the design and of the front end, and together they give 1.15 at high
 C/N0. An update governs the second code period after its dump, and with this
 delay the configured PLL has a noise bandwidth of 16.5 Hz rather than 15 Hz
@@ -1304,11 +1302,11 @@ band-limited chips, which adds 3%. At low C/N0 the two-quadrant arctangent of
 a single dump is noisier than the squaring term of the formula allows, by 4.6%
 at 38 dB-Hz and 7% at 35 dB-Hz (computed for the discriminator alone, with the
 losses above), so the expected ratio there is 1.20 and 1.23. The measured
-ratios at 35 and 38 dB-Hz, at both Dopplers, lie 1.23 to 1.28, up to 0.05
-above these, so those points miss by design and by a remainder that has not
-been accounted for. The point at 47 dB-Hz and 0.5 Hz lies at 1.21.
+ratios lie 1.21 to 1.23 at 38 dB-Hz and 1.27 to 1.28 at 35 dB-Hz, at both
+Dopplers, up to 0.05 above these, so those points miss by design and by a
+remainder that has not been accounted for.
 
-At 0.5 Hz the jitter lies 1.16 to 1.28 times the formula, as at 1,500 Hz.
+At 0.5 Hz the jitter lies 1.17 to 1.28 times the formula, as at 1,500 Hz.
 Before the carrier table offset was built (Design review, section Third
 review, finding V14), the PLL followed the table's bias and the jitter was
 1.63 to 5.60 times the formula. With the offset in a copy of the C model, 10 s
@@ -1337,18 +1335,18 @@ added nothing beyond the value at 1,500 Hz, within the 5% that 8 s of data
 resolve. The measurement takes the truth and the NCO phase at the same sample,
 and a constant offset between them would only move the mean, which is removed.
 
-The code noise at 1,500 Hz lies 0.55 to 1.03 times the formula. The DLL
+The code noise at 1,500 Hz lies 0.76 to 1.08 times the formula. The DLL
 divides the early-minus-late envelope by E + L, which at low C/N0 holds much
 of the noise, so the discriminator's slope falls below its nominal 2 per chip:
 to 1.19 at 38 dB-Hz and 0.77 at 35 dB-Hz. The DLL's bandwidth falls with it,
 and the code noise falls below the formula. Computed for the discriminator
 alone (its noise and slope, with the losses above), the expected ratio is 0.75
 at 35 dB-Hz, 0.90 at 38 dB-Hz and 1.01 to 1.09 from 41 to 50 dB-Hz. The points
-at 35 dB-Hz therefore miss low by design, at 1,500 Hz and at 0.5 Hz (0.77).
-Their DLL bandwidth is then about 0.4 Hz, so 28 s resolve their code noise
-only to about 15%.
+at 35 dB-Hz therefore miss low by design, at 1,500 Hz (0.76) and at 0.5 Hz
+(0.77). Their DLL bandwidth is then about 0.4 Hz, so 98 s resolve their code
+noise only to about 8%.
 
-At 0.5 Hz the code noise lies 0.77 to 1.08 times the formula. The code dither
+At 0.5 Hz the code noise lies 0.77 to 1.03 times the formula. The code dither
 spans two samples (v = F[31:19] + 4 DK - 510), because with a dither of one
 sample the code error near zero Doppler carried a sine at twice the Doppler.
 The samples are real and the IF is a quarter of the sample rate, so once the

@@ -104,8 +104,8 @@ not laid out, as `doc/known_issues.rst` explains. `make pnr` also runs
 | Code bias at zero code Doppler through a 2.0 MHz front end, largest mean code error over eight offsets across a sample | 1.562 ns (0.663 of the thermal DLL noise at 50 dB-Hz) | 0.196 ns (16.46 ns rms with sharp chips) | `make code-bias-figure` |
 | Phase lock at 35 to 37 dB-Hz after a start up to 150 Hz off, closed loop, 24 channels on four seeds | lock by dump 1,000 and no lock lost over the 2,000 dumps after it (Loop engine chapter) | locked from dump 93 to 459, no lock lost | `make test` (`loop_weak`, `loop_weak_seed4`), `make test-long` (`loop_weak_seed2`, `loop_weak_seed3`) |
 | Carrier frequency step left by the steering aid at a 0.2 ppm DAC step, with twelve channels tracking and the time constant switched during the pull-in | within the bound of the Tracking bank chapter (3.84 to 10.60 mHz here), no lock lost | 1.42 mHz, every channel locked at every epoch | `make test` (`multi_steer`) |
-| PLL phase jitter against the thermal-noise formula (15 Hz, 1 ms, 2-bit samples), 35 to 50 dB-Hz through a 2.0 MHz front end, 30 s a point | within 20% | 1,500 Hz Doppler: 1.14 to 1.25 times; 0.5 Hz: 1.16 to 1.28 times; 7 of 12 points within | `make noise-figure NOISE_SECONDS=30` |
-| Pseudorange noise against the thermal-noise formula (1 Hz DLL, one-chip spacing), 35 to 50 dB-Hz through a 2.0 MHz front end, 30 s a point | within 20% | 1,500 Hz Doppler: 0.55 to 1.03 times; 0.5 Hz: 0.77 to 1.08 times; 10 of 12 points within | `make noise-figure NOISE_SECONDS=30` |
+| PLL phase jitter against the thermal-noise formula (15 Hz, 1 ms, 2-bit samples), 35 to 50 dB-Hz through a 2.0 MHz front end, 100 s a point | within 20% | 1,500 Hz Doppler: 1.15 to 1.27 times; 0.5 Hz: 1.17 to 1.28 times; the points at 35 and 38 dB-Hz outside (known issue) | `make noise-figure` |
+| Pseudorange noise against the thermal-noise formula (1 Hz DLL, one-chip spacing), 35 to 50 dB-Hz through a 2.0 MHz front end, 100 s a point | within 20% | 1,500 Hz Doppler: 0.76 to 1.08 times; 0.5 Hz: 0.77 to 1.03 times; the points at 35 dB-Hz outside (known issue) | `make noise-figure` |
 
 The warm-start chain tests (`make test`, `chain_steer`, `chain_steer_seed5`,
 `chain_measure`, `chain_long` and `chain_fifo_full`) close the whole block
@@ -139,9 +139,9 @@ off and requires every declared lock to hold.
 a 35 or 36 dB-Hz channel is not locked 250 ms after its start, while no lock
 is lost.
 
-The noise figure meets its target at 7 of 12 points. The PLL jitter lies
-1.14 to 1.28 times the formula at both Dopplers, and the losses of the design
-account for 1.15 to 1.23 of it, so the points at 35 and 38 dB-Hz miss. At
-35 dB-Hz the code noise lies below the formula, because the DLL's normalized
-discriminator loses gain in noise. The open items are listed in
+The noise figure meets its target at 8 of 12 points (`make noise-figure`,
+100 s a point). The PLL jitter lies 1.15 to 1.28 times the formula at both
+Dopplers, and the losses of the design account for 1.15 to 1.23 of it, so the
+points at 35 and 38 dB-Hz miss. At 35 dB-Hz the code noise lies below the
+formula, because the DLL's normalized discriminator loses gain in noise. The open items are listed in
 `doc/known_issues.rst`.
