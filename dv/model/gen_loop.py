@@ -852,12 +852,17 @@ PULL_IN_HZ = 400.0
 FALSE_LOCK_HZ = 250.0
 
 
-def scenario_handover(run, dumps=1200):
-    """Handover starts within the guaranteed pull-in range at 38 and 50 dB-Hz: lock by 700 ms, held."""
+def start_closed(run):
+    """Configuration, noise seed, sampler threshold and trace of a closed-loop scenario."""
     run.set_config()
     run.noise_seed = int(run.rng.integers(1, 1 << 31))
     run.threshold = 1.0
     run.trace = []
+
+
+def scenario_handover(run, dumps=1200):
+    """Handover starts within the guaranteed pull-in range at 38 and 50 dB-Hz: lock by 700 ms, held."""
+    start_closed(run)
     channels = []
     starts = ((0, 4, 37.0, 50.0), (2, 9, -37.0, 38.0), (4, 13, 200.0, 38.0), (6, 17, -200.0, 38.0),
               (8, 21, 200.0, 50.0), (10, 25, -100.0, 38.0))
@@ -871,10 +876,7 @@ def scenario_handover(run, dumps=1200):
 
 def scenario_handover_edge(run, dumps=2000):
     """Handover starts at the edge of a bin, 250 Hz off, where the FLL discriminator folds."""
-    run.set_config()
-    run.noise_seed = int(run.rng.integers(1, 1 << 31))
-    run.threshold = 1.0
-    run.trace = []
+    start_closed(run)
     channels = []
     for index, (ch, prn, error, cn0) in enumerate(((1, 5, 250.0, 50.0), (3, 11, -250.0, 50.0),
                                                    (5, 15, 250.0, 38.0), (7, 19, -250.0, 38.0))):
@@ -886,10 +888,7 @@ def scenario_handover_edge(run, dumps=2000):
 
 def scenario_pullin(run, dumps=2000):
     """Starts at the edge of the pull-in range and inside it, both signs, at 38 and 50 dB-Hz."""
-    run.set_config()
-    run.noise_seed = int(run.rng.integers(1, 1 << 31))
-    run.threshold = 1.0
-    run.trace = []
+    start_closed(run)
     channels = []
     starts = ((0, 3, PULL_IN_HZ, 38.0), (2, 8, -PULL_IN_HZ, 38.0), (4, 14, PULL_IN_HZ, 50.0),
               (6, 20, -PULL_IN_HZ, 50.0), (8, 26, float(run.rng.uniform(250, PULL_IN_HZ)), 38.0),
@@ -904,10 +903,7 @@ def scenario_pullin(run, dumps=2000):
 
 def scenario_false_lock(run, dumps=1000):
     """Starts on the alias 500 Hz away and just inside it: no lock is ever declared off the signal."""
-    run.set_config()
-    run.noise_seed = int(run.rng.integers(1, 1 << 31))
-    run.threshold = 1.0
-    run.trace = []
+    start_closed(run)
     channels = []
     starts = ((1, 6, 500.0, 50.0), (3, 10, -500.0, 50.0), (5, 16, 480.0, 50.0), (7, 22, -480.0, 50.0),
               (9, 28, 500.0, 38.0), (11, 2, -480.0, 38.0))
@@ -920,10 +916,7 @@ def scenario_false_lock(run, dumps=1000):
 
 def scenario_cn0(run, dumps=2000):
     """C/N0 from 35 to 50 dB-Hz with bit edges away from the first dump, before and after bit sync."""
-    run.set_config()
-    run.noise_seed = int(run.rng.integers(1, 1 << 31))
-    run.threshold = 1.0
-    run.trace = []
+    start_closed(run)
     channels = []
     for index, (ch, prn, cn0) in enumerate(((1, 7, 35.0), (3, 12, 40.0), (7, 18, 45.0), (9, 27, 50.0))):
         doppler = float(run.rng.uniform(-3000, 3000))
@@ -952,10 +945,7 @@ def scenario_blank(run, dumps=1400):
     """Signals blanked for 0.4 s once their channel is narrow. Six return on their carrier, two 480 to
     520 Hz away, as if the channel had drifted onto the alias: no lock off the signal, and lock on it
     whenever the channel is within the pull-in range at the return."""
-    run.set_config()
-    run.noise_seed = int(run.rng.integers(1, 1 << 31))
-    run.threshold = 1.0
-    run.trace = []
+    start_closed(run)
     run.narrow_at = {}
     channels = []
     steps = {}
@@ -979,10 +969,7 @@ def scenario_blank(run, dumps=1400):
 def scenario_alias_step(run, dumps=1000):
     """Carriers stepped once their channel is narrow, so that its carrier word lies 480 to 520 Hz off,
     both signs, at 45 dB-Hz: no lock nearer the alias than the signal."""
-    run.set_config()
-    run.noise_seed = int(run.rng.integers(1, 1 << 31))
-    run.threshold = 1.0
-    run.trace = []
+    start_closed(run)
     run.narrow_at = {}
     channels = []
     offsets = {}
@@ -1010,10 +997,7 @@ WEAK_HOLD_DUMPS = 2000
 
 def scenario_weak(run):
     """Weak signals after a handover: lock by dump 1,000 and no declared lock lost for 2 s after it."""
-    run.set_config()
-    run.noise_seed = int(run.rng.integers(1, 1 << 31))
-    run.threshold = 1.0
-    run.trace = []
+    start_closed(run)
     run.hold_lock = 1
     channels = []
     for index, (ch, prn, cn0) in enumerate(((0, 2, 35.0), (2, 7, 35.0), (4, 13, 36.0), (6, 19, 36.0),
@@ -1064,10 +1048,7 @@ def scenario_bias(run, bandwidth, offset):
     The code words carry no Doppler, so the DLL holds no lag, and the carrier Doppler keeps away
     from the carrier table's dead zone near zero.
     """
-    run.set_config()
-    run.noise_seed = int(run.rng.integers(1, 1 << 31))
-    run.threshold = 1.0
-    run.trace = []
+    start_closed(run)
     run.bandwidth = bandwidth
     run.bias_from = BIAS_FROM
     run.bias_limit_ns = bias_limit_ns() if bandwidth > 0 else 0.0
@@ -1095,16 +1076,21 @@ SCENARIOS = dict(closed=scenario_closed, random=scenario_random, track=scenario_
 CLOSED = ("closed", "handover", "handover_edge", "pullin", "false_lock", "cn0", "blank", "alias_step", "weak")
 
 
+def scenario_name(args):
+    """Scenario named by --scenario, or by the test folder without its loop_ prefix and seed suffix."""
+    name = args.scenario or os.path.basename(os.path.normpath(args.out))
+    if name.startswith("loop_"):
+        name = name[len("loop_"):]
+    return name.split("_seed")[0]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--scenario")
     args = parser.parse_args()
-    name = args.scenario or os.path.basename(os.path.normpath(args.out))
-    if name.startswith("loop_"):
-        name = name[len("loop_"):]
-    name = name.split("_seed")[0]
+    name = scenario_name(args)
     scenario = SCENARIOS.get(name) or bias_scenario(name)
     if scenario is None:
         sys.exit(f"unknown scenario {name}")

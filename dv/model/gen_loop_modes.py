@@ -10,7 +10,7 @@ import sys
 
 import numpy as np
 
-from gen_loop import Run, closed_channel
+from gen_loop import Run, closed_channel, scenario_name
 
 # bounds of the loop engine chapter, recommended settings
 PULL_IN_HZ = 400.0
@@ -215,10 +215,7 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--scenario")
     args = parser.parse_args()
-    name = args.scenario or os.path.basename(os.path.normpath(args.out))
-    if name.startswith("loop_"):
-        name = name[len("loop_"):]
-    name = name.split("_seed")[0]
+    name = scenario_name(args)
     if name not in SCENARIOS:
         sys.exit(f"unknown scenario {name}")
     scenario = Scenario(args.seed)
