@@ -123,7 +123,7 @@ module mw_loop_engine #(
   reg     [           NCH-1:0] bitsync_mem;
   reg     [     `MW_CN0_W-1:0] cn0_mem       [0:NCH-1];
 
-  // the count of readings outside the settle limit has no room in the state words
+  // the count of readings beyond a quarter cycle has no room in the state words
   reg     [     OUTSIDE_W-1:0] outside_mem   [0:NCH-1];
 
   // round-robin choice from the search start
