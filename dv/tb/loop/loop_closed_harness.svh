@@ -66,6 +66,13 @@
     input real sigma,
     input real threshold
   );
+  import "DPI-C" function void mw_sig_error(
+    input int index,
+    input int ch,
+    input longint n,
+    output real carrier,
+    output real code
+  );
   import "DPI-C" function void mw_sig_config(
     input int  index,
     input int  prn,
@@ -184,6 +191,14 @@
     m_dump_init_code <= reg_init[m_dump_sel][1];
     if (rst_n && m_dump_ack) dump_pending[m_dump_sel] <= 0;
   end
+
+  // code NCO of a channel against its signal at a sample, in chips within half a code period
+  function automatic real code_error_chips(int ch, longint samples);
+    real carrier;
+    real code;
+    mw_sig_error(ch, ch, samples, carrier, code);
+    return -code;
+  endfunction
 
   // channel lines of a scenario file: signals, codes and starts, every channel on sample 0
   task automatic start_channels(input int fd, input string name, input int nch,

@@ -7,9 +7,6 @@ module tb_loop_closed;
 
   `include "loop_closed_harness.svh"
 
-  import "DPI-C" function longint mw_bank_code_phase(input int ch);
-
-
   // expected updates and records, in order per channel
   typedef logic [63:0] row_t[12];
   typedef struct {
@@ -62,15 +59,7 @@ module tb_loop_closed;
   int code_error_count[NCH];
 
   function automatic real code_error_ns(int ch, longint samples);
-    longint unsigned phase;
-    real t;
-    real error;
-    phase = mw_bank_code_phase(ch);
-    t = real'(samples) / 16.368e6;
-    error = real'(phase >> 32) + real'(phase[31:0]) / 4294967296.0 -
-        (truth_code[ch][0] + truth_code[ch][1] * t + 0.5 * truth_code[ch][2] * t * t);
-    error = error - 1023.0 * $floor((error + 511.5) / 1023.0);
-    return error * 1.0e9 / 1.023e6;
+    return code_error_chips(ch, samples) * 1.0e9 / 1.023e6;
   endfunction
 
   task automatic load_expected(string out_dir);

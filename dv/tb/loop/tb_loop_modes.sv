@@ -9,9 +9,6 @@ module tb_loop_modes;
 
   `include "loop_closed_harness.svh"
 
-  import "DPI-C" function longint mw_bank_code_phase(input int ch);
-
-
   // scenario bounds
   int lock_by_default;
   real frequency_tolerance;
@@ -93,17 +90,6 @@ module tb_loop_modes;
       outputs_known <= 1;
     end
   end
-
-  function automatic real code_error_chips(int ch, longint samples);
-    longint unsigned phase;
-    real t;
-    real error;
-    phase = mw_bank_code_phase(ch);
-    t = real'(samples) / 16.368e6;
-    error = real'(phase >> 32) + real'(phase[31:0]) / 4294967296.0 -
-        (sig[ch][0] + sig[ch][1] * t + 0.5 * sig[ch][2] * t * t);
-    return error - 1023.0 * $floor((error + 511.5) / 1023.0);
-  endfunction
 
   function automatic real absolute(real value);
     return value < 0.0 ? -value : value;

@@ -7,14 +7,6 @@ module tb_loop_noise;
 
   `include "loop_closed_harness.svh"
 
-  import "DPI-C" function void mw_sig_error(
-    input int index,
-    input int ch,
-    input longint n,
-    output real carrier,
-    output real code
-  );
-
   // closed loop as in tb_loop_closed, with the tracking error of every dump written out
   initial begin
     int fd;
