@@ -273,7 +273,7 @@ module mw_regs (
       .read_addr(bus_addr),
       .read_data(config_data),
       .read_hit(config_hit),
-      .edge_stb(edge_stb),
+      .shadow_stb(shadow_stb),
       .tstep_stb(tstep_stb),
       .preset_evt(preset_evt),
       .start_tick(start_tick),

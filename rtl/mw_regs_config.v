@@ -12,7 +12,7 @@ module mw_regs_config (
     output reg  [          31:0] read_data,
     output reg                   read_hit,
 
-    input wire edge_stb,
+    input wire shadow_stb,
     input wire tstep_stb,
     input wire preset_evt,
 
@@ -210,14 +210,14 @@ module mw_regs_config (
     end
   end
 
-  // steering mode as the units take it, and its copy at the last edge
+  // steering mode as the units take it, and its copy at the last shadow strobe
   wire [`MW_STEER_W-1:0] steer_mode = (steer_reg == `MW_STEER_NORMAL || steer_reg == `MW_STEER_HOLDOVER)
                                       ? steer_reg : `MW_STEER_MEASURE;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       act_steer_reg <= `MW_STEER_NORMAL;
-    end else if (edge_stb) begin
+    end else if (shadow_stb) begin
       act_steer_reg <= steer_mode;
     end
   end
