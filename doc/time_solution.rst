@@ -77,10 +77,14 @@ Measurement read
 ----------------
 
 The solve of an epoch starts in the ``latch_done`` clock. ``meas_tick`` is
-taken as T_s, the tick of the epoch sample. The solution then drives
-``m_meas_sel`` with 0, 1, ..., 11 in consecutive clocks and takes channel c's
-values one clock after it selected c. ``ch_enable``, ``ch_lock``, ``ch_gen``
-and ``ch_weight`` are sampled in the same clock as the values of that channel.
+taken as T_s, the tick of the epoch sample. The solution then selects
+channels 0 to 11 in order on ``m_meas_sel`` and takes channel c's values,
+with its ``ch_enable``, ``ch_lock``, ``ch_gen`` and ``ch_weight``, one clock
+after it selects c, in clock L + 2 + 3c + 55m, with L the ``latch_done``
+clock and m the number of channels below c that were measured. The residual
+of a measured channel (55 clocks) is formed before the next channel is
+selected. Channel 11 is read as late as clock L + 640, so an enable clear,
+start, lock change or weight write that late can still count for the epoch.
 
 Among the latch values, ``m_meas_txc`` is high when a transmit-epoch
 correction (``CH_CMD.TXCORR``) was applied to the channel after its previous
