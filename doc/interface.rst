@@ -286,7 +286,7 @@ Global
    * - 0x0008
      - ``STATUS``
      - RO
-     - 0
+     - 0x0003_E800
      - bit 0 running, bit 1 holdover, bit 2 DAC high limit, bit 3 DAC low limit, bit 4 FIFO not empty (``FIFO_LEVEL`` nonzero), bit 5 SPI busy (a word pending, or a frame or the gap after it in progress), bits 17:8 ``ACTIVE_PERIOD`` in ms
    * - 0x000C
      - ``IRQ_STATUS``
@@ -448,7 +448,7 @@ Time base and PPS
    * - 0x0134
      - ``TB_STATUS``
      - RO
-     - 0
+     - 0x0000_03E8
      - bits 9:0 active period in ms, bit 16 offset clamped at the last target (set with ``PPS_CLAMP``, cleared when a later target is formed without a clamp), bit 17 the last epoch strobe was a no-sample epoch
 
 Disciplining loop
@@ -561,7 +561,7 @@ Disciplining loop
      - ``RATE_LO``, ``RATE_HI``
      - RO
      - 0
-     - bias rate r, ticks per ms, 48 fractional bits
+     - bias rate used for the pulses (``disc_rate``), r or 0 while in holdover, ticks per ms, 48 fractional bits
    * - 0x0260
      - ``CARR_AID``
      - RO
@@ -1201,7 +1201,7 @@ Where requests meet
    * - ``CH_CTRL.ENABLE`` cleared in the clock of a start
      - the channel stops; the start is dropped
    * - ``START`` and ``TXCORR`` in one ``CH_CMD`` write
-     - the start wins and the correction is discarded
+     - the start wins and the correction is discarded. A ``GEN`` other than the channel's generation still sets ``CH_STATUS`` bit 13, in the clock after the start clears the sticky bits
    * - ``START`` and ``COMMIT`` in one ``CH_CMD`` write
      - both happen; the set is copied at an epoch strobe two clocks or more after the write, when the new generation shows, so it belongs to the new start
    * - ``CH_CMD.TXCORR`` completing in the ``smp_valid`` clock of a sample that ends the channel's code period
