@@ -60,6 +60,10 @@ request in clock R:
   is T(0) = START. The schedule runs until reset, and a later ``run_req``
   has no effect.
 
+START may lie any distance ahead up to 2^47 - 1 ticks. The first boundary is
+never moved back, so epoch 0 is the epoch of T(0) = START however far ahead
+it lies.
+
 There is no pulse 0. Pulse k belongs to boundary k, and the first pulse is
 pulse 1. The schedule treats the start as if edge 0 had fired, so the target of
 pulse 1 is formed once epoch 0 has been disciplined.
@@ -376,11 +380,13 @@ Because a record holds at most 8 words, an accepted record always fits, and a
 word that would still find the FIFO full without a pop is discarded and never
 overwrites a held word.
 
-``avail_evt`` is high in clock c + 1 when ``level`` is at or above the
-threshold (``cfg_thresh``, with 0 taken as 1) in clock c and was below it in
-clock c - 1. ``level``, ``drop_count`` and the events are registered and
-clear at reset. The RAM contents are not reset, and a word is read only after
-it has been written.
+``avail_evt`` is high in clock c + 1 when ``level`` in clock c is at or
+above the threshold (``cfg_thresh``, with 0 taken as 1) of clock c, and
+``level`` in clock c - 1 was below the threshold of clock c - 1. Lowering the
+threshold from above ``level`` to ``level`` or below therefore raises
+``avail_evt`` without a push. ``level``, ``drop_count`` and the events are
+registered and clear at reset. The RAM contents are not reset, and a word is
+read only after it has been written.
 
 Checks and proofs
 -----------------
