@@ -386,9 +386,12 @@ is set in the clock of ``done_evt``, so both are high in that clock.
 ``done_evt``. ``stat_ho_drop`` is set instead of ``stat_handover``, with
 ``ho_drop_evt``, when the handover is dropped for a touched target. ``stat_attempts`` is 1 from the clock after the start and counts
 up in the clock after each failed decision that begins a new attempt.
-``stat_state`` is 1 for the main capture and code read, 2 from the end of the
-main capture to the peak decision, and 3 from the dwell capture to the end of
-the handover. ``res_clocks`` is d - s for a search accepted in clock s and
+``stat_state`` is 1 from the clock after the start, for the main capture and
+code read. It is 2 from at most 8 clocks after the ``smp_valid`` clock of the
+main capture's last sample (the exact clock is free) to the peak decision, and
+3 from the clock after a passing peak decision to the end of the handover. A
+failed decision that begins a new attempt sets it to 1 from the clock after
+the decision. ``res_clocks`` is d - s for a search accepted in clock s and
 ended by ``done_evt`` in clock d. It reads t - s in a clock t between them and
 holds after d.
 
