@@ -58,6 +58,7 @@ Other weaknesses
 - The second-order trial still loses locks below 35 dB-Hz. At a prompt amplitude of 1.8 times the noise deviation of IP (about 33.5 dB-Hz), 20 of 200 starts 10 to 150 Hz off in the dump-level loop model lost their first lock within 2,000 dumps, most of them within 80 dumps of the declaration with ``f`` 2 to 4 Hz off, where the configured third-order loop takes over. These runs were made outside the test suite (Design review, section Carrier replica and carrier mode fixes).
 - The loop engine chapter takes the prompt amplitude at 35 dB-Hz as 1.8 to 2.0 times the noise deviation of IP, but four locked channels closed around the C channel model showed 2.1 to 2.2 times, so the lock-loss rates that the chapter computes at 35 dB-Hz are pessimistic.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
+- The Interface specification (Where requests meet) says that ``START`` and ``TXCORR`` in one ``CH_CMD`` write discard the correction. From a reading of the tracking bank, not a simulation, the pending correction is cleared only when the start is accepted, two clocks after the write, so a refused start leaves the correction to apply to the running channel, and a code epoch of the old run within those two clocks takes it before the start. No test places a combined write in either case.
 - Synthesized alone with twelve channels (``make pnr-track_bank track_bank_DEFINES=``, which stops at the cell limit after synthesis), the tracking bank misses the clock by 0.75 ns at the slow corner on every channel's NCO path, from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``chip_step_reg``. The whole design meets the clock (``make synth``), and so does the bank with two channels after layout (``make pnr``). The path was already 0.62 ns short behind the time-step path, which now has its register stage, and it has not been given one. With the carrier table offset, synthesis of the bank alone (``make synth TOP=mw_track_bank``) gives 88,255 cells and a worst slack of -0.73 ns (-0.75 ns and 85,055 cells on the RTL before it), on the same NCO paths and on the transmit-epoch tick path from ``txc_valid_reg``, so the offset lookup, which has its own register, adds no failing path. The channel and the two-channel bank have not been laid out again with the offset (``make pnr``).
 - The reduced layout units are checked only by lint, by the layout and by the proof of each routed netlist against its own reduced RTL. No test runs the bank with two channels or the search with 32 correlators, and the tracking testbench only compiles with ``MW_NCH=2``. ``MW_ACQ_TAP_W`` must be set with ``MW_ACQ_TAPS``, and the decision's tap constants assume 128 correlators, so the whole acquisition cannot be built with fewer.
 - The tracking bank takes two clocks a sample, so it ignores a sample that arrives one clock after a used sample. The specification states it, and such a sample sets ``CADENCE``, but the running channels then lag the signal by one sample until they are restarted, and the first sample after ``CTRL.RUN`` is ignored the same way without ``CADENCE``.

@@ -105,8 +105,10 @@ advanced. While the check fails the boundary is advanced by P, one boundary
 per clock. While the pending boundary is at least THR + P ahead, it is moved
 back by P instead, one boundary per clock, and this also applies to an armed
 epoch that has not been strobed yet. The boundary that is settled is
-therefore the first one at least THR ahead. Only a negative time step can put
-a boundary that far ahead. A boundary that is advanced over without an epoch
+therefore the first one at least THR ahead. A negative time step can put a
+boundary that far ahead, and so can a shorter period copied at an edge that
+fires THR + P or more before the boundary of its own epoch, which is then
+moved back and strobed early. A boundary that is advanced over without an epoch
 strobe is skipped: it gives no epoch and no pulse. In normal operation the
 only advance is the one from T(k) to T(k+1). Skips follow a time step, a
 period change from a long to a short period, and a target dropped for
