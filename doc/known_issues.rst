@@ -12,6 +12,22 @@ Failing tests
 - ``loop_modes_lost``: after a lock loss without signal the carrier of three of four channels left the 400 Hz pull-in range within 3 s (worst 433 to 696 Hz), although every channel came back within 400 Hz and locked again. The test asks that a lost channel stay within the range it can pull in from, and the loop engine chapter now states instead that a channel without signal wanders in the wide FLL (section Pull-in range).
 - ``loop_modes_lost_seed2``: as ``loop_modes_lost``, channel 1 reached 657 Hz off without signal, came back 563 Hz and 0.79 chip off and never locked again. The other three came back within the range and locked again.
 
+Each of these tests may fail only as the table below gives. A row names the test, a number of failing checks and a pattern (a Python regular expression) that the log line reporting each of those checks matches in full. The failures of ``multi_twelve`` and ``loop_modes_lost`` were compared with the logs of their present runs. Those of the other three tests are taken from their entries above and have not been compared with a log.
+
+========================= ====== ===================================================================================
+Test                      Checks Log line of each failing check
+========================= ====== ===================================================================================
+``multi_twelve``          1      ``ERROR: cycle \d+: channels 0xbbd of 0xfff locked within 250 ms``
+``loop_modes_blank_5s``   1      ``ERROR: no channel came back inside the pull-in range, so no relock was checked``
+``loop_modes_blank_10s``  1      ``ERROR: no channel came back inside the pull-in range, so no relock was checked``
+``loop_modes_lost``       1      ``ERROR: channel 4: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
+``loop_modes_lost``       1      ``ERROR: channel 7: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
+``loop_modes_lost``       1      ``ERROR: channel 10: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
+``loop_modes_lost_seed2`` 1      ``ERROR: channel 1: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
+``loop_modes_lost_seed2`` 1      ``ERROR: channel 1 unlocked at dump \d+, \d+ dumps after the signal returned``
+``loop_modes_lost_seed2`` 1      ``ERROR: channel 1 carrier -?\d+\.\d\d Hz off after the return, bound 2\.00 Hz``
+========================= ====== ===================================================================================
+
 Targets not met
 ---------------
 

@@ -13,6 +13,9 @@ import threading
 import time
 
 KNOWN_ISSUE = re.compile(r"^- ``([^`]+)``:\s*(\S.*)$")
+EXPECTED_FAILURE = re.compile(r"^``([^`]+)``\s+(\d+)\s+``(.+)``$")
+SUMMARY = re.compile(r"^(\d+) checks, (\d+) (?:failed|errors)\b")
+REPORT = re.compile(r"^(?:\[[^\]]*\]\s*)?%?(?:error|fatal)\b", re.IGNORECASE)
 
 
 def read_tests(root):
@@ -39,13 +42,52 @@ def read_tests(root):
 def read_known_issues(root):
     path = os.path.join(root, "doc/known_issues.rst")
     known = {}
+    expected = {}
     if os.path.exists(path):
         with open(path) as handle:
-            for line in handle:
+            for number, line in enumerate(handle, 1):
                 match = KNOWN_ISSUE.match(line.strip())
                 if match:
                     known[match.group(1)] = match.group(2)
-    return known
+                match = EXPECTED_FAILURE.match(line.strip())
+                if match:
+                    try:
+                        pattern = re.compile(match.group(3))
+                    except re.error as error:
+                        sys.exit(f"{path}:{number}: bad pattern: {error}")
+                    expected.setdefault(match.group(1), []).append((int(match.group(2)), pattern))
+    return known, expected
+
+
+def unlisted_failure(result, expected):
+    if not expected:
+        return "no expected failure is listed"
+    if result["status"] != "FAIL":
+        return f"{result['status']}, not FAIL"
+    with open(result["log"], errors="replace") as handle:
+        lines = [line.strip() for line in handle]
+    summaries = [index for index, line in enumerate(lines) if SUMMARY.match(line)]
+    if len(summaries) != 1:
+        return f"{len(summaries)} summary lines, not 1"
+
+    # the testbench ends with $fatal just after its summary, so only the lines above it are read
+    failed = int(SUMMARY.match(lines[summaries[0]]).group(2))
+    if failed != sum(count for count, _ in expected):
+        return f"{failed} failing checks, {sum(count for count, _ in expected)} listed"
+    seen = [0] * len(expected)
+    for line in lines[:summaries[0]]:
+        if not REPORT.match(line):
+            continue
+        for index, (_, pattern) in enumerate(expected):
+            if pattern.fullmatch(line):
+                seen[index] += 1
+                break
+        else:
+            return f"unlisted report: {line}"
+    for (count, pattern), number in zip(expected, seen):
+        if number != count:
+            return f"{number} reports match ``{pattern.pattern}``, {count} listed"
+    return None
 
 
 def command_template(sim, step):
@@ -152,7 +194,7 @@ def run_test(test, args, root, shared):
         passed_line = any(line.strip() == "TEST PASSED" for line in handle)
     if code == 0 and passed_line:
         result["status"] = "PASS"
-    elif code >= 128:
+    elif code < 0 or code >= 128:
         result["status"] = "CRASH"
     else:
         result["status"] = "FAIL"
@@ -192,7 +234,7 @@ def main():
         tests = [test for test in tests if test["name"] not in args.skip]
     if not tests:
         sys.exit("the test lists name no test")
-    known = read_known_issues(root)
+    known, expected = read_known_issues(root)
 
     # with shared builds, start every build early: first tests of each top and file list first
     if "{obj}" in args.build:
@@ -217,15 +259,21 @@ def main():
     results.sort(key=lambda result: result["name"])
     passed = [r for r in results if r["status"] == "PASS"]
     failed = [r for r in results if r["status"] != "PASS"]
-    unexpected = [r for r in failed if r["name"] not in known]
+    unexpected = []
     for result in failed:
         if result["name"] in known:
-            print(f"known issue: {result['name']} failed ({known[result['name']]})")
+            difference = unlisted_failure(result, expected.get(result["name"], []))
+            if difference is None:
+                print(f"known issue: {result['name']} failed as listed ({known[result['name']]})")
+                continue
+            result["unlisted"] = difference
+        unexpected.append(result)
     for result in passed:
         if result["name"] in known:
             print(f"known issue: {result['name']} now passes; take it off the known-issues list")
     for result in unexpected:
-        print(f"failed: {result['name']} ({result['status']}), see {result['log']}")
+        reason = f", not as listed: {result['unlisted']}" if "unlisted" in result else ""
+        print(f"failed: {result['name']} ({result['status']}{reason}), see {result['log']}")
     if args.results:
         with open(args.results, "w") as handle:
             json.dump(results, handle, indent=1)
