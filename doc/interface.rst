@@ -980,9 +980,20 @@ whose frequency reading stays beyond a quarter cycle for eight dumps returns
 to the wide mode. Neither raises ``LOCK_LOST``. ``LOCK_LOST`` is raised when a
 running channel leaves the locked mode, by the lock detector or by the same
 frequency rule. A restart or an enable clear of a locked channel clears bit 1
-without the event. Both bits read 0 from a start until the loop engine has
-served the first dump of the new generation, and from reset until the
-channel's first dump.
+without the event.
+
+Bits 1, 2 and 3 and ``CH_CN0`` read 0 from the clock in which bits 7:4 first
+show a new generation until the loop engine has served the first dump of that
+generation, however many starts and enable clears went by, and from reset
+until the channel's first dump is served. Bits 1 to 3 of a read therefore
+always belong to the generation in bits 7:4 of the same read. The new
+generation shows from the third clock after the clock where a ``CH_CMD.START``
+write completes (when the start is accepted) and from the second clock after
+the clock where a ``CH_CTRL`` write that clears ``ENABLE`` completes. A start
+or an enable clear also drops a dump of the channel that is pending or in
+service at the loop engine, so no loop state, update or record of the earlier
+generation follows it. A channel so restarted is measured by the time
+solution only once it has declared phase lock again.
 
 Code RAM window
 ~~~~~~~~~~~~~~~
@@ -1062,7 +1073,7 @@ holds until the next strobe of the same kind unless stated otherwise.
      - registered mux, values of the channel selected in the previous clock
    * - ``dump_pending``
      - tracking bank, loop engine
-     - bit c set at channel c's dump, cleared by ``s_dump_ack`` with ``s_dump_sel`` = c
+     - bit c set at channel c's dump, cleared by ``s_dump_ack`` with ``s_dump_sel`` = c and by a start or an enable clear of c
    * - ``s_dump_sel``, ``s_dump_*`` values
      - loop engine reads the tracking bank
      - registered mux, values of the channel selected in the previous clock; stable while pending
@@ -1200,6 +1211,8 @@ Where requests meet
      - the new record replaces the waiting one
    * - ``CH_CTRL.ENABLE`` cleared in the clock of a start
      - the channel stops; the start is dropped
+   * - Start or enable clear of a channel while its dump is pending, being acknowledged, being served by the loop engine, or in the clock of a new dump
+     - the dump is dropped with no loop update, record or ``LOCK_LOST``; a dump in the clock where the start is accepted or the enable is cleared raises no ``OVERRUN``
    * - ``START`` and ``TXCORR`` in one ``CH_CMD`` write
      - the start wins and the correction is discarded
    * - ``START`` and ``COMMIT`` in one ``CH_CMD`` write

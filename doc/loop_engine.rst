@@ -123,16 +123,22 @@ A service runs as follows:
    ``cfg_*`` inputs, whose values of this clock serve the whole service. If
    ``m_dump_gen`` differs from ``ch_gen[c]`` in this clock, the dump is
    dropped. Nothing else of the service happens and the engine is idle in the
-   next clock.
+   next clock. The acknowledge is given even when a start or an enable clear
+   of c has cleared ``dump_pending[c]`` since the idle clock. The dump shown
+   is then of an earlier generation and is dropped by this test.
 3. Processing, with the steps of the next sections. The channel's stored state
    is read first (not at all when the dump seeds it).
-4. Commit clock: if ``ch_gen[c]`` still equals the dump's generation, the
+4. Commit clock: if ``ch_gen[c]`` has not changed in any clock from the
+   clock after the capture clock up to and including the commit clock, the
    engine writes channel c's new state and raises ``m_upd_valid`` for one
    clock with ``m_upd_ch`` = c, ``m_upd_gen`` = the dump's generation and the
    two words. ``lock_lost_evt[c]`` pulses in the same clock if lock was lost.
-   If the generation has changed, the result is dropped: no state is written,
-   no update, event or record is sent. After an update the new state is
-   written back in the 21 clocks that follow the commit clock.
+   Otherwise the result is dropped: no state is written, and no update, event
+   or record is sent, also when 16 changes have brought ``ch_gen[c]`` back to
+   the dump's generation. A start of c accepted by the tracking bank in the
+   capture clock itself is such a change, because ``ch_gen[c]`` shows it from
+   the next clock. After an update the new state is written back in the 21
+   clocks that follow the commit clock.
 5. Record clocks: a record of this dump, if any, follows from the clock after
    the commit clock, one word a clock with no gap.
 
@@ -146,11 +152,18 @@ clocks (236 clocks a dump, write-back included).
 ``m_dump_sel`` resets to 0 and holds its value between services. Only channel
 c's state is read and written during c's service.
 
+Here ``ch_gen[c]`` changes in a clock when it differs from its value in the
+previous clock. The tracking bank advances it for every start and enable
+clear of c, so it changes in the clock after the bank accepts the start or
+sees the enable cleared.
+
 The outputs ``ch_lock``, ``ch_fll``, ``ch_bitsync`` and ``ch_cn0`` show each
-channel's stored state. They change in the clock after a commit, and they
-read 0 in every clock in which the channel's ``ch_gen`` differs from the
-generation of its stored state, and while its state has not been seeded since
-reset.
+channel's stored state while ``valid`` is set. They change in the clock after
+a commit. Every change of ``ch_gen[c]`` clears ``valid`` of channel c at the
+end of the clock in which it changes, and the outputs of c read 0 from that
+clock on until the clock after the commit of the first update of c, however
+many changes went by. They also read 0 from reset until the channel's first
+update.
 
 Channel state
 -------------
@@ -163,7 +176,8 @@ Channel state
      - Meaning
    * - ``valid``, ``gen``
      - 1, 4 bits
-     - state seeded since reset, and the generation it was seeded for
+     - state written for the channel's current generation, and the generation
+       it was written for
    * - ``init_carr``, ``init_code``
      - 32-bit unsigned
      - init-record words taken at seeding
@@ -217,7 +231,8 @@ Channel state
      - 8-bit unsigned
      - ``m_dump_tx_tick`` bits 7:0 of the last dump processed
 
-Reset clears ``valid`` for every channel. The rest of the state is not reset,
+A commit sets ``valid``. Reset clears it for every channel, and every change
+of ``ch_gen[c]`` clears it for channel c. The rest of the state is not reset,
 because a channel is always seeded before its state is used.
 
 Seeding
@@ -228,7 +243,9 @@ A dump seeds its channel's state before it is processed when
 ``m_dump_gen``. Seeding sets ``valid`` = 1, ``gen`` = ``m_dump_gen``,
 ``init_carr`` = ``m_dump_init_carr`` and ``init_code`` = ``m_dump_init_code``,
 sets ``blk_ok`` to 1 and clears every other state value. The seeded dump is
-then processed like any other. It has no previous prompt.
+then processed like any other. It has no previous prompt. Because every
+change of ``ch_gen[c]`` clears ``valid``, the first dump served for c after a
+start or an enable clear always seeds.
 
 Output words
 ~~~~~~~~~~~~
@@ -1401,7 +1418,11 @@ all) is held in a two-port RAM behind ``mw_ram_2p``, 256 words of 32 bits in
 the shipped build, 21 words a channel filled exactly by the state, and
 channel c at words 21 c to 21 c + 20. The flags ``valid``, the
 generations and the values behind ``ch_lock``, ``ch_bitsync`` and ``ch_cn0``
-are kept in flops, so no RAM word is read before it has been written.
+are kept in flops. The state words are read only when ``valid`` is set in the
+capture clock, which needs a commit since reset, so no RAM word is read before
+it has been written. The engine keeps a registered copy of ``ch_gen`` to find
+the clocks in which it changes, and a flag that marks the open service dropped
+when its channel's generation changes after the capture clock.
 ``ocount`` is kept in flops as well (3 bits a channel), because the 21 words
 have no room for it. A seeding dump ignores the stored count.
 

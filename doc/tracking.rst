@@ -445,11 +445,19 @@ can hold fewer samples than a full period.
 The dump register is written at the end of clock s + 1, and ``dump_pending``
 bit c rises in clock s + 2. The dump register does not change while the bit
 is set, except that a new dump replaces it. A new dump that finds the bit set
-in clock s + 1, with no acknowledge for the channel in that clock, raises
-``overrun_evt`` bit c in clock s + 2. An acknowledge (``s_dump_ack`` with
+in clock s + 1, with no acknowledge, start or enable clear for the channel in
+that clock, raises ``overrun_evt`` bit c in clock s + 2. An acknowledge (``s_dump_ack`` with
 ``s_dump_sel`` = c) clears the bit in the next clock. An acknowledge in clock
 s + 1 of a new dump of the same channel leaves the bit set, with the new dump
 and no overrun.
+
+An accepted start and an enable clear of the channel (the clocks in which G
+advances, section Enable and generation) clear the bit at the end of their
+clock g, so a dump of an earlier generation is never served. The bit is low in
+clock g + 1 whatever else falls in clock g: an acknowledge, a new dump (clock
+g is clock s + 1 of a sample that ends a code period) or a new dump that finds
+the bit set. Such a dump is still written to the dump register with the old G,
+but it never becomes pending and raises no ``overrun_evt``.
 
 ``s_dump_*`` are registered: they show the dump register of the channel given
 by ``s_dump_sel`` in the previous clock. ``s_dump_gen`` is the generation in
@@ -527,7 +535,8 @@ channel enters the waiting mode with:
 * P = 0, C = 0, F and K from the record, X from the record,
 * WC and WK from the record, also kept as the init words for ``s_dump_init_*``,
 * R = the channel's seed, every sum 0,
-* pending words and pending correction invalid, epoch count 0, first flag set.
+* pending words and pending correction invalid, no pending dump, epoch count 0,
+  first flag set.
 
 The channel then runs from the first used sample whose clock s satisfies
 
@@ -582,9 +591,9 @@ Enable and generation
 A channel whose ``ch_enable`` bit is low processes no sample. In the first
 clock with the bit low after it was high (an enable clear), G advances by one
 (seen from the next clock), the channel becomes idle (``ch_running`` low from
-the next clock), a waiting start is dropped, and the pending words and
-pending correction become invalid. A pending dump stays pending with its old
-generation. Once the bit is high again the channel stays idle until a start
+the next clock), a waiting start is dropped, the pending words and pending
+correction become invalid, and a pending dump is dropped (section Correlators
+and dumps). Once the bit is high again the channel stays idle until a start
 is accepted.
 
 G is 0 after reset and is advanced only by an accepted start and by an enable
@@ -733,7 +742,7 @@ Port timing
    * - ``s_dump_ack``
      - pending bit low in clock c + 1
    * - ``s_start_valid``, ``s_ho_valid``
-     - new generation or ``start_err_evt``, ``ho_drop_evt`` in clock c + 3
+     - new generation and ``dump_pending`` bit low, or ``start_err_evt``, ``ho_drop_evt``, in clock c + 3
    * - ``s_upd_valid``
      - pending in clock c + 1, used at the first code epoch in clock c or later
    * - ``s_txc_valid``
@@ -743,7 +752,7 @@ Port timing
    * - ``tstep_stb``
      - start tick moved by ``tstep_ticks`` for a record received in clock c or earlier, in a waiting channel from clock c + 3
    * - ``ch_enable`` bit low
-     - no sample processed in clock c; generation advanced in clock c + 1 after an enable clear
+     - no sample processed in clock c; generation advanced and ``dump_pending`` bit low in clock c + 1 after an enable clear
    * - ``s_code_rd``, ``s_acq_rd``
      - read data at most 15 clocks later
 
@@ -773,7 +782,8 @@ k-induction with a base case and an induction step of 16 clocks each
 
 The bound checker of the channel states the same integrals as concurrent
 assertions, and adds the dump handshake (the pending flag holds until an
-acknowledge, the dump register is stable while pending), word loads only at
+acknowledge, a start or an enable clear, is low after a start or an enable
+clear, and the dump register is stable while pending), word loads only at
 code epochs, and that the next code word has always arrived when the window
 needs it. The bound checker of the bank asserts that the read grant is
 one-hot or empty, goes only to a requester, is never withheld while a
