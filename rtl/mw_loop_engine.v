@@ -89,6 +89,7 @@ module mw_loop_engine #(
   reg     [          CH_W-1:0] channel_reg;
   reg                          start_reg;
   reg                          seed_reg;
+  reg                          stale_reg;
 
   // captured dump and the register values of its capture clock
   reg     [     GAIN_USED-1:0] pll_k1_reg;
@@ -117,6 +118,7 @@ module mw_loop_engine #(
   reg     [        WORD_W-1:0] word_reg;
   reg     [STATE_WORDS*32-1:0] state_buf_reg;
   reg     [           NCH-1:0] valid_reg;
+  reg     [     NCH*GEN_W-1:0] gen_seen_reg;
   reg     [         GEN_W-1:0] gen_mem       [0:NCH-1];
   reg     [           NCH-1:0] locked_mem;
   reg     [           NCH-1:0] fll_mem;
@@ -184,6 +186,23 @@ module mw_loop_engine #(
       end
     end
   end
+
+  // generation changes, seen in the first clock of the new value
+  reg [NCH-1:0] gen_change;
+  integer change_index;
+  always @(*) begin
+    for (change_index = 0; change_index < NCH; change_index = change_index + 1) begin
+      gen_change[change_index] = (ch_gen[change_index*GEN_W+:GEN_W]
+          != gen_seen_reg[change_index*GEN_W+:GEN_W]);
+    end
+  end
+
+  always @(posedge clk) begin
+    gen_seen_reg <= ch_gen;
+  end
+
+  wire served_change = |(gen_change & channel_onehot);
+
   wire [RAM_AW-1:0] channel_base = channel_reg * STATE_WORDS[RAM_AW-1:0];
   wire dump_fresh = (m_dump_gen == served_gen_now);
   wire result_fresh = (gen_reg == served_gen_now);
@@ -253,7 +272,7 @@ module mw_loop_engine #(
   );
 
   // record of the committed dump
-  wire commit = (service_reg == SV_COMMIT) && result_fresh;
+  wire commit = (service_reg == SV_COMMIT) && result_fresh && !stale_reg;
   wire record_start = commit && (raw_mode_reg || seq_nav_push);
   wire [3:0] record_type = raw_mode_reg ? REC_RAW : REC_NAV;
   wire [3:0] record_length = raw_mode_reg ? RAW_WORDS : NAV_WORDS;
@@ -331,7 +350,7 @@ module mw_loop_engine #(
         SV_RUN: if (seq_done) service_reg <= SV_COMMIT;
         SV_COMMIT: begin
           word_reg <= {WORD_W{1'b0}};
-          service_reg <= result_fresh ? SV_WRITE : SV_IDLE;
+          service_reg <= commit ? SV_WRITE : SV_IDLE;
         end
         SV_WRITE: begin
           word_reg <= word_reg + 1'b1;
@@ -408,12 +427,24 @@ module mw_loop_engine #(
     end
   end
 
-  // channel state write at commit
+  // A generation change of the served channel after the capture clock drops the
+  // result, also when sixteen changes bring ch_gen back to the dump's generation.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stale_reg <= 1'b0;
+    end else if (service_reg == SV_CAPTURE) begin
+      stale_reg <= 1'b0;
+    end else if (served_change) begin
+      stale_reg <= 1'b1;
+    end
+  end
+
+  // channel state write at commit, invalid from a generation change
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {NCH{1'b0}};
-    end else if (commit) begin
-      valid_reg <= valid_reg | channel_onehot;
+    end else begin
+      valid_reg <= (valid_reg & ~gen_change) | (commit ? channel_onehot : {NCH{1'b0}});
     end
   end
 

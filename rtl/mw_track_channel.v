@@ -178,6 +178,7 @@ module mw_track_channel #(
   wire start_due = !since[TICK_W-1] || ((&since[TICK_W-1:2]) && (since[1:0] != 2'b00));
 
   wire enable_clear = enable_reg && !enable;
+  wire gen_advance = enable_clear || (start_load && enable);
   wire start_now = (mode_reg == MODE_WAIT) && start_due_reg && init_ready_reg;
   wire advance = smp_valid && enable && !start_load && ((mode_reg == MODE_RUN) || start_now);
 
@@ -463,8 +464,10 @@ module mw_track_channel #(
       dump_pending_reg <= 1'b0;
       overrun_evt_reg  <= 1'b0;
     end else begin
-      overrun_evt_reg <= code_epoch && dump_pending_reg && !dump_ack;
-      if (code_epoch) begin
+      overrun_evt_reg <= code_epoch && dump_pending_reg && !dump_ack && !gen_advance;
+      if (gen_advance) begin
+        dump_pending_reg <= 1'b0;
+      end else if (code_epoch) begin
         dump_pending_reg <= 1'b1;
       end else if (dump_ack) begin
         dump_pending_reg <= 1'b0;

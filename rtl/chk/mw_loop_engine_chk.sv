@@ -20,14 +20,18 @@ module mw_loop_engine_chk #(
     input logic        m_rec_first,
     input logic [31:0] m_rec_data,
 
-    input logic [NCH-1:0] lock_lost_evt,
-    input logic           commit,
-    input logic [NCH-1:0] channel_onehot,
-    input logic           ram_rd_en,
-    input logic           stored_valid
+    input logic [          NCH-1:0] ch_lock,
+    input logic [          NCH-1:0] ch_fll,
+    input logic [          NCH-1:0] ch_bitsync,
+    input logic [NCH*`MW_CN0_W-1:0] ch_cn0,
+    input logic [          NCH-1:0] lock_lost_evt,
+    input logic                     commit,
+    input logic [          NCH-1:0] channel_onehot,
+    input logic                     ram_rd_en
 );
 
   localparam int GenW = `MW_GEN_W;
+  localparam int Cn0W = `MW_CN0_W;
   localparam int Budget = 400;
 
   logic                 open_reg;
@@ -44,6 +48,39 @@ module mw_loop_engine_chk #(
   assign sel_gen     = ch_gen[m_dump_sel*GenW+:GenW];
   assign open_ch_gen = ch_gen[open_ch_reg*GenW+:GenW];
   assign upd_ch_gen  = ch_gen[m_upd_ch*GenW+:GenW];
+
+  // generation changes, and channels updated since their last change
+  logic                     gen_known_reg;
+  logic [NCH*`MW_GEN_W-1:0] gen_prev_reg;
+  logic [          NCH-1:0] changed;
+  logic [          NCH-1:0] changed_prev_reg;
+  logic [          NCH-1:0] updated_reg;
+  logic [          NCH-1:0] current;
+  logic                     read_current_reg;
+
+  always_ff @(posedge clk) begin
+    gen_prev_reg <= ch_gen;
+    if (!rst_n) begin
+      gen_known_reg    <= 1'b0;
+      changed_prev_reg <= '0;
+      updated_reg      <= '0;
+      read_current_reg <= 1'b0;
+    end else begin
+      gen_known_reg    <= 1'b1;
+      changed_prev_reg <= changed;
+      for (int channel = 0; channel < NCH; channel++) begin
+        if (changed[channel]) updated_reg[channel] <= 1'b0;
+        else if (m_upd_valid && m_upd_ch == channel) updated_reg[channel] <= 1'b1;
+      end
+      if (m_dump_ack) read_current_reg <= current[m_dump_sel];
+    end
+  end
+
+  for (genvar channel = 0; channel < NCH; channel++) begin : g_change
+    assign changed[channel] = gen_known_reg
+        && ch_gen[channel*GenW+:GenW] != gen_prev_reg[channel*GenW+:GenW];
+    assign current[channel] = updated_reg[channel] && !changed[channel];
+  end
 
   // service opened by a fresh acknowledge, closed by its update
   always_ff @(posedge clk) begin
@@ -64,7 +101,7 @@ module mw_loop_engine_chk #(
         age_reg      <= 10'd1;
       end else begin
         if (m_upd_valid) open_reg <= 1'b0;
-        if (open_reg && (open_ch_gen != open_gen_reg)) stale_reg <= 1'b1;
+        if (open_reg && changed[open_ch_reg]) stale_reg <= 1'b1;
         if (age_reg != 10'd1023) age_reg <= age_reg + 10'd1;
       end
       if (m_rec_valid && m_rec_first) begin
@@ -76,9 +113,13 @@ module mw_loop_engine_chk #(
     end
   end
 
-  // dump service
+  // dump service; a start or an enable clear after the idle clock may have dropped the pending dump
   a_ack_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) m_dump_ack |-> dump_pending[m_dump_sel]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dump_ack |-> dump_pending[m_dump_sel] || changed[m_dump_sel] || changed_prev_reg[m_dump_sel]);
+  a_ack_dropped_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dump_ack && !dump_pending[m_dump_sel] |-> m_dump_gen != sel_gen);
   a_ack_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) m_dump_ack |-> !open_reg || stale_reg);
   a_ack_after_record :
@@ -90,6 +131,9 @@ module mw_loop_engine_chk #(
       m_upd_valid |-> open_reg && m_upd_ch == open_ch_reg && m_upd_gen == open_gen_reg);
   a_update_current :
   assert property (@(posedge clk) disable iff (!rst_n) m_upd_valid |-> m_upd_gen == upd_ch_gen);
+  a_update_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_upd_valid |-> !stale_reg && !changed[m_upd_ch]);
   a_update_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) open_reg && !stale_reg |-> age_reg < Budget);
   a_lock_lost_with_update :
@@ -103,9 +147,17 @@ module mw_loop_engine_chk #(
         commit && channel_onehot[channel] |-> m_upd_valid && m_upd_ch == channel);
   end
 
-  // a state word is read only after its channel's state was written
-  a_ram_read_written :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_rd_en |-> stored_valid);
+  // stored state is read only when updated in the dump's generation, so the RAM words are written
+  a_ram_read_current :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_rd_en |-> read_current_reg);
+
+  // loop status cleared from a generation change to the first update after it
+  for (genvar channel = 0; channel < NCH; channel++) begin : g_status
+    a_status_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !current[channel] |-> !ch_lock[channel] && !ch_fll[channel] && !ch_bitsync[channel]
+        && ch_cn0[channel*Cn0W+:Cn0W] == '0);
+  end
 
   // records
   a_record_after_update :
@@ -146,11 +198,14 @@ bind mw_loop_engine mw_loop_engine_chk #(
     .m_rec_valid   (m_rec_valid),
     .m_rec_first   (m_rec_first),
     .m_rec_data    (m_rec_data),
+    .ch_lock       (ch_lock),
+    .ch_fll        (ch_fll),
+    .ch_bitsync    (ch_bitsync),
+    .ch_cn0        (ch_cn0),
     .lock_lost_evt (lock_lost_evt),
     .commit        (commit),
     .channel_onehot(channel_onehot),
-    .ram_rd_en     (ram_rd_en),
-    .stored_valid  (stored_valid)
+    .ram_rd_en     (ram_rd_en)
 );
 
 module mw_loop_mode_chk (

@@ -36,6 +36,7 @@ module mw_track_channel_chk #(
 
     input logic              dump_ack,
     input logic              dump_pending,
+    input logic              overrun_evt,
     input logic [ ACC_W-1:0] dump_ie,
     input logic [ ACC_W-1:0] dump_qe,
     input logic [ ACC_W-1:0] dump_ip,
@@ -259,13 +260,34 @@ module mw_track_channel_chk #(
   a_epoch_is_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_valid |-> code_epoch == wrap_reg);
 
+  // generation advances: accepted starts and enable clears
+  logic enable_prev;
+  logic gen_step;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_prev <= 1'b0;
+    end else begin
+      enable_prev <= enable;
+    end
+  end
+  assign gen_step = (start_load && enable) || (enable_prev && !enable);
+
   // dump handshake
   a_pending_held :
-  assert property (@(posedge clk) disable iff (!rst_n) dump_pending && !dump_ack |=> dump_pending);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dump_pending && !dump_ack && !gen_step |=> dump_pending);
   a_pending_set :
-  assert property (@(posedge clk) disable iff (!rst_n) code_epoch |=> dump_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) code_epoch && !gen_step |=> dump_pending);
   a_pending_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) dump_ack && !code_epoch |=> !dump_pending);
+  a_pending_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_step |=> !dump_pending);
+  a_overrun_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_step |=> !overrun_evt);
+  a_overrun_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) overrun_evt |-> $past(
+      code_epoch && dump_pending && !dump_ack
+  ));
   a_dump_stable :
   assert property (@(posedge clk) disable iff (!rst_n) dump_pending && !code_epoch |=> $stable(
       dump_ie
@@ -326,6 +348,7 @@ bind mw_track_channel mw_track_channel_chk #(
     .m_code_gnt        (m_code_gnt),
     .dump_ack          (dump_ack),
     .dump_pending      (dump_pending),
+    .overrun_evt       (overrun_evt),
     .dump_ie           (dump_ie),
     .dump_qe           (dump_qe),
     .dump_ip           (dump_ip),
