@@ -1463,23 +1463,30 @@ Checks and proof
 ----------------
 
 The bound checker ``mw_loop_engine_chk`` asserts, as concurrent properties,
-that an acknowledge goes only to a pending channel and only when no fresh
-service is open, that every update carries the served channel and the
-dump's generation and that generation is still current, that an open fresh
-service is updated within 400 clocks of its capture clock, that channel
-state is written only for the channel of the update, that the state RAM is
-read only for a channel whose state was written since reset, and that records
+that an acknowledge goes only to a pending channel, or to one whose bit a
+generation change cleared after the idle clock (its dump is then of another
+generation), and only when no fresh service is open, that every update
+carries the served channel and the dump's generation, that generation is
+still current and the channel's ``ch_gen`` has not changed since the capture
+clock, that an open fresh service is updated within 400 clocks of its capture
+clock, that channel state is written only for the channel of the update, that
+the state RAM is read only for a channel updated since its last generation
+change, that ``ch_lock``, ``ch_fll``, ``ch_bitsync`` and ``ch_cn0`` read 0
+from a generation change until the channel's next update, and that records
 follow their update with contiguous words of the length in their header,
 within the 400-clock budget.
 
 The SymbiYosys proof ``loop_update`` runs the engine with three channels
 against a model of the bank in which every channel's init carrier word is
-its own tag. It writes the same properties as immediate assertions and adds
-that a channel's stored state always carries its own tag, so a channel is
-never updated with another's state. The proof ``identity`` shows the channel
-and generation properties unbounded (property-directed reachability, no
-depth). The proof ``timing`` shows
-the 400-clock bound, together with the same properties, unbounded by
+its own tag. The bank model keeps a pending dump across a restart, which
+leaves the engine more cases than the tracking bank does. The harness writes
+the same properties as immediate assertions, with any restart from the
+capture clock on counted as a change even when 16 restarts bring the
+generation back, and adds that a channel's stored state always carries its
+own tag, so a channel is never updated with another's state. The proof
+``identity`` shows the channel and generation properties unbounded
+(property-directed reachability, no depth). The proof ``timing`` shows the
+400-clock bound, together with the same properties, unbounded by
 k-induction at depth 4. Because the sequence is a fixed schedule, its
 harness adds the clock count since the capture clock in every step as
 invariants (the commit clock is the 215th), and these invariants are proved

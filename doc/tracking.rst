@@ -775,15 +775,17 @@ by the rules above. It asserts in every clock after a start and between
 samples that the channel's phases, transmit-epoch tick and words equal its
 own, in every clock that the pending words and correction do, and at every
 epoch latch and dump that the values at the ports equal the harness's values
-at that sample. The aids, the remainder carry, loop updates, corrections,
-starts and enable clears arrive at any clock. The proof is unbounded, by
-k-induction with a base case and an induction step of 16 clocks each
-(``make formal``).
+at that sample. It also asserts that a start or an enable clear leaves no dump
+pending and raises no ``overrun_evt``. The aids, the remainder carry, loop
+updates, corrections, starts and enable clears arrive at any clock. The proof
+is unbounded, by k-induction with a base case and an induction step of 16
+clocks each (``make formal``).
 
 The bound checker of the channel states the same integrals as concurrent
 assertions, and adds the dump handshake (the pending flag holds until an
 acknowledge, a start or an enable clear, is low after a start or an enable
-clear, and the dump register is stable while pending), word loads only at
+clear, which raise no overrun, and the dump register is stable while
+pending), word loads only at
 code epochs, and that the next code word has always arrived when the window
 needs it. The bound checker of the bank asserts that the read grant is
 one-hot or empty, goes only to a requester, is never withheld while a

@@ -154,6 +154,11 @@ module loop_update_tb (
   wire [GEN_W-1:0] open_ch_gen = (open_ch_reg < NCH) ? gen_reg[open_ch_reg[1:0]] : {GEN_W{1'b0}};
   wire [GEN_W-1:0] upd_ch_gen = (upd_ch < NCH) ? gen_reg[upd_ch[1:0]] : {GEN_W{1'b0}};
 
+  // a restart from the capture clock on makes the open service stale, even when
+  // sixteen restarts bring the generation back
+  wire             sel_restart = (dump_sel < NCH) && restart[dump_sel[1:0]];
+  wire             open_restart = (open_ch_reg < NCH) && restart[open_ch_reg[1:0]];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       open_reg     <= 1'b0;
@@ -163,14 +168,34 @@ module loop_update_tb (
       age_reg      <= 10'd0;
     end else if (dump_ack) begin
       open_reg     <= (mux_gen == sel_gen);
-      stale_reg    <= 1'b0;
+      stale_reg    <= sel_restart;
       open_ch_reg  <= dump_sel;
       open_gen_reg <= mux_gen;
       age_reg      <= 10'd1;
     end else begin
       if (upd_valid) open_reg <= 1'b0;
-      if (open_reg && (open_ch_gen != open_gen_reg)) stale_reg <= 1'b1;
+      if (open_reg && open_restart) stale_reg <= 1'b1;
       if (age_reg != 10'd1023) age_reg <= age_reg + 10'd1;
+    end
+  end
+
+  // channels written since reset, and updated since their last restart
+  reg [  NCH-1:0] written_reg;
+  reg [  NCH-1:0] updated_reg;
+  reg [GEN_W-1:0] gen_prev_reg[0:NCH-1];
+  always @(posedge clk) begin
+    for (channel = 0; channel < NCH; channel = channel + 1) begin
+      gen_prev_reg[channel] <= gen_reg[channel];
+    end
+    if (!rst_n) begin
+      written_reg <= {NCH{1'b0}};
+      updated_reg <= {NCH{1'b0}};
+    end else begin
+      for (channel = 0; channel < NCH; channel = channel + 1) begin
+        if (upd_valid && upd_ch == channel) written_reg[channel] <= 1'b1;
+        if (restart[channel]) updated_reg[channel] <= 1'b0;
+        else if (upd_valid && upd_ch == channel) updated_reg[channel] <= 1'b1;
+      end
     end
   end
 
@@ -196,6 +221,8 @@ module loop_update_tb (
       // one update per served dump, for the served channel and its generation
       assert (!upd_valid || (open_reg && upd_ch == open_ch_reg && upd_gen == open_gen_reg));
       assert (!upd_valid || upd_gen == upd_ch_gen);
+      assert (!upd_valid || !stale_reg);
+      assert (!(open_reg && !stale_reg) || open_ch_gen == open_gen_reg);
 
 `ifdef LOOP_UPDATE_TIMING
       assert (!(open_reg && !stale_reg) || age_reg < BUDGET);
@@ -540,9 +567,24 @@ module loop_update_tb (
       // state written for the served channel only, and each channel's state stays its own
       for (channel = 0; channel < NCH; channel = channel + 1) begin
         assert (!(dut.commit && dut.channel_onehot[channel]) || (upd_valid && upd_ch == channel));
-        assert (!dut.valid_reg[channel] || (writing && dut.channel_reg == channel)
+        assert (!written_reg[channel] || (writing && dut.channel_reg == channel)
             || dut.u_state_ram.g_flops.mem[channel*STATE_WORDS+TAG_WORD] == channel + 1);
+        assert (!dut.valid_reg[channel] || written_reg[channel]);
       end
+
+      // loop status only from an update since the last restart
+      for (channel = 0; channel < NCH; channel = channel + 1) begin
+        assert (dut.gen_seen_reg[channel*GEN_W+:GEN_W] == gen_prev_reg[channel]);
+        assert (!dut.valid_reg[channel] || updated_reg[channel]
+            || gen_reg[channel] != gen_prev_reg[channel]);
+        assert (!dut.valid_reg[channel] || dut.gen_mem[channel] == gen_prev_reg[channel]);
+        assert (updated_reg[channel] || (!ch_lock[channel] && !ch_fll[channel]
+            && !ch_bitsync[channel] && ch_cn0[channel*`MW_CN0_W+:`MW_CN0_W] == 0));
+      end
+      assert (!(in_service && stale_reg) || dut.stale_reg
+          || gen_reg[dut.channel_reg[1:0]] != gen_prev_reg[dut.channel_reg[1:0]]);
+      assert (!(in_service && !stale_reg) || (!dut.stale_reg
+          && gen_prev_reg[dut.channel_reg[1:0]] == dut.gen_reg));
 
       // service invariants
       assert (dut.service_reg <= SV_RECORD);
@@ -561,7 +603,7 @@ module loop_update_tb (
       // the state read back carries the served channel's tag
       assert ((dut.service_reg == SV_IDLE) || (dut.service_reg == SV_SELECT)
           || dut.base_reg == served_base[5:0]);
-      assert (!(in_service && !dut.seed_reg) || (dut.valid_reg[dut.channel_reg[1:0]]
+      assert (!(in_service && !dut.seed_reg) || (written_reg[dut.channel_reg[1:0]]
           && dut.channel_reg < NCH));
       assert (!(dut.service_reg == SV_READ && dut.word_reg == 5'd1 && !dut.seed_reg)
           || dut.u_state_ram.rd_data == served_tag);

@@ -48,6 +48,7 @@ module nco_integral_tb (
   wire code_req;
   wire [CHIP_W-6:0] code_addr;
   wire dump_pending;
+  wire overrun_evt;
   wire [TICK_W-1:0] dump_tx_tick;
   wire meas_valid;
   wire [CHIP_W-1:0] meas_chip;
@@ -123,7 +124,7 @@ module nco_integral_tb (
       .waiting_host   (),
       .gen            (),
       .deadline_evt   (),
-      .overrun_evt    ()
+      .overrun_evt    (overrun_evt)
   );
 
   // environment of the bank
@@ -138,6 +139,15 @@ module nco_integral_tb (
     assume (!code_gnt || code_req);
     assume (!(smp_valid && smp_prev));
   end
+
+  // generation steps: starts and enable clears
+  reg started = 1'b0;
+  reg enable_prev = 1'b0;
+  always @(posedge clk) begin
+    started <= 1'b1;
+    enable_prev <= rst_n && enable;
+  end
+  wire gen_step = start_load || (enable_prev && !enable);
 
   // shadow integrators in wide arithmetic, one step per processed sample
   reg shadow_valid = 1'b0;
@@ -234,13 +244,15 @@ module nco_integral_tb (
   reg [31:0] latch_code;
   reg [TICK_W-1:0] latch_tx;
   reg dump_check = 1'b0;
+  reg drop_check = 1'b0;
 
   always @(posedge clk) begin
     latch_check <= rst_n && epoch_stb && advance && shadow_valid && !start_load;
     latch_carr <= carr_integral;
     latch_code <= code_integral;
     latch_tx <= tx_integral;
-    dump_check <= rst_n && dut.code_epoch && shadow_valid && !start_load;
+    dump_check <= rst_n && dut.code_epoch && shadow_valid && !gen_step;
+    drop_check <= rst_n && gen_step;
   end
 
   wire [ CYC_W-1:0] cycles_now = dut.carr_cyc_reg + dut.carr_cyc_carry_reg;
@@ -277,6 +289,13 @@ module nco_integral_tb (
     if (rst_n && dump_check) begin
       assert (dump_pending);
       assert (dump_tx_tick == tx_before);
+    end
+
+    // a dump of an ended generation is dropped, with no overrun
+    if (started) assert (enable_prev == dut.enable_reg);
+    if (rst_n && drop_check) begin
+      assert (!dump_pending);
+      assert (!overrun_evt);
     end
   end
 
