@@ -190,7 +190,7 @@ no fix yet unless stated, and each open one is in the known-issues list.
    * - V11
      - The 4-bit generation wraps after 16 advances, so an old prediction tag matches a new satellite.
      - medium
-     - The time solution takes a generation lower than in the clock before as a wrap. The wrap retires the channel's active prediction set and marks its kept residual stale, so the channel counts as newly added at the next valid epoch. The tracking bank empties its pending words and correction at every advance. The loop engine's stored loop state still keeps its tag across a wrap, which is a known issue.
+     - The time solution takes a generation lower than in the clock before as a wrap. The wrap retires the channel's active prediction set and marks its kept residual stale, so the channel counts as newly added at the next valid epoch. The tracking bank empties its pending words and correction at every advance. The loop engine's stored loop state kept its tag across a wrap until it was found at the ports (finding P1 below).
      - ``sol_gen_wrap``, ``sol_channel_reuse``
    * - V12
      - ``START`` and ``COMMIT`` in one write with an epoch strobe in the next clock tag the prediction with the old generation.

@@ -983,17 +983,21 @@ frequency rule. A restart or an enable clear of a locked channel clears bit 1
 without the event.
 
 Bits 1, 2 and 3 and ``CH_CN0`` read 0 from the clock in which bits 7:4 first
-show a new generation until the loop engine has served the first dump of that
-generation, however many starts and enable clears went by, and from reset
-until the channel's first dump is served. Bits 1 to 3 of a read therefore
-always belong to the generation in bits 7:4 of the same read. The new
-generation shows from the third clock after the clock where a ``CH_CMD.START``
-write completes (when the start is accepted) and from the second clock after
-the clock where a ``CH_CTRL`` write that clears ``ENABLE`` completes. A start
-or an enable clear also drops a dump of the channel that is pending or in
-service at the loop engine, so no loop state, update or record of the earlier
-generation follows it. A channel so restarted is measured by the time
-solution only once it has declared phase lock again.
+show a new generation until the loop engine has committed the update of the
+first dump of that generation, however many starts and enable clears went by,
+and from reset until the channel's first update is committed. Bits 1 to 3 of a
+read therefore always belong to the generation in bits 7:4 of the same read.
+The new generation shows from the third clock after the clock where a
+``CH_CMD.START`` write completes (when the start is accepted) and from the
+second clock after the clock where a ``CH_CTRL`` write that clears ``ENABLE``
+completes. A start or an enable clear also drops a dump of the channel that is
+pending, and one in service at the loop engine whose commit has not come by
+the clock in which the new generation shows, so no loop state or update of the
+earlier generation survives it. A service that committed before that clock
+still places its record, tagged with the earlier generation, in the dump FIFO
+in the clocks after the commit, and may raise ``LOCK_LOST`` in its commit
+clock. A channel so restarted is measured by the time solution only once it
+has declared phase lock again.
 
 Code RAM window
 ~~~~~~~~~~~~~~~
@@ -1212,7 +1216,7 @@ Where requests meet
    * - ``CH_CTRL.ENABLE`` cleared in the clock of a start
      - the channel stops; the start is dropped
    * - Start or enable clear of a channel while its dump is pending, being acknowledged, being served by the loop engine, or in the clock of a new dump
-     - the dump is dropped with no loop update, record or ``LOCK_LOST``; a dump in the clock where the start is accepted or the enable is cleared raises no ``OVERRUN``
+     - the dump is dropped with no loop update, record or ``LOCK_LOST``, unless the loop engine committed it before the new generation showed, in which case only its record and ``LOCK_LOST`` of the earlier generation remain; a dump in the clock where the start is accepted or the enable is cleared raises no ``OVERRUN``
    * - ``START`` and ``TXCORR`` in one ``CH_CMD`` write
      - the start wins and the correction is discarded. A ``GEN`` other than the channel's generation still sets ``CH_STATUS`` bit 13, in the clock after the start clears the sticky bits
    * - ``START`` and ``COMMIT`` in one ``CH_CMD`` write
