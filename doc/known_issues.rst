@@ -10,9 +10,9 @@ Failing tests
 - ``loop_modes_blank_5s``: after 5 s without signal in an FLL mode every channel came back outside the pull-in range, two more than 400 Hz off (443 and 756 Hz) and three more than a chip off (1.45 to 1.64 chip), so the relock after the return could not be checked. Channel 6 (443 Hz and 0.05 chip off) locked on the signal anyway, and the other three never locked. No channel locked off the signal. The wander is the one the loop engine chapter states (section Pull-in range).
 - ``loop_modes_blank_10s``: after 10 s without signal in an FLL mode every channel came back outside the pull-in range. Two came back 736 and 1,495 Hz off and never locked, and two came back within 400 Hz but 0.15 chip off, beyond the 0.13 chip of the chapter's pull-in statement, and locked on the signal anyway. The relock after the return was therefore not checked. No channel locked off the signal.
 - ``loop_modes_lost``: after a lock loss without signal the carrier of three of four channels left the 400 Hz pull-in range within 3 s (worst 433 to 696 Hz), although every channel came back within 400 Hz and locked again. The test asks that a lost channel stay within the range it can pull in from, and the loop engine chapter now states instead that a channel without signal wanders in the wide FLL (section Pull-in range).
-- ``loop_modes_lost_seed2``: as ``loop_modes_lost``, channel 1 reached 657 Hz off without signal, came back 563 Hz and 0.79 chip off and never locked again. The other three came back within the range and locked again.
+- ``loop_modes_lost_seed2``: as ``loop_modes_lost``, every channel left the 400 Hz pull-in range without signal (channels 4, 7 and 10 by 407 to 511 Hz). Channel 1 reached 657 Hz off, came back 563 Hz and 0.79 chip off and never locked again. The other three came back within the range and locked again.
 
-Each of these tests may fail only as the table below gives. A row names the test, a number of failing checks and a pattern (a Python regular expression) that the log line reporting each of those checks matches in full. The failures of ``multi_twelve`` and ``loop_modes_lost`` were compared with the logs of their present runs. Those of the other three tests are taken from their entries above and have not been compared with a log.
+Each of these tests may fail only as the table below gives. A row names the test, a number of failing checks and a pattern (a Python regular expression) that the log line reporting each of those checks matches in full. Every row was compared with the log of a present run of its test.
 
 ========================= ====== ===================================================================================
 Test                      Checks Log line of each failing check
@@ -24,6 +24,9 @@ Test                      Checks Log line of each failing check
 ``loop_modes_lost``       1      ``ERROR: channel 7: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
 ``loop_modes_lost``       1      ``ERROR: channel 10: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
 ``loop_modes_lost_seed2`` 1      ``ERROR: channel 1: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
+``loop_modes_lost_seed2`` 1      ``ERROR: channel 4: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
+``loop_modes_lost_seed2`` 1      ``ERROR: channel 7: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
+``loop_modes_lost_seed2`` 1      ``ERROR: channel 10: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
 ``loop_modes_lost_seed2`` 1      ``ERROR: channel 1 unlocked at dump \d+, \d+ dumps after the signal returned``
 ``loop_modes_lost_seed2`` 1      ``ERROR: channel 1 carrier -?\d+\.\d\d Hz off after the return, bound 2\.00 Hz``
 ========================= ====== ===================================================================================
