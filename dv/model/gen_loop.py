@@ -110,6 +110,7 @@ class Run:
 
     def restart(self, ch, carr=None, code=None, at=None, at_ack=False):
         self.gens[ch] = (self.gens[ch] + 1) & 15
+        loop.retire(self.states[ch])
         if at_ack:
             self.event(self.cycle if at is None else at, EV_GEN_AT_ACK, ch, self.gens[ch])
         else:
@@ -319,6 +320,7 @@ def scenario_restart(run):
         if index == 10:
             # a generation change seen only through the dump's generation field
             run.gens[4] = (run.gens[4] + 1) & 15
+            loop.retire(run.states[4])
             run.event(run.cycle - 10, EV_GEN, 4, run.gens[4])
         if index == 15:
             # the first flag reseeds even with an unchanged generation

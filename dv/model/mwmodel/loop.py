@@ -141,6 +141,12 @@ def cn0_from(nb, wb):
     return max(0, EXP[p] + MANT[m])
 
 
+def retire(state):
+    """A generation change of the channel (a start or an enable clear): the stored state is no
+    longer valid, so the status outputs read 0 and the next dump seeds."""
+    state.valid = 0
+
+
 def step(state, dump, ch, cfg):
     """Process one dump on a channel state in place.
 
