@@ -379,6 +379,7 @@ static int start_channel(int ch, const uint32_t *words, uint64_t tx, uint64_t st
   c->init_code = c->WK;
   c->R = 0x4d570000u + 0x1111u * (uint32_t)(ch + 1);
   memset(c->sums, 0, sizeof(c->sums));
+  c->pending = 0;
   c->pend_words_valid = 0;
   c->corr_valid = 0;
   c->txc_taken = 0;
@@ -470,6 +471,7 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
       channel_t *c = &channels[ch];
       c->G = (c->G + 1) & 15;
       c->mode = IDLE;
+      c->pending = 0;
       c->pend_words_valid = 0;
       c->corr_valid = 0;
       c->txc_taken = 0;

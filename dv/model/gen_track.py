@@ -158,6 +158,7 @@ class Run:
                             out.append(("txc_refuse", args[0], following))
 
                 # records of clock c - 2 are checked and take effect now; no sample for the channel
+                gens_before = [ch.G for ch in bank.channels]
                 hosts = {record["ch"] for record in starts_now if record["source"] == "host"}
                 decisions = []
                 for record in starts_now:
@@ -182,6 +183,14 @@ class Run:
                     if taken and replacing:
                         out.append(("ho_drop", record["ch"], following))
                 bank.enable_clear(cleared)
+                # an accepted start or an enable clear drops the pending dump, a held one included;
+                # a dump whose sample was in the clock before never becomes pending and raises no
+                # overrun
+                for ch in [c.index for c in bank.channels if c.G != gens_before[c.index]]:
+                    held.pop(ch, None)
+                    if dumped_at.get(ch) == self.clock_of(n, offset) - 1:
+                        out[:] = [item for item in out if not (item[0] in ("dump", "overrun") and
+                                                               item[1] == ch and item[2] == following)]
 
                 clock = self.clock_of(n, offset)
                 if offset == 0 or extra:

@@ -283,6 +283,7 @@ class TrackBank:
         channel.init_code = channel.WK
         channel.R = lfsr_seed(ch)
         channel.sums = [0] * 6
+        channel.pending = False
         channel.pend_words = None
         channel.pend_corr = None
         channel.txc_taken = False
@@ -305,6 +306,7 @@ class TrackBank:
             if (cleared >> channel.index) & 1:
                 channel.G = (channel.G + 1) & 15
                 channel.mode = IDLE
+                channel.pending = False
                 channel.pend_words = None
                 channel.pend_corr = None
                 channel.txc_taken = False
