@@ -6,6 +6,7 @@ import math
 import os
 import random
 
+from mwmodel import loop
 from mwmodel.discipline import gain_word
 from mwmodel.signal import CARRIER_FREQ, FRONT_END_HZ, SAMPLE_RATE
 
@@ -104,6 +105,8 @@ def scenario(case, seed):
         bias_tol_ns=BIAS_SIGMAS * NOISE_MARGIN * sigma,
     )
     values.update(LOOP_REGISTERS)
+    values.update(case.get("registers", {}))
+    values.update({"restart_" + key: value for key, value in case.get("restart", {}).items()})
     return values
 
 
@@ -119,11 +122,45 @@ def write_scenarios(out, seed, pattern, make, prefix=""):
                 handle.write("{} {}\n".format(key, repr(value) if isinstance(value, float) else value))
 
 
+def first_update(dump_path, result_path):
+    """Loop words and status outputs after the first dump served since a generation change.
+
+    The change retires the channel's stored state, so the dump seeds from its own init record.
+    """
+    with open(dump_path) as handle:
+        values = {key: int(value) for key, value in (line.split() for line in handle if line.strip())}
+    config = loop.Config(pll_k1=values["pll_k1"], pll_k2=values["pll_k2"], pll_k3=values["pll_k3"],
+                         fll_k1=values["fll_k1"], fll_k2=values["fll_k2"], dll_k=values["dll_k"],
+                         lock=values["lock_cfg"], cn0=values["cn0_cfg"], nav_raw=values["nav_raw"])
+    dump = {key: values[key] for key in ("ie", "qe", "ip", "qp", "il", "ql", "tx", "gen", "first",
+                                         "init_carr", "init_code")}
+    # the old satellite's state as its status showed it, then every generation change since
+    state = loop.ChannelState()
+    state.valid, state.gen = 1, values["stored_gen"]
+    state.mode = loop.LOCKED if values["stored_lock"] else loop.NARROW
+    state.bitsync = values["stored_bitsync"]
+    state.cn0 = values["stored_cn0"]
+    for _ in range(values["changes"]):
+        loop.retire(state)
+    carr, code, lost, _ = loop.step(state, dump, values["channel"], config)
+    lock, fll, bitsync, cn0 = loop.status(state)
+    with open(result_path, "w") as handle:
+        for key, value in dict(carr=carr, code=code, lost=lost, lock=lock, fll=fll, bitsync=bitsync,
+                               cn0=cn0).items():
+            handle.write(f"{key} {value:x}\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--out")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--first-update", nargs=2, metavar=("DUMP", "RESULT"))
     args = parser.parse_args()
+    if args.first_update:
+        first_update(*args.first_update)
+        return
+    if not args.out:
+        parser.error("--out is required")
     write_scenarios(args.out, args.seed, "chain_*.json", scenario)
 
 

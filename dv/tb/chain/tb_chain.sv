@@ -874,6 +874,319 @@ module tb_chain;
     $display("pulses followed from pulse %0d", pulse + 1);
   endtask
 
+  // generation alias: the locked channel's enable cleared 15 times, then a start with a commit
+  // that brings the generation back to the one in which it locked
+  bit restart_watch = 0;
+  bit restart_acked = 0;
+  bit restart_updated = 0;
+  bit update_checked = 0;
+  longint restart_dump[11];
+  logic [3:0] restart_upd_gen;
+  logic [31:0] restart_upd_carr;
+  logic [31:0] restart_upd_code;
+  longint update_expect[string];
+
+  // first dump taken and first loop words written for the channel once the watch is on
+  always @(negedge clk) begin
+    #1;
+    if (rst_n && restart_watch) begin
+      if (!restart_acked && u_dut.u_track_bank.s_dump_ack &&
+          int'(u_dut.u_track_bank.s_dump_sel) == channel) begin
+        restart_acked = 1;
+        restart_dump[0] = longint'(u_dut.u_track_bank.s_dump_gen);
+        restart_dump[1] = longint'(u_dut.u_track_bank.s_dump_first);
+        restart_dump[2] = longint'($signed(u_dut.u_track_bank.s_dump_ie));
+        restart_dump[3] = longint'($signed(u_dut.u_track_bank.s_dump_qe));
+        restart_dump[4] = longint'($signed(u_dut.u_track_bank.s_dump_ip));
+        restart_dump[5] = longint'($signed(u_dut.u_track_bank.s_dump_qp));
+        restart_dump[6] = longint'($signed(u_dut.u_track_bank.s_dump_il));
+        restart_dump[7] = longint'($signed(u_dut.u_track_bank.s_dump_ql));
+        restart_dump[8] = longint'(u_dut.u_track_bank.s_dump_tx_tick);
+        restart_dump[9] = longint'(u_dut.u_track_bank.s_dump_init_carr);
+        restart_dump[10] = longint'(u_dut.u_track_bank.s_dump_init_code);
+        $display("restart: dump taken at tick %0d, generation %0d first %0d", tick_now(),
+                 restart_dump[0], restart_dump[1]);
+      end
+      if (!restart_updated && u_dut.u_track_bank.s_upd_valid &&
+          int'(u_dut.u_track_bank.s_upd_ch) == channel) begin
+        restart_updated = 1;
+        restart_upd_gen = u_dut.u_track_bank.s_upd_gen;
+        restart_upd_carr = u_dut.u_track_bank.s_upd_carr;
+        restart_upd_code = u_dut.u_track_bank.s_upd_code;
+      end
+    end
+  end
+
+  // loop words and status of the first dump served after the changes, from the loop model
+  task automatic first_update_model(input logic [31:0] stale_status, input logic [31:0] stale_cn0,
+                                    input int changes);
+    string dump_path;
+    string result_path;
+    string keys[$];
+    string key;
+    longint value;
+    int fd;
+    int status;
+    dump_path = $sformatf("%s/gen_alias_dump.txt", out_dir);
+    result_path = $sformatf("%s/gen_alias_update.txt", out_dir);
+    keys = '{"gen", "first", "ie", "qe", "ip", "qp", "il", "ql", "tx", "init_carr", "init_code"};
+    fd = $fopen(dump_path, "w");
+    if (fd == 0) $fatal(1, "cannot write %s", dump_path);
+    foreach (keys[index]) $fdisplay(fd, "%s %0d", keys[index], restart_dump[index]);
+    keys = '{"pll_k1", "pll_k2", "pll_k3", "fll_k1", "fll_k2", "dll_k", "lock_cfg", "cn0_cfg"};
+    foreach (keys[index]) $fdisplay(fd, "%s %0d", keys[index], chain_param(keys[index]));
+    $fdisplay(fd, "nav_raw 0");
+    $fdisplay(fd, "channel %0d", channel);
+    $fdisplay(fd, "stored_gen %0d", stale_status[7:4]);
+    $fdisplay(fd, "stored_lock %0d", stale_status[`MW_CHS_LOCK]);
+    $fdisplay(fd, "stored_bitsync %0d", stale_status[`MW_CHS_BITSYNC]);
+    $fdisplay(fd, "stored_cn0 %0d", stale_cn0[15:0]);
+    $fdisplay(fd, "changes %0d", changes);
+    $fclose(fd);
+    status = $system($sformatf(
+        "PYTHONPATH=dv/model python3 dv/model/gen_chain.py --first-update %s %s > %s/gen_alias_model.log 2>&1",
+        dump_path, result_path, out_dir));
+    if (status != 0) $fatal(1, "loop model failed (%0d), see %s/gen_alias_model.log", status, out_dir);
+    update_expect.delete();
+    fd = $fopen(result_path, "r");
+    if (fd == 0) $fatal(1, "no model result %s", result_path);
+    while ($fscanf(fd, "%s %h", key, value) == 2) update_expect[key] = value;
+    $fclose(fd);
+    keys = '{"carr", "code", "lock", "fll", "bitsync", "cn0"};
+    foreach (keys[index])
+      if (!update_expect.exists(keys[index])) $fatal(1, "model result %s lacks %s", result_path, keys[index]);
+  endtask
+
+  // the first dump of the restart seeds from its own init record
+  task automatic check_first_update(input logic [3:0] generation, input logic [31:0] carrier_word,
+                                    input logic [31:0] code_word, input logic [31:0] stale_status,
+                                    input logic [31:0] stale_cn0, input int changes);
+    logic [31:0] status;
+    logic [31:0] cn0;
+    logic [31:0] expected;
+    while (!restart_updated) @(negedge clk);
+    wait_clocks(4);
+    reg_read(window(channel) + `MW_CH_STATUS, status);
+    reg_read(window(channel) + `MW_CH_CN0, cn0);
+    expect_that(restart_acked && restart_dump[0] == longint'(generation) && restart_dump[1] == 1 &&
+                restart_dump[9] == longint'(carrier_word) && restart_dump[10] == longint'(code_word),
+                $sformatf("first dump taken after the clears: generation %0d first %0d init 0x%08h 0x%08h, expected dump 0 of generation %0d with init 0x%08h 0x%08h",
+                          restart_dump[0], restart_dump[1], restart_dump[9], restart_dump[10],
+                          generation, carrier_word, code_word));
+    first_update_model(stale_status, stale_cn0, changes);
+    $display("restart: first loop words 0x%08h 0x%08h generation %0d, model 0x%08h 0x%08h; CH_STATUS 0x%08h CH_CN0 %0d",
+             restart_upd_carr, restart_upd_code, restart_upd_gen, update_expect["carr"],
+             update_expect["code"], status, cn0);
+    expect_that(restart_upd_gen == generation && restart_upd_carr == 32'(update_expect["carr"]) &&
+                restart_upd_code == 32'(update_expect["code"]),
+                $sformatf("first loop words of the restart 0x%08h 0x%08h generation %0d, model seeded from the init record 0x%08h 0x%08h generation %0d",
+                          restart_upd_carr, restart_upd_code, restart_upd_gen,
+                          update_expect["carr"], update_expect["code"], generation));
+    expected = (32'd1 << `MW_CHS_RUNNING) | (32'd1 << `MW_CHS_PRED) |
+        (32'(generation) << `MW_CHS_GEN_LSB) | (32'(update_expect["lock"]) << `MW_CHS_LOCK) |
+        (32'(update_expect["fll"]) << `MW_CHS_FLL) | (32'(update_expect["bitsync"]) << `MW_CHS_BITSYNC);
+    expect_that(status == expected && cn0 == 32'(update_expect["cn0"]),
+                $sformatf("after the first loop update of the restart: CH_STATUS 0x%08h CH_CN0 %0d, expected 0x%08h and %0d",
+                          status, cn0, expected, update_expect["cn0"]));
+    update_checked = 1;
+  endtask
+
+  // an epoch after the restart: the channel is not measured and no epoch is valid
+  task automatic alias_epoch(input logic [3:0] generation, input bit first);
+    logic [31:0] count;
+    logic [31:0] sol_status;
+    logic [31:0] resid_status;
+    logic [31:0] status;
+    logic [31:0] cn0;
+    logic [31:0] expected;
+    longint sol_tick;
+    longint bias;
+    longint raw_bias;
+    longint expected_tick;
+    int k;
+    reg_read(`MW_REG_SOL_COUNT, count);
+    k = int'(count) - 1;
+    last_epoch_k = k;
+    reg_read(`MW_REG_SOL_STATUS, sol_status);
+    reg_read64(`MW_REG_SOL_TICK_LO, sol_tick);
+    reg_read64(`MW_REG_BIAS_LO, bias);
+    reg_read64(`MW_REG_RAW_BIAS_LO, raw_bias);
+    reg_read(window(channel) + `MW_CH_RESID_STATUS, resid_status);
+    reg_read(window(channel) + `MW_CH_STATUS, status);
+    reg_read(window(channel) + `MW_CH_CN0, cn0);
+    epoch_valid[k] = sol_status[24];
+    $display("epoch %0d: SOL_STATUS 0x%08h RESID_STATUS 0x%08h CH_STATUS 0x%08h CH_CN0 %0d bias 0x%016h raw 0x%016h",
+             k, sol_status, resid_status, status, cn0, bias, raw_bias);
+    expected_tick = ((boundary(k) + CLOCKS_PER_SAMPLE - 1) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+    expect_that(sol_tick == expected_tick,
+                $sformatf("epoch %0d tick %0d, expected %0d", k, sol_tick, expected_tick));
+    expect_that(sol_status == 0,
+                $sformatf("epoch %0d: SOL_STATUS 0x%08h, expected 0 with the only channel unlocked",
+                          k, sol_status));
+    expect_that(resid_status[`MW_RES_STATUS_W-1:0] == 0,
+                $sformatf("epoch %0d: RESID_STATUS 0x%08h, expected the channel neither measured nor used",
+                          k, resid_status));
+    expect_that(bias == 0 && raw_bias == 0,
+                $sformatf("epoch %0d: bias 0x%016h raw 0x%016h with no valid epoch since reset", k,
+                          bias, raw_bias));
+    if (first) begin
+      expect_that(k == 0, $sformatf("first epoch after the restart is epoch %0d", k));
+      expect_that(!restart_acked, "dump 0 of the restart was taken before epoch 0 was read");
+      expected = (32'd1 << `MW_CHS_RUNNING) | (32'd1 << `MW_CHS_PRED) |
+          (32'(generation) << `MW_CHS_GEN_LSB);
+      expect_that(status == expected && cn0 == 0,
+                  $sformatf("epoch %0d before dump 0 of the restart: CH_STATUS 0x%08h CH_CN0 %0d, expected 0x%08h and 0",
+                            k, status, cn0, expected));
+    end else begin
+      expect_that(!status[`MW_CHS_LOCK] && status[7:4] == generation,
+                  $sformatf("epoch %0d: CH_STATUS 0x%08h", k, status));
+    end
+  endtask
+
+  task automatic gen_alias();
+    logic [31:0] status;
+    logic [31:0] cn0;
+    logic [31:0] stale_status;
+    logic [31:0] stale_cn0;
+    logic [31:0] irq_status;
+    logic [31:0] value;
+    logic [31:0] expected;
+    logic [31:0] new_code;
+    logic [3:0] generation;
+    longint limit;
+    longint at;
+    longint new_tx;
+    longint bias;
+    longint rate;
+    int chip;
+    int fraction;
+    longint transmit_epoch;
+    int carrier_word;
+    int code_word;
+    int new_chip;
+    int distance;
+    int frames_at_run;
+    int epochs_seen = 0;
+    int clears;
+    real chips;
+    clears = int'(chain_param("restart_clears"));
+
+    // lock, bit sync and a C/N0 estimate on the first satellite
+    limit = cycle + chain_param("restart_status_timeout_ms") * TICKS_PER_MS;
+    forever begin
+      wait_clocks(TICKS_PER_MS);
+      reg_read(window(channel) + `MW_CH_STATUS, stale_status);
+      reg_read(window(channel) + `MW_CH_CN0, stale_cn0);
+      if (stale_status[`MW_CHS_LOCK] && stale_status[`MW_CHS_BITSYNC] && stale_cn0[15:0] != 0) break;
+      if (cycle > limit) begin
+        expect_that(0, $sformatf("no lock, bit sync and C/N0 within %0d ms (CH_STATUS 0x%08h CH_CN0 %0d)",
+                                 chain_param("restart_status_timeout_ms"), stale_status, stale_cn0));
+        $fatal(1, "no bit sync");
+      end
+    end
+    generation = stale_status[7:4];
+    $display("channel %0d in generation %0d: CH_STATUS 0x%08h CH_CN0 %0d at %.1f ms", channel,
+             generation, stale_status, stale_cn0, real'(cycle - start_cycle) / TICKS_PER_MS);
+
+    // schedule, away from the channel's code epochs so that no dump is in service
+    wait_mid_period();
+    start_tick = (tick_now() + chain_param("restart_run_lead_us") * TICKS_PER_MS / 1000) & MASK48;
+    frames_at_run = frames;
+    write_schedule(start_tick);
+
+    // each enable clear advances the generation; no start follows, so no dump is served
+    restart_watch = 1;
+    for (int clear = 1; clear <= clears; clear++) begin
+      for (int enable = 0; enable < 2; enable++) begin
+        reg_write(window(channel) + `MW_CH_CTRL, 32'(enable));
+        wait_clocks(4);
+        reg_read(window(channel) + `MW_CH_STATUS, status);
+        reg_read(window(channel) + `MW_CH_CN0, cn0);
+        expect_that(status[3:0] == 0 && status[7:4] == generation + 4'(clear) && cn0 == 0,
+                    $sformatf("clear %0d, enable %0d: CH_STATUS 0x%08h CH_CN0 %0d, expected generation %0d and no loop status",
+                              clear, enable, status, cn0, 4'(generation + 4'(clear))));
+      end
+    end
+
+    // a new signal: another code phase at half the code rate, so that dump 0 comes after epoch 0
+    at = ((tick_now() + chain_param("restart_start_lead_ticks")) / CLOCKS_PER_SAMPLE) *
+        CLOCKS_PER_SAMPLE;
+    chain_init(at, chip, fraction, transmit_epoch, carrier_word, code_word);
+    new_code = code_word >> 1;
+    chips = real'(boundary(0) + chain_param("restart_dump_after_epoch_us") * TICKS_PER_MS / 1000 - at) /
+        CLOCKS_PER_SAMPLE * real'(new_code) / 4294967296.0;
+    new_chip = 1023 - int'($ceil(chips));
+    distance = (new_chip - chip + 1023) % 1023;
+    if (distance < 64 || distance > 1023 - 64) new_chip -= 128;
+    if (new_chip < 0 || new_chip > 1022) $fatal(1, "restart chip %0d for %.1f chips to dump 0", new_chip, chips);
+    new_tx = (transmit_epoch + 80 * longint'(chip - new_chip)) & MASK48;
+    $display("restart at tick %0d: chip %0d code word 0x%08h (signal chip %0d word 0x%08h), epoch 0 at %0d",
+             at, new_chip, new_code, chip, code_word, boundary(0));
+
+    // staging set, init record, then one write with START and COMMIT
+    t_ref = boundary(0);
+    chain_prediction(t_ref, pred_c0, pred_c1, pred_c2);
+    reg_write(window(channel) + `MW_CH_PRED_C0_LO, pred_c0[31:0]);
+    reg_write(window(channel) + `MW_CH_PRED_C0_HI, pred_c0[63:32]);
+    reg_write(window(channel) + `MW_CH_PRED_C1, pred_c1);
+    reg_write(window(channel) + `MW_CH_PRED_C2, pred_c2);
+    reg_write(window(channel) + `MW_CH_PRED_TREF_LO, t_ref[31:0]);
+    reg_write(window(channel) + `MW_CH_PRED_TREF_HI, 32'(t_ref[47:32]));
+    reg_write(window(channel) + `MW_CH_INIT_CARR, carrier_word);
+    reg_write(window(channel) + `MW_CH_INIT_CODE, new_code);
+    reg_write(window(channel) + `MW_CH_INIT_CHIP, new_chip);
+    reg_write(window(channel) + `MW_CH_INIT_FRAC, 32'd0);
+    reg_write(window(channel) + `MW_CH_INIT_TX_LO, new_tx[31:0]);
+    reg_write(window(channel) + `MW_CH_INIT_TX_HI, 32'(new_tx[47:32]));
+    reg_write(window(channel) + `MW_CH_INIT_START_LO, at[31:0]);
+    reg_write(window(channel) + `MW_CH_INIT_START_HI, 32'(at[47:32]));
+    reg_write(window(channel) + `MW_CH_CMD, (32'd1 << `MW_CMD_START) | (32'd1 << `MW_CMD_COMMIT));
+    fork
+      check_first_update(generation, carrier_word, new_code, stale_status, stale_cn0, clears + 1);
+    join_none
+
+    // the generation is back where the channel locked, and the loop status must not show it
+    wait_clocks(8);
+    reg_read(window(channel) + `MW_CH_STATUS, status);
+    reg_read(window(channel) + `MW_CH_CN0, cn0);
+    expected = 32'(generation) << `MW_CHS_GEN_LSB;
+    expect_that(status == expected && cn0 == 0,
+                $sformatf("at the restart: CH_STATUS 0x%08h CH_CN0 %0d, expected 0x%08h and 0", status,
+                          cn0, expected));
+
+    // epochs 0 and 1 and the postings between them
+    while (epochs_seen < 2) begin
+      take_interrupts(irq_status);
+      check_faults(irq_status);
+      if (irq_status[`MW_IRQ_EPOCH]) begin
+        alias_epoch(generation, epochs_seen == 0);
+        epochs_seen++;
+      end
+      if (irq_status[`MW_IRQ_PPS_POSTED]) begin
+        handle_posting();
+        reg_read64(`MW_REG_BIAS_LO, bias);
+        reg_read64(`MW_REG_RATE_LO, rate);
+        expect_that(bias == 0 && rate == 0,
+                    $sformatf("posting %0d from bias 0x%016h rate 0x%016h with no valid epoch",
+                              postings, bias, rate));
+      end
+    end
+
+    // every posted pulse, and no DAC word without a valid epoch
+    while (pulses < postings) @(negedge clk);
+    wait_clocks(width_expected + 2);
+    reg_read(`MW_REG_PPS_COUNT, value);
+    expect_that(postings > 0 && value == 32'(pulses) && pulses == postings,
+                $sformatf("PPS_COUNT %0d, %0d pulses seen for %0d postings", value, pulses, postings));
+    expect_that(frames == frames_at_run,
+                $sformatf("%0d DAC frames after CTRL.RUN with no valid epoch", frames - frames_at_run));
+    expect_that(update_checked, "no loop update of the restart was written");
+    reg_read(`MW_REG_IRQ_STATUS, irq_status);
+    check_faults(irq_status);
+    $display("scenario %s: generation %0d locked, %0d enable clears, restart back in generation %0d; %0d postings, %0d pulses",
+             scenario_name, generation, clears, generation, postings, pulses);
+  endtask
+
   initial begin
     logic [31:0] value;
     logic [31:0] irq_status;
@@ -883,6 +1196,12 @@ module tb_chain;
     bring_up();
 
     configure();
+    if (scenario_name == "gen_alias") begin
+      warm_start();
+      wait_lock();
+      gen_alias();
+      finish_test();
+    end
     if (cold) begin
       pulse_tracking = 0;
       start_schedule();
