@@ -249,8 +249,9 @@ noise sum of the same attempt's main search. That is V above ``cfg_dwell`` /
 256 times the noise floor.
 
 A failed peak test or a failed dwell starts a new attempt with a new main
-capture, up to ``cfg_attempts`` attempts (0 acts as 1). When the last attempt
-fails, the search ends without a detection and starts nothing. Every attempt
+capture, up to ``cfg_attempts`` attempts (0 acts as 1). A decision of an
+attempt that has slipped fails as well (see Sample cadence). When the last
+attempt fails, the search ends without a detection and starts nothing. Every attempt
 begins by clearing the results of the one before (P, Q, their cell, the noise
 sum and the dwell results), so at the end of a search all results belong to its
 last attempt. The dwell results are zero when that attempt failed its peak
@@ -307,6 +308,8 @@ where D is the Doppler of the dwell cell's bin. The record reaches the
 tracking bank on ``m_ho_*`` for channel ``cfg_ch`` in one clock
 (``m_ho_valid``) long before t_s. The channel starts at the first sample at or
 after t_s, which at the nominal cadence is the sample with the count M_h + L.
+An attempt with a sample off that cadence hands nothing over (see Sample
+cadence).
 Its initial transmit-epoch tick makes the pseudorange about zero. The host
 learns the true transmit time from the navigation data and corrects X with
 the channel's transmit-epoch command (``CH_CMD.TXCORR``).
@@ -354,6 +357,49 @@ without an event.
 With ``cfg_handover`` at 0 a passing dwell ends the search as a detection and
 starts nothing.
 
+Sample cadence
+--------------
+
+The propagation relates the sample count to the tick at exactly five clocks a
+sample, so it holds only while no sample is missed or added between the first
+sample of the main capture and the handover sample. A sample is off cadence
+when it does not come exactly five clocks after the sample before it. The
+engine counts the clocks since the last sample, saturating at 7, so a
+spacing is counted in clocks and a time step does not change it.
+
+An attempt slips when an off-cadence sample comes in a clock after the first
+sample of its main capture, up to and including its handover sample. The first
+sample of the main capture is exempt, because the count starts there. This
+covers a gap inside a capture, which would also corrupt the capture.
+
+The slip is checked at every decision of the attempt, and the handover sample
+counts as its last decision. A decision in clock d fails when the attempt has
+slipped in a clock up to and including d. A peak decision or a dwell decision
+then fails whatever its test gives, and a handover sample fails instead of
+starting the propagation. A failed decision of either kind is handled like a
+failed test, so the next attempt requests its capture in the clock after it,
+or after the last attempt the search ends with ``done_evt`` in the clock after
+it. A slipped attempt therefore never issues or drops a handover.
+
+The rule is wider than the tracking bank's, which misses a sample only after a
+spacing of ten clocks or more or when it ignores a sample. The engine uses
+every sample, so a sample one clock after the previous one moves the count
+ahead, and two spacings of two and three clocks add a sample that the bank's
+rule does not see. The start tick is taken from the handover sample's own
+tick, so a handover sample that comes late by a single clock starts the
+channel one sample late. Every spacing that the rule counts is one that sets
+``CADENCE``, and a false alarm costs one attempt.
+
+No status bit of its own shows a slip. A failed decision counts in
+``stat_attempts`` like a failed test, and a search whose last attempt slipped
+ends without a handover and with ``stat_detected`` low. The off-cadence
+samples set ``CADENCE``, except the first sample after ``CTRL.RUN``, which
+still fails the attempt when it is off cadence. Samples after the handover
+sample are not checked by the engine.
+
+An abort wins over a failed decision in the same clock, as over any decision,
+so no new attempt begins.
+
 Control
 -------
 
@@ -381,7 +427,8 @@ refused.
 detection or abort) and sets ``ACQ_DONE``. ``stat_busy`` is high from the
 clock after an accepted start to the clock of ``done_evt``, and ``stat_done``
 is set in the clock of ``done_evt``, so both are high in that clock.
-``stat_detected`` is set in the clock after a passing dwell decision, and
+``stat_detected`` is set in the clock after a passing dwell decision and
+cleared in the clock after a handover sample that fails, and
 ``stat_handover`` with ``m_ho_valid``, which comes in the clock of
 ``done_evt``. ``stat_ho_drop`` is set instead of ``stat_handover``, with
 ``ho_drop_evt``, when the handover is dropped for a touched target. ``stat_attempts`` is 1 from the clock after the start and counts
@@ -396,7 +443,8 @@ The handover words on ``m_ho_*`` are not cleared by a start and hold the last
 record, issued or dropped.
 
 ``rst_n`` stops a search at once and clears every status bit, result, the
-touched flag and the sample counter. The capture RAM is not reset, and no capture word is read in a
+touched flag, the sample counter, the count of clocks since the last sample
+and the slip. The capture RAM is not reset, and no capture word is read in a
 search before the same search has written it. No APB transfer completes while
 ``rst_n`` is low, so the first access after reset sees the reset values.
 
@@ -530,7 +578,7 @@ Modules
    * - ``mw_acq``
      - the unit: wiring, capture RAM, the multiplexing of its port
    * - ``mw_acq_ctrl``
-     - start, abort, attempts, main search and dwell sequence, capture requests, propagation start, status
+     - start, abort, attempts, main search and dwell sequence, capture requests, slip, propagation start, status
    * - ``mw_acq_pass``
      - pass issue for the main search and the dwell, noise and peak clears
    * - ``mw_acq_decide``
@@ -540,7 +588,7 @@ Modules
    * - ``mw_acq_front``
      - carrier NCO, rotation, decimator, quantizer
    * - ``mw_acq_capture``
-     - capture words, first tick, aid copies and latch, sample counter
+     - capture words, first tick, aid copies and latch, sample counter, sample spacing
    * - ``mw_acq_code``
      - code word reads and the local code register
    * - ``mw_acq_search``
@@ -590,6 +638,7 @@ The clock counts below are those of the RTL at the defaults.
    * - whole search
      - the first capture request in the clock after the accepted start and the
        attempts back to back. ``done_evt`` comes in the clock after the last
-       decision, or with a handover or its drop 29 clocks after the handover sample. One
+       decision (a failing handover sample included), or with a handover or its
+       drop 29 clocks after the handover sample. One
        attempt with a handover takes 3,472,840 clocks (42.4 ms) at the nominal
        cadence, give or take a few clocks with the phase of the samples.

@@ -1241,6 +1241,8 @@ Errors
      - posted anyway if the edge is still ahead, ``PPS_LATE``
    * - Acquisition search whose last attempt fails the peak test or the dwell
      - search ends without a handover, ``ACQ_DONE`` with ``ACQ_STATUS`` detected low
+   * - Sample not five clocks after the previous one, after the first sample of an acquisition attempt's main capture up to its handover sample
+     - the attempt fails at its next decision, the handover sample included, so it hands nothing over (Acquisition chapter, Sample cadence)
    * - ``ACQ_CMD.START`` while busy, or with ``ACQ_CFG.CH`` above 11
      - start refused, sticky ``ACQ_STATUS`` bit 5, no ``ACQ_DONE``
    * - Dump FIFO full at a record start
