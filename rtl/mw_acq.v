@@ -91,6 +91,7 @@ module mw_acq #(
   wire [          `MW_NCO_W-1:0] cap_code_aid;
   wire [    `MW_ACQ_COUNT_W-1:0] smp_count;
   wire [    `MW_ACQ_COUNT_W-1:0] cap_start_count;
+  wire                           off_cadence;
   wire                           code_load;
   wire [                    3:0] code_ch;
   wire                           code_ready;
@@ -197,6 +198,7 @@ module mw_acq #(
       .cap_tick        (cap_tick),
       .cap_start_count (cap_start_count),
       .smp_count       (smp_count),
+      .off_cadence     (off_cadence),
       .code_load       (code_load),
       .code_ch         (code_ch),
       .code_ready      (code_ready),
@@ -296,7 +298,8 @@ module mw_acq #(
       .cap_carr_aid   (cap_carr_aid),
       .cap_code_aid   (cap_code_aid),
       .smp_count      (smp_count),
-      .cap_start_count(cap_start_count)
+      .cap_start_count(cap_start_count),
+      .off_cadence    (off_cadence)
   );
 
   mw_acq_front u_front (

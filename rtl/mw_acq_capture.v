@@ -35,7 +35,8 @@ module mw_acq_capture #(
     output wire [      `MW_NCO_W-1:0] cap_carr_aid,
     output wire [      `MW_NCO_W-1:0] cap_code_aid,
     output wire [`MW_ACQ_COUNT_W-1:0] smp_count,
-    output wire [`MW_ACQ_COUNT_W-1:0] cap_start_count
+    output wire [`MW_ACQ_COUNT_W-1:0] cap_start_count,
+    output wire                       off_cadence
 );
 
   localparam AW = `MW_ACQ_CAPT_AW;
@@ -49,6 +50,10 @@ module mw_acq_capture #(
   localparam integer INPUT_MAX = INPUTS - 1;
   localparam [DEC_W-1:0] LAST_SAMPLE = SAMPLE_MAX[DEC_W-1:0];
   localparam [FEED_W-1:0] LAST_INPUT = INPUT_MAX[FEED_W-1:0];
+  localparam SPACE_W = 3;
+  localparam integer CLOCKS_PER_SAMPLE = `MW_CLKS_PER_SAMPLE;
+  localparam [SPACE_W-1:0] SPACE_NOMINAL = CLOCKS_PER_SAMPLE[SPACE_W-1:0];
+  localparam [SPACE_W-1:0] SPACE_MAX = {SPACE_W{1'b1}};
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_ARMED = 2'd1;
@@ -71,6 +76,7 @@ module mw_acq_capture #(
   reg [`MW_NCO_W-1:0] code_aid_reg;
   reg [`MW_NCO_W-1:0] cap_carr_aid_reg;
   reg [`MW_NCO_W-1:0] cap_code_aid_reg;
+  reg [SPACE_W-1:0] space_reg;
 
   // samples to the front end
   wire feeding = (state_reg == ST_ARMED) || (state_reg == ST_FEED);
@@ -181,6 +187,17 @@ module mw_acq_capture #(
     end
   end
 
+  // clocks since the last sample, saturating
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      space_reg <= {SPACE_W{1'b0}};
+    end else if (smp_valid) begin
+      space_reg <= {{(SPACE_W - 1) {1'b0}}, 1'b1};
+    end else if (space_reg != SPACE_MAX) begin
+      space_reg <= space_reg + 1'b1;
+    end
+  end
+
   assign fe_valid = take;
   assign fe_first = take_first;
   assign fe_data = smp_data;
@@ -196,5 +213,6 @@ module mw_acq_capture #(
   assign cap_code_aid = cap_code_aid_reg;
   assign smp_count = count;
   assign cap_start_count = start_count_reg;
+  assign off_cadence = smp_valid && (space_reg != SPACE_NOMINAL);
 
 endmodule

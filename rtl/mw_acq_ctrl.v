@@ -38,6 +38,7 @@ module mw_acq_ctrl #(
     input  wire [     `MW_TICK_W-1:0] cap_tick,
     input  wire [`MW_ACQ_COUNT_W-1:0] cap_start_count,
     input  wire [`MW_ACQ_COUNT_W-1:0] smp_count,
+    input  wire                       off_cadence,
 
     output wire       code_load,
     output wire [3:0] code_ch,
@@ -198,6 +199,7 @@ module mw_acq_ctrl #(
   reg cap_seen_reg;
   reg code_load_reg;
   reg capt_valid_reg;
+  reg slip_reg;
   reg prop_start_reg;
 
   // status
@@ -226,9 +228,16 @@ module mw_acq_ctrl #(
   wire decision = (state_reg == ST_PEAK_TEST || state_reg == ST_DWELL_TEST) && step_reg == STEP_DECIDE;
   wire main_collected = state_reg == ST_COLLECT && peak_seen && !noncoh_busy && !search_busy;
   wire dwell_collected = state_reg == ST_DWELL_COLLECT && dwell_entry && m_max_end;
-  wire new_attempt = decision && !decide_pass && more_attempts;
-  wire end_plain = decision && !decide_pass && !more_attempts;
-  wire end_detect = decision && decide_pass && state_reg == ST_DWELL_TEST && !handover_reg;
+
+  // a sample off cadence fails the attempt at its next decision, the handover
+  // sample included, because the propagation counts samples at five clocks each
+  wire slipped = slip_reg || off_cadence;
+  wire decide_ok = decision && decide_pass && !slipped;
+  wire ho_take = state_reg == ST_HO_SAMPLE && smp_valid;
+  wire attempt_fail = decision && !decide_ok || ho_take && slipped;
+  wire new_attempt = attempt_fail && more_attempts;
+  wire end_plain = attempt_fail && !more_attempts;
+  wire end_detect = decide_ok && state_reg == ST_DWELL_TEST && !handover_reg;
   wire end_handover = state_reg == ST_HO_PROP && step_reg == STEP_HO_WAIT && prop_done;
   wire search_end = !abort_go && (end_plain || end_detect || end_handover);
   wire peak_test = state_reg == ST_PEAK_TEST;
@@ -268,7 +277,7 @@ module mw_acq_ctrl #(
         ST_PEAK_TEST, ST_DWELL_TEST: begin
           if (decision) begin
             step_reg <= {STEP_W{1'b0}};
-            if (!decide_pass) begin
+            if (!decide_ok) begin
               state_reg <= ST_CAPTURE;
             end else if (state_reg == ST_PEAK_TEST) begin
               state_reg <= ST_DWELL_CAPTURE;
@@ -301,7 +310,9 @@ module mw_acq_ctrl #(
           end
         end
         ST_HO_SAMPLE: begin
-          if (smp_valid) begin
+          if (ho_take && slipped) begin
+            state_reg <= ST_CAPTURE;
+          end else if (ho_take) begin
             state_reg <= ST_HO_PROP;
             step_reg  <= STEP_HO_LOW;
           end
@@ -320,7 +331,8 @@ module mw_acq_ctrl #(
 
   // capture requests, first sample and code load
   wire cap_request = start_ok || new_attempt && !abort_go ||
-                     state_reg == ST_PEAK_TEST && decision && decide_pass && !abort_go;
+                     state_reg == ST_PEAK_TEST && decide_ok && !abort_go;
+  wire main_first = state_reg == ST_CAPTURE && cap_wait_reg && smp_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -354,6 +366,17 @@ module mw_acq_ctrl #(
 
   assign cap_req   = cap_req_reg;
   assign code_load = code_load_reg;
+
+  // slip since the first sample of the main capture, which is exempt
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slip_reg <= 1'b0;
+    end else if (main_first) begin
+      slip_reg <= 1'b0;
+    end else if (off_cadence) begin
+      slip_reg <= 1'b1;
+    end
+  end
 
   // pass issue
   wire enter_passes = state_reg == ST_CAPTURE && cap_seen_reg && code_ready && !abort_go;
@@ -534,8 +557,11 @@ module mw_acq_ctrl #(
         if (abort_go) begin
           aborted_reg <= 1'b1;
         end
-        if (decision && decide_pass && dwell_test && !abort_go) begin
+        if (decide_ok && dwell_test && !abort_go) begin
           detected_reg <= 1'b1;
+        end
+        if (ho_take && slipped && !abort_go) begin
+          detected_reg <= 1'b0;
         end
         if (ho_record) begin
           if (touched) begin

@@ -24,7 +24,8 @@ module mw_acq_capture_chk #(
     input logic [      `MW_NCO_W-1:0] cap_carr_aid,
     input logic [      `MW_NCO_W-1:0] cap_code_aid,
     input logic [`MW_ACQ_COUNT_W-1:0] smp_count,
-    input logic [`MW_ACQ_COUNT_W-1:0] cap_start_count
+    input logic [`MW_ACQ_COUNT_W-1:0] cap_start_count,
+    input logic                       off_cadence
 );
 
   localparam int Samples = `MW_ACQ_MS_SAMPLES * MS;
@@ -37,6 +38,8 @@ module mw_acq_capture_chk #(
   logic [`MW_ACQ_COUNT_W-1:0] next_count_reg;
   logic [      `MW_NCO_W-1:0] carr_aid_reg;
   logic [      `MW_NCO_W-1:0] code_aid_reg;
+  logic                       sampled_reg;
+  logic [                4:0] since_reg;
 
   // request, samples fed and words written since the first sample
   always_ff @(posedge clk) begin
@@ -69,6 +72,19 @@ module mw_acq_capture_chk #(
         carr_aid_reg <= carr_aid;
         code_aid_reg <= code_aid;
       end
+    end
+  end
+
+  // clocks since the last sample
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sampled_reg <= 1'b0;
+      since_reg   <= '0;
+    end else if (smp_valid) begin
+      sampled_reg <= 1'b1;
+      since_reg   <= 5'd1;
+    end else if (since_reg != 5'd31) begin
+      since_reg <= since_reg + 5'd1;
     end
   end
 
@@ -122,6 +138,14 @@ module mw_acq_capture_chk #(
   ) && cap_code_aid == $past(
       code_aid_reg
   ));
+
+  // cadence of every sample with one before it since reset
+  a_cap_off_cadence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sampled_reg |-> off_cadence == (smp_valid && since_reg != `MW_CLKS_PER_SAMPLE));
+  a_cap_off_cadence_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) off_cadence |-> smp_valid);
+
   a_cap_latch_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !fe_first |=> $stable(
       cap_tick
@@ -159,5 +183,6 @@ bind mw_acq_capture mw_acq_capture_chk #(
     .cap_carr_aid   (cap_carr_aid),
     .cap_code_aid   (cap_code_aid),
     .smp_count      (smp_count),
-    .cap_start_count(cap_start_count)
+    .cap_start_count(cap_start_count),
+    .off_cadence    (off_cadence)
 );

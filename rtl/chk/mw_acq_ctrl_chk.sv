@@ -30,6 +30,7 @@ module mw_acq_ctrl_chk #(
     input logic                         handover_reg,
     input logic                         cap_wait_reg,
     input logic                         cap_req_reg,
+    input logic                         slip_reg,
 
     input logic                       cap_req,
     input logic [     `MW_TICK_W-1:0] cap_tick,
@@ -281,7 +282,67 @@ module mw_acq_ctrl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_ho_valid || ho_drop_evt != '0 |-> m_ho_tx_tick == ho_base - TickW'(80) * TickW'(m_ho_chip));
 
+  // sample cadence from the first sample of the main capture to the handover
+  // sample, kept here apart from the capture's own spacing count
+  localparam logic [3:0] MainCapture = 4'd1;
+  localparam logic [3:0] PeakTest = 4'd4;
+  localparam logic [3:0] DwellTest = 4'd9;
+  logic       sampled;
+  logic [4:0] since;
+  logic       window_slip;
+  logic       ho_clean;
+
+  wire        off_slot = smp_valid && (!sampled || since != `MW_CLKS_PER_SAMPLE);
+  wire        main_first = state_reg == MainCapture && cap_wait_reg && smp_valid && !cap_req_reg;
+  wire        slip_now = window_slip || off_slot;
+  wire        ho_take = state_reg == HandoverSample && smp_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sampled     <= 1'b0;
+      since       <= '0;
+      window_slip <= 1'b0;
+      ho_clean    <= 1'b0;
+    end else begin
+      if (smp_valid) begin
+        sampled <= 1'b1;
+        since   <= 5'd1;
+      end else if (since != 5'd31) begin
+        since <= since + 5'd1;
+      end
+      if (main_first) begin
+        window_slip <= 1'b0;
+      end else if (off_slot) begin
+        window_slip <= 1'b1;
+      end
+      if (ho_take) begin
+        ho_clean <= !slip_now;
+      end
+    end
+  end
+
+  a_slip_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) slip_reg == window_slip);
+  a_slip_no_handover :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ho_valid || ho_drop_evt != '0 |-> ho_clean);
+  a_slip_no_detection :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(stat_detected) |-> !window_slip);
+  a_slip_test_fails :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_reg == PeakTest || state_reg == DwellTest) && slip_now
+      |=> state_reg == $past(
+      state_reg
+  ) || state_reg == MainCapture || idle);
+  a_slip_ho_sample_fails :
+  assert property (@(posedge clk) disable iff (!rst_n) ho_take && slip_now && !abort_go |=> !stat_detected &&
+      !prop_start && (done_evt && !stat_aborted || state_reg == MainCapture && cap_req));
+
   // cover points
+  c_slip_peak :
+  cover property (@(posedge clk) disable iff (!rst_n) state_reg == PeakTest && slip_now ##1 state_reg == MainCapture);
+  c_slip_dwell :
+  cover property (@(posedge clk) disable iff (!rst_n) state_reg == DwellTest && slip_now ##1 !(state_reg == DwellTest));
+  c_slip_ho_sample :
+  cover property (@(posedge clk) disable iff (!rst_n) ho_take && slip_now && !abort_go);
   c_detected :
   cover property (@(posedge clk) disable iff (!rst_n) done_evt && stat_detected);
   c_missed :
@@ -330,6 +391,7 @@ bind mw_acq_ctrl mw_acq_ctrl_chk #(
     .handover_reg    (handover_reg),
     .cap_wait_reg    (cap_wait_reg),
     .cap_req_reg     (cap_req_reg),
+    .slip_reg        (slip_reg),
     .cap_req         (cap_req),
     .cap_tick        (cap_tick),
     .code_load       (code_load),
