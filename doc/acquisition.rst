@@ -363,7 +363,8 @@ Sample cadence
 The propagation relates the sample count to the tick at exactly five clocks a
 sample, so it holds only while no sample is missed or added between the first
 sample of the main capture and the handover sample. A sample is off cadence
-when it does not come exactly five clocks after the sample before it. The
+when it does not come exactly five clocks after the sample before it, and the
+first sample after reset, which has none before it, is off cadence. The
 engine counts the clocks since the last sample, saturating at 7, so a
 spacing is counted in clocks and a time step does not change it.
 
@@ -381,14 +382,11 @@ failed test, so the next attempt requests its capture in the clock after it,
 or after the last attempt the search ends with ``done_evt`` in the clock after
 it. A slipped attempt therefore never issues or drops a handover.
 
-The rule is wider than the tracking bank's, which misses a sample only after a
-spacing of ten clocks or more or when it ignores a sample. The engine uses
-every sample, so a sample one clock after the previous one moves the count
-ahead, and two spacings of two and three clocks add a sample that the bank's
-rule does not see. The start tick is taken from the handover sample's own
-tick, so a handover sample that comes late by a single clock starts the
-channel one sample late. Every spacing that the rule counts is one that sets
-``CADENCE``, and a false alarm costs one attempt.
+The tracking bank marks its running channels lagged by the same spacing rule
+(Tracking bank, section Missed samples), because the start tick is taken from
+the handover sample's own tick and a handover sample that comes late by a
+single clock would start the channel one sample late. A false alarm costs one
+attempt.
 
 No status bit of its own shows a slip. A failed decision counts in
 ``stat_attempts`` like a failed test, and a search whose last attempt slipped
@@ -398,7 +396,9 @@ still fails the attempt when it is off cadence. Samples after the handover
 sample are not checked by the engine.
 
 An abort wins over a failed decision in the same clock, as over any decision,
-so no new attempt begins.
+so no new attempt begins. An abort in the clock of a failing handover sample
+leaves ``stat_detected`` high, as the passing dwell set it, beside the abort
+status.
 
 Control
 -------

@@ -187,10 +187,11 @@ module mw_acq_capture #(
     end
   end
 
-  // clocks since the last sample, saturating
+  // clocks since the last sample, saturating; reset leaves it saturated, so the
+  // first sample after reset, with none before it, is off cadence
   always @(posedge clk) begin
     if (!rst_n) begin
-      space_reg <= {SPACE_W{1'b0}};
+      space_reg <= SPACE_MAX;
     end else if (smp_valid) begin
       space_reg <= {{(SPACE_W - 1) {1'b0}}, 1'b1};
     end else if (space_reg != SPACE_MAX) begin

@@ -142,7 +142,7 @@ module mw_acq_capture_chk #(
   // cadence of every sample with one before it since reset
   a_cap_off_cadence :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sampled_reg |-> off_cadence == (smp_valid && since_reg != `MW_CLKS_PER_SAMPLE));
+      off_cadence == (smp_valid && (!sampled_reg || since_reg != `MW_CLKS_PER_SAMPLE)));
   a_cap_off_cadence_sample :
   assert property (@(posedge clk) disable iff (!rst_n) off_cadence |-> smp_valid);
 
