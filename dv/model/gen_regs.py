@@ -6,7 +6,9 @@ Each line holds six hex fields: op, address, data, mask, pslverr and wait.
 import argparse
 import os
 import random
+import sys
 
+from mwmodel import discipline
 from mwmodel import regs
 
 OP_WRITE = 0
@@ -26,6 +28,7 @@ OP_READ_SAVE = 13
 OP_READ_SAME = 14
 OP_READ_DIFFERENT = 15
 OP_W1C_MEET = 16
+OP_WAIT_PPS = 17
 
 NO_WAIT = 1
 CODE_READ_WAIT = 16
@@ -79,6 +82,9 @@ class Script:
 
     def wait_irq(self, bits, clocks):
         self.add(OP_WAIT_IRQ, self.model.address_of("IRQ_STATUS"), bits, clocks, 0, NO_WAIT)
+
+    def wait_pps(self, clocks):
+        self.add(OP_WAIT_PPS, 0, 0, clocks, 0, NO_WAIT)
 
     def read_save(self, address, slot):
         self.add(OP_READ_SAVE, address, slot, 0, 0, NO_WAIT)
@@ -432,6 +438,67 @@ def live(script, rng):
     script.samples(False)
 
 
+def disc_status(script, rng):
+    """DISC_STATUS bits 3 and 4 follow the MODE.STEER copied at the CTRL.RUN write that starts the
+    schedule, and at every edge after it. No sample comes, so every epoch is a no-sample epoch."""
+    model = script.model
+    address = model.address_of
+    posted = 1 << 1
+    period_ms = 10
+    every_bit = 0xFFFF_FFFF
+    # MODE before the run, MODE written after it, HOLD_N
+    cases = [(2, 2, None), (1, 1, None), (3, 3, None), (0, 0, 1), (0, 0, None), (2, 1, None),
+             (1, 0, 1)]
+    for mode, later_mode, hold_n in cases:
+        loop = discipline.Discipline()
+        steer = regs.STEER_NORMAL
+
+        def check():
+            script.read_expect(address("DISC_STATUS"), regs.disc_status(loop.status(), steer),
+                               every_bit)
+
+        script.reset(2)
+        script.write(address("PERIOD"), period_ms)
+        if hold_n is not None:
+            loop.config.hold_n = hold_n
+            script.write(address("HOLD_N"), hold_n)
+        script.write(address("MODE"), mode)
+        check()
+
+        # the run write copies MODE as an edge would
+        script.write_start(rng.randint(2 * 81_840, 3 * 81_840))
+        script.write(address("CTRL"), 1)
+        steer = mode & 3
+        loop.edge(discipline.Shadow(steer=steer))
+        script.idle(4)
+        script.read_expect(address("CTRL"), 1, 0x1)
+        check()
+        if later_mode != mode:
+            script.write(address("MODE"), later_mode)
+
+        # epoch 0 disciplined: pulse 1 is posted at least 1 ms ahead of its edge
+        loop.solve(False, 0, period_ms)
+        script.wait_irq(posted, 2_000_000)
+        script.read_expect(address("PPS_COUNT"), 0, every_bit)
+        check()
+        script.read_expect(address("PPS_COUNT"), 0, every_bit)
+
+        # the first edge, before epoch 1
+        script.write(address("IRQ_STATUS"), posted)
+        script.wait_pps(2_000_000)
+        script.idle(2)
+        steer = later_mode & 3
+        loop.edge(discipline.Shadow(steer=steer))
+        check()
+        script.read_expect(address("PPS_COUNT"), 1, every_bit)
+
+        # epoch 1 disciplined
+        loop.solve(False, 0, period_ms)
+        script.wait_irq(posted, 2_000_000)
+        check()
+        script.read_expect(address("PPS_COUNT"), 1, every_bit)
+
+
 def transmit_correction(script, rng):
     """CH_CMD.TXCORR with the generation it was made for: another generation is refused and
     sets CH_STATUS bit 13, which stays set until a START write."""
@@ -503,7 +570,12 @@ SCRIPTS = {
     "reset_traffic": reset_traffic,
     "live": live,
     "txcorr": transmit_correction,
+    "disc_status": disc_status,
 }
+# the seed of each script follows this order: a new script goes at the end, so the stimulus of
+# the others stays the same
+SEED_ORDER = ["code", "errors", "irq", "live", "random", "reset", "reset_traffic", "snapshot",
+              "txcorr", "disc_status"]
 
 
 def main():
@@ -512,10 +584,12 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    for number, (name, build) in enumerate(sorted(SCRIPTS.items())):
+    if sorted(SEED_ORDER) != sorted(SCRIPTS):
+        sys.exit("SEED_ORDER does not name every script")
+    for number, name in enumerate(SEED_ORDER):
         rng = random.Random(args.seed * 1000 + number)
         script = Script(regs.RegisterModel())
-        build(script, rng)
+        SCRIPTS[name](script, rng)
         script.save(os.path.join(args.out, f"{name}.ops"))
 
 

@@ -28,6 +28,8 @@ ACQ_STATUS_REFUSED = 5
 ADDRESS_SPACE = 0x1_0000
 # loop gains: 16-bit mantissa and 5-bit shift
 GAIN_MASK = 0x1F_FFFF
+STEER_NORMAL = 0
+STEER_MEASURE = 2
 
 
 @dataclass
@@ -317,6 +319,18 @@ class RegisterModel:
     def irq(self):
         return int(self.values[self.address_of("IRQ_STATUS")]
                    & self.values[self.address_of("IRQ_ENABLE")] != 0)
+
+
+def disc_status(loop, steer):
+    """DISC_STATUS from the disciplining loop's status and the MODE.STEER copied at the last
+    shadow strobe (an edge, or the CTRL.RUN write that starts the schedule)."""
+    holdover = loop["holdover"]
+    value = holdover | loop["sat_hi"] << 1 | loop["sat_lo"] << 2
+    if holdover and steer == STEER_NORMAL:
+        value |= 1 << 3
+    if steer >= STEER_MEASURE:
+        value |= 1 << 4
+    return value
 
 
 def writable(register):

@@ -22,6 +22,7 @@ module tb_top_regs;
   localparam int OP_READ_SAME = 14;
   localparam int OP_READ_DIFFERENT = 15;
   localparam int OP_W1C_MEET = 16;
+  localparam int OP_WAIT_PPS = 17;
 
   logic clk = 0;
   always #5 clk = ~clk;
@@ -280,6 +281,20 @@ module tb_top_regs;
           end
           `CHECK(!timed_out && (read_data & data) == data, $sformatf(
                  "IRQ_STATUS bits 0x%05h not set within %0d clocks", data, mask));
+        end
+        OP_WAIT_PPS: begin
+          // returns in the clock after the rising edge of the pin
+          longint started;
+          logic previous;
+          started = cycle;
+          previous = pps;
+          forever begin
+            @(negedge clk);
+            if (previous === 1'b0 && pps === 1'b1) break;
+            previous = pps;
+            if (cycle - started > mask) break;
+          end
+          `CHECK(pps === 1'b1, $sformatf("no pulse within %0d clocks", mask));
         end
         OP_ADD_STEP: tick_offset = tick_offset + {{16{data[31]}}, data};
         OP_READ_SAVE, OP_READ_SAME, OP_READ_DIFFERENT: begin
