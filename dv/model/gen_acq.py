@@ -32,6 +32,16 @@ STEP_NOW, STEP_WITH_SAMPLE, STEP_AFTER_SAMPLE = 0, 1, 2
 # the handover record comes this many clocks after the handover sample
 HO_CLOCKS = 29
 
+# OP_CAPTURE and OP_DWELL_END: wait for the engine, or go on at once with the stream running
+WAIT, ON_TIME = 0, 1
+# OP_DWELL_END on time: the outcome of the handover sample
+HANDOVER_PASSES, HANDOVER_FAILS = 1, 2
+
+# a strict stream keeps five clocks a sample across the plan steps; a step that waits for the
+# engine starts a new timeline, and the sample after it has no known spacing
+STRICT_CLOCKS = acq.CLOCKS_PER_SAMPLE
+TIMELINE_GAP = 1 << 40
+
 # commands in or before the clock of done_evt, and touches of the target channel
 AT_START, AT_ABORT, TOUCH_START, TOUCH_ENABLE, TOUCH_CODE = 1, 2, 4, 8, 16
 
@@ -68,6 +78,10 @@ class Bench:
         self.aid_words = (0, 0)
         self.outcomes = []
         self.shift = 0
+        self.timeline = acq.Stream()
+        self.strict = False
+        self.steps_since_sample = 0
+        self.waited = True
 
     def nonzero(self):
         return int(self.rng.integers(1, 1 << 32, dtype=np.uint64))
@@ -91,10 +105,49 @@ class Bench:
     def op(self, code, *args):
         args = list(args) + [0] * (8 - len(args))
         self.plan.append([code] + [int(a) for a in args])
+        if code == OP_SEND:
+            return
+        one_clock = code in (OP_CFG, OP_CADENCE, OP_START, OP_TOUCH, OP_ABORT, OP_START_ABORT) or \
+            (code in (OP_CAPTURE, OP_DWELL_END) and args[0] == ON_TIME) or \
+            (code == OP_STEP and args[0] in (STEP_NOW, STEP_WITH_SAMPLE))
+        if one_clock:
+            self.steps_since_sample += 1
+        else:
+            self.waited = True
 
-    def set_cadence(self, clocks):
+    def set_cadence(self, clocks, strict=False):
+        """clocks 0 is a random spacing of one to four clocks."""
         self.cadence = clocks
-        self.op(OP_CADENCE, clocks)
+        self.strict = strict
+        if strict and clocks != STRICT_CLOCKS:
+            raise ValueError("a strict stream runs at five clocks a sample")
+        self.op(OP_CADENCE, clocks, int(strict))
+
+    def place(self, count, spacing):
+        """Clock and spacing of count samples sent in one plan step, the first spacing clocks
+        after the sample before (0 for the cadence)."""
+        for k in range(count):
+            gap = spacing if (k == 0 and spacing) else self.cadence
+            previous = self.timeline.clocks[-1] if self.timeline.clocks else None
+            if not self.strict:
+                # the testbench sends the first sample of a step at once
+                if k == 0:
+                    self.timeline.add(None, None)
+                else:
+                    self.timeline.add(None, self.cadence or acq.OFF_CADENCE)
+            elif self.waited or previous is None:
+                anchor = (previous or 0) + TIMELINE_GAP
+                self.timeline.add(anchor, None)
+            else:
+                if k == 0 and self.steps_since_sample > gap - 1:
+                    raise ValueError(f"{self.steps_since_sample} plan steps between samples "
+                                     f"{gap} clocks apart")
+                self.timeline.add(previous + gap, gap)
+            self.waited = False
+            self.steps_since_sample = 0
+
+    def clock_of(self, n):
+        return self.timeline.clock(n)
 
     def set_cfg(self, cfg):
         self.op(OP_CFG, cfg.ch, cfg.scale, cfg.attempts, cfg.handover, cfg.if_word, cfg.dopp & M32,
@@ -122,19 +175,52 @@ class Bench:
                 words = (carr, code)
         return words
 
-    def take(self, count, signals=()):
-        """count samples of noise and the given trajectories, sent as a plan step."""
-        samples = signal.synthesize(list(self.background) + list(signals), self.n, count, self.rng)
-        self.stream.append(samples)
-        first = self.n
-        self.n += count
-        self.op(OP_SEND, count)
-        return samples, first
+    def take(self, count, signals=(), spacing=0):
+        """count samples of noise and the given trajectories, or of signals(count) for a callable,
+        sent as a plan step, the first one spacing clocks after the sample before (0 for the
+        cadence)."""
+        if callable(signals):
+            samples = signals(count)
+        else:
+            samples = signal.synthesize(list(self.background) + list(signals), self.n, count, self.rng)
+        return self.take_samples(samples, spacing), self.n - count
 
-    def take_samples(self, samples):
-        self.stream.append(np.asarray(samples, dtype=np.uint8))
+    def take_samples(self, samples, spacing=0):
+        if spacing and not self.strict:
+            raise ValueError("a spacing of its own needs a strict stream")
+        samples = np.asarray(samples, dtype=np.uint8)
+        if len(samples) == 0:
+            return samples
+        self.stream.append(samples)
         self.n += len(samples)
-        self.op(OP_SEND, len(samples))
+        self.op(OP_SEND, len(samples), spacing, int(self.strict and not self.waited))
+        self.place(len(samples), spacing)
+        return samples
+
+    def send(self, count, signals=(), slips=None, hooks=None):
+        """count samples with the spacings in slips and the plan steps of hooks, both keyed by
+        the offset of the sample they come before."""
+        slips = slips or {}
+        hooks = hooks or {}
+        marks = sorted({k for k in list(slips) + list(hooks) if 0 <= k < count} | {0, count})
+        parts = []
+        for begin, end in zip(marks[:-1], marks[1:]):
+            if begin in hooks:
+                hooks[begin]()
+            samples, _ = self.take(end - begin, signals, slips.get(begin, 0))
+            parts.append(samples)
+        return np.concatenate(parts) if parts else np.zeros(0, dtype=np.uint8)
+
+    def count_until(self, clock, slips=None):
+        """Samples of a strict stream whose clocks are at or before clock, with the spacings in
+        slips."""
+        slips = slips or {}
+        at = self.timeline.clocks[-1]
+        count = 0
+        while at + slips.get(count, STRICT_CLOCKS) <= clock:
+            at += slips.get(count, STRICT_CLOCKS)
+            count += 1
+        return count
 
     def trajectory(self, ch, half_chip, doppler_word, at_sample, cn0, offset=1.0 / 32):
         """A signal whose code phase is half_chip / 2 chips at sample at_sample."""
@@ -168,40 +254,101 @@ class Bench:
         if search is not None:
             search.refused = 1
 
-    def capture(self, search, kind, signals, before=None):
-        self.op(OP_CAPTURE)
+    def capture(self, search, kind, signals, before=None, decide=True, slips=None, hooks=None,
+                gap_signals=()):
+        """A capture and its decision. In a strict stream the samples go on after the capture,
+        with gap_signals, up to the clock of the capture request that follows a peak decision, or
+        up to the dwell decision, unless decide is False. slips and hooks are keyed by the offset
+        from the first sample of the capture."""
+        slips = slips or {}
+        hooks = hooks or {}
+        length = 8 * self.sizes.samples
+        if self.strict and kind == "dwell":
+            self.capture_ahead()
+        else:
+            self.op(OP_CAPTURE, WAIT)
         if before is not None:
             before()
         start = self.n
         aids = self.aid_at(start)
         tick = self.tick_of(start)
-        codes, _ = self.take(8 * self.sizes.samples, signals)
+        codes = self.send(length, signals, slips, hooks)
+        if self.strict and decide:
+            if kind == "main":
+                end = self.clock_of(self.n - 1) + acq.peak_decision_clocks(self.sizes) + 1
+            else:
+                end = self.clock_of(self.n - 1) + acq.dwell_decision_clocks(self.sizes)
+            later_slips = {k - length: v for k, v in slips.items() if k >= length}
+            later_hooks = {k - length: v for k, v in hooks.items() if k >= length}
+            count = self.count_until(end, later_slips)
+            if any(k >= count for k in list(later_slips) + list(later_hooks)):
+                raise ValueError(f"{kind}: a slip or a step past the {count} samples before the decision")
+            self.send(count, gap_signals, later_slips, later_hooks)
+        elif any(k >= length for k in list(slips) + list(hooks)):
+            raise ValueError(f"{kind}: a slip or a step past the capture")
         if kind == "main":
-            outcome = search.main(start, codes, tick, aids)
+            outcome = search.main(start, codes, tick, aids, self.timeline)
         else:
-            outcome = search.dwell(start, codes, tick, aids)
+            outcome = search.dwell(start, codes, tick, aids, self.timeline)
         search.capture_ids.append((self.captures, search.captures[-1], kind == "dwell"))
         self.captures += 1
         return outcome
 
+    def capture_ahead(self):
+        """The capture step of a dwell in a strict stream, placed before the last sample that
+        precedes the capture, so the first sample of the capture may follow that one by a single
+        clock."""
+        last = self.plan.pop()
+        if last[0] != OP_SEND:
+            raise ValueError("a dwell capture follows the samples up to its request")
+        count, spacing, known = last[1:4]
+        if count > 1:
+            self.plan.append([OP_SEND, count - 1, spacing, known, 0, 0, 0, 0, 0])
+            spacing, known = 0, 1
+        self.plan.append([OP_CAPTURE, ON_TIME, 1, 0, 0, 0, 0, 0, 0])
+        self.plan.append([OP_SEND, 1, spacing, known, 0, 0, 0, 0, 0])
+        if count == 1 and self.timeline.spacings[-1] not in (None, acq.OFF_CADENCE) and \
+                self.timeline.spacings[-1] < 2:
+            raise ValueError("no clock for the capture step before the last sample")
+
     def run(self, search, signals, gap=600, dwell_gap=300, after=400, aid_plan=None, at_done=None,
-            steps=()):
+            steps=(), slips=None, hooks=None):
         """Plan a search to its end. signals(kind, attempt) gives the trajectories of a capture.
-        steps: time steps (k, ticks) k clocks after the handover sample, before it for k < 0."""
+        steps: time steps (k, ticks) k clocks after the handover sample, before it for k < 0.
+        slips(kind, attempt) and hooks(kind, attempt) give the spacings and the plan steps of a
+        capture and the samples after it, keyed by the offset from its first sample; for kind
+        "handover" the spacing of the handover sample is keyed 0. gap and dwell_gap are the
+        samples after a capture in a stream that is not strict."""
         outcomes = []
+
+        def slip(kind, attempt):
+            return slips(kind, attempt) if slips else None
+
+        def hook(kind, attempt):
+            return hooks(kind, attempt) if hooks else None
+
         while not search.done:
             attempt = search.attempts
             if search.next == "main":
                 before = aid_plan("main", attempt) if aid_plan else None
-                outcomes.append(("peak", self.capture(search, "main", signals("main", attempt), before)))
-                self.take(gap, signals("gap", attempt))
+                outcomes.append(("peak", self.capture(search, "main", signals("main", attempt), before,
+                                                      slips=slip("main", attempt),
+                                                      hooks=hook("main", attempt),
+                                                      gap_signals=signals("gap", attempt))))
+                if not self.strict:
+                    self.take(gap, signals("gap", attempt))
             elif search.next == "dwell":
                 before = aid_plan("dwell", attempt) if aid_plan else None
                 outcomes.append(("dwell", self.capture(search, "dwell", signals("dwell", attempt - 1),
-                                                       before)))
-                self.take(dwell_gap, signals("gap", attempt - 1))
+                                                       before, slips=slip("dwell", attempt - 1),
+                                                       hooks=hook("dwell", attempt - 1),
+                                                       gap_signals=signals("gap", attempt - 1))))
+                if not self.strict:
+                    self.take(dwell_gap, signals("gap", attempt - 1))
             else:
-                self.op(OP_DWELL_END)
+                attempt -= 1
+                dwell_end = len(self.plan)
+                self.op(OP_DWELL_END, ON_TIME if self.strict else WAIT)
                 for k, ticks in steps:
                     if k < 0:
                         self.op(OP_STEP, STEP_NOW, ticks & M32)
@@ -209,24 +356,33 @@ class Bench:
                     elif k == 0:
                         self.op(OP_STEP, STEP_WITH_SAMPLE, ticks & M32)
                 index = self.n
+                tick = self.tick_of(index)
                 window = sum(ticks for k, ticks in steps if 0 <= k < HO_CLOCKS)
-                search.handover(index, self.tick_of(index), window)
+                spacing = (slip("handover", attempt) or {}).get(0, 0)
+                if spacing and self.strict and self.timeline.clocks[-1] + spacing <= search.decision:
+                    raise ValueError("the handover sample must come after the dwell decision")
+                self.take(1, signals("gap", attempt), spacing)
+                record = search.handover(index, tick, window, self.timeline)
+                outcomes.append(("handover", record is not None))
+                if self.strict:
+                    self.plan[dwell_end][2:4] = [HANDOVER_FAILS if record is None else HANDOVER_PASSES,
+                                                 search.attempts + int(record is None and not search.done)]
                 later = sorted((k, ticks) for k, ticks in steps if k > 0)
                 self.shift += sum(ticks for k, ticks in steps if k >= 0)
+                if record is None:
+                    continue
                 if later:
                     # no sample between the handover sample and the last step
-                    self.take(1, signals("gap", attempt - 1))
                     for k, ticks in later:
                         self.op(OP_STEP, STEP_AFTER_SAMPLE, ticks & M32, k)
-                    self.take(after, signals("gap", attempt - 1))
+                    self.take(after, signals("gap", attempt))
                 elif at_done is None:
-                    self.take(after, signals("gap", attempt - 1))
+                    self.take(after, signals("gap", attempt))
                 else:
                     # a command in the clock of done_evt; after a start no sample may follow
-                    self.take(1, signals("gap", attempt - 1))
                     self.op(OP_AT_DONE, *at_done)
                     if not at_done[0] & AT_START:
-                        self.take(after, signals("gap", attempt - 1))
+                        self.take(after, signals("gap", attempt))
         self.op(OP_DONE, search.id)
         self.finish(search)
         self.outcomes.append(outcomes)
@@ -265,7 +421,7 @@ class Bench:
                              result["peak_phase"], result["peak_bin"], result["noise"],
                              result["dwell_peak"], result["dwell_phase"], result["dwell_bin"] & 0x3F,
                              result["capt_tick"], status["detected"], status["handover"], search.aborted,
-                             search.refused, status["attempts"], status["ho_drop"]])
+                             search.refused, status["attempts"], status["ho_drop"], status["ho_failed"]])
 
     def write(self, directory):
         os.makedirs(directory, exist_ok=True)
@@ -302,6 +458,10 @@ def bin_word(cfg, b, sizes):
     return acq.bin_doppler(cfg.dopp, b, sizes.bins)
 
 
+def nominal(bench):
+    bench.set_cadence(STRICT_CLOCKS, strict=True)
+
+
 def prologue(bench):
     bench.op(OP_RESET, 4, 0)
     bench.op(OP_WAIT, 3)
@@ -310,21 +470,33 @@ def prologue(bench):
 
 
 def planted(bench, cfg, half_chip, b, cn0=47.0, dwell=True, second=()):
-    """Signals of a satellite at half-chip phase half_chip at the next sample and bin b."""
+    """Signals of a satellite at half-chip phase half_chip at the next sample and bin b. A later
+    attempt finds the satellite at the same phase at the first sample of its main capture, so
+    the phase stays inside a small search however long the attempts take."""
     word = bin_word(cfg, b, bench.sizes)
-    main = [bench.trajectory(cfg.ch, half_chip, word, bench.n, cn0)]
-    for phase, level in second:
-        main.append(bench.trajectory(cfg.ch, phase, word, bench.n, level))
+
+    def place():
+        found = [bench.trajectory(cfg.ch, half_chip, word, bench.n, cn0)]
+        for phase, level in second:
+            found.append(bench.trajectory(cfg.ch, phase, word, bench.n, level))
+        return found
+    attempts = {0: place()}
 
     def signals(kind, attempt):
+        if attempt not in attempts:
+            attempts[attempt] = place()
         if kind == "dwell" and not (dwell(attempt) if callable(dwell) else dwell):
             return []
-        return main
+        return attempts[attempt]
     return signals
 
 
 def expect(outcomes, wanted, name):
+    """The decisions of a search; a handover sample that passes is listed only where wanted
+    lists the handover samples."""
     got = [(kind, bool(value)) for kind, value in outcomes]
+    if not any(kind == "handover" for kind, _ in wanted):
+        got = [item for item in got if item != ("handover", True)]
     if got != wanted:
         sys.exit(f"{name}: the model gives {got}, the scenario needs {wanted}")
 
@@ -334,8 +506,8 @@ def expect(outcomes, wanted, name):
 def scenario_basic(bench):
     prologue(bench)
     sizes = bench.sizes
-    for round_index, cadence in enumerate((5, 1)):
-        bench.set_cadence(cadence)
+    for _ in range(2):
+        nominal(bench)
         cfg = default_cfg(bench)
         cfg.dopp = int(bench.rng.integers(-20, 21)) * 13000
         b = int(bench.rng.integers(0, sizes.bins))
@@ -350,7 +522,7 @@ def scenario_basic(bench):
 
 def scenario_cells_signal(bench):
     prologue(bench)
-    bench.set_cadence(0)
+    nominal(bench)
     cfg = default_cfg(bench, handover=0)
     cfg.dopp = int(bench.rng.integers(-1000, 1000)) * 97
     cfg.scale = 2
@@ -364,7 +536,7 @@ def scenario_cells_signal(bench):
 
 def scenario_cells_noise(bench):
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     cfg = default_cfg(bench, attempts=2, ratio=0x0180, scale=4)
     cfg.if_word = bench.nonzero()
     search = bench.start(cfg)
@@ -375,7 +547,7 @@ def scenario_cells_noise(bench):
 def scenario_fail_peak(bench):
     """cfg_attempts 0 acts as 1: one main search, a peak test that fails, no detection."""
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     cfg = default_cfg(bench, attempts=0, ratio=0xFFFF, scale=0)
     signals = planted(bench, cfg, 40, 1, cn0=40.0)
     search = bench.start(cfg)
@@ -386,7 +558,7 @@ def scenario_fail_peak(bench):
 def scenario_fail_all(bench):
     """Every dwell fails: the signal is in the main captures only."""
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     cfg = default_cfg(bench, attempts=3, dwell=0x0600, ratio=0x0100)
     signals = planted(bench, cfg, int(bench.rng.integers(0, bench.sizes.phases)),
                       int(bench.rng.integers(0, bench.sizes.bins)), cn0=50.0, dwell=False)
@@ -398,7 +570,7 @@ def scenario_fail_all(bench):
 def scenario_retry(bench):
     """The first dwell capture has no signal and fails; the second attempt passes."""
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     cfg = default_cfg(bench, attempts=3, dwell=0x0600, ratio=0x0100)
     signals = planted(bench, cfg, int(bench.rng.integers(0, bench.sizes.phases)),
                       int(bench.rng.integers(0, bench.sizes.bins)), cn0=50.0,
@@ -412,7 +584,7 @@ def scenario_fail_mixed(bench):
     """A dwell that fails, then a main search that fails its peak test: the dwell results of the
     first attempt are cleared by the second."""
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     cfg = default_cfg(bench, attempts=2, dwell=0x0600, ratio=0x0180)
     planted_signals = planted(bench, cfg, int(bench.rng.integers(0, bench.sizes.phases)),
                               int(bench.rng.integers(0, bench.sizes.bins)), cn0=50.0, dwell=False)
@@ -429,7 +601,7 @@ def scenario_fail_mixed(bench):
 def scenario_edge_bins(bench):
     """Peaks in bin 0 and in bin BINS - 1, so the dwells use bins -1 and BINS."""
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     for b in (0, bench.sizes.bins - 1):
         cfg = default_cfg(bench, dopp=int(bench.rng.integers(-3000, 3000)) * 100)
         signals = planted(bench, cfg, int(bench.rng.integers(0, bench.sizes.phases)), b, cn0=50.0)
@@ -446,17 +618,15 @@ def scenario_edge_bins(bench):
 
 
 def wrap_scenario(bench, primary, secondary, neighbour, handover=0):
+    """A main peak next to the wrap of the search, with its second peak across the wrap."""
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     cfg = default_cfg(bench, ratio=0x0100, handover=handover)
     k = bench.sizes.phases
     signals = planted(bench, cfg, primary, 0, cn0=53.0, second=[(secondary, 50.0)])
     search = bench.start(cfg)
-    # a gap of one code period keeps the dwell centre on the peak phase, near the wrap
-    outcomes = bench.run(search, signals, gap=signal.SAMPLES_PER_MS)
+    outcomes = bench.run(search, signals)
     expect(outcomes, [("peak", True), ("dwell", True)], "wrap")
-    if search.dwell_centre["centre"] != primary:
-        sys.exit(f"wrap: dwell centre {search.dwell_centre['centre']}, wanted {primary}")
     peak = search.peaks[0]
     values = [e["value"] for e in search.maxima if e["main"] and e["phase"] < k]
     if peak["phase"] != primary:
@@ -469,26 +639,67 @@ def wrap_scenario(bench, primary, secondary, neighbour, handover=0):
     return search
 
 
+def main_phase_for(bench, cfg, wanted):
+    """The main peak phase whose propagation to the dwell capture satisfies wanted(ph, doppler),
+    at the nominal cadence, the satellite in bin 0."""
+    count = acq.nominal_offsets(bench.sizes)[0]
+    doppler = acq.bin_doppler(cfg.dopp, 0, bench.sizes.bins)
+    for phase in range(bench.sizes.phases):
+        if wanted(acq.propagate(phase, count, doppler), doppler):
+            return phase
+    sys.exit("wrap: no main phase gives the wanted dwell")
+
+
+def dwell_wrap(bench, centre, handover=0, wanted=None):
+    """A search whose dwell centre is the given half-chip. Samples come five clocks apart from
+    the main capture to the handover sample, so the dwell centre cannot be the main peak phase:
+    the main peak is placed where the propagation ends on the centre."""
+    cfg = default_cfg(bench, ratio=0x0100, handover=handover)
+    phase = main_phase_for(bench, cfg, wanted or (lambda ph, doppler: acq.nearest_half(ph) == centre))
+    search = bench.start(cfg)
+    expect(bench.run(search, planted(bench, cfg, phase, 0, cn0=53.0)), [("peak", True), ("dwell", True)],
+           "wrap")
+    if search.peaks[0]["phase"] != phase or (centre is not None and search.dwell_centre["centre"] != centre):
+        sys.exit(f"wrap: peak {search.peaks[0]['phase']} and dwell centre {search.dwell_centre['centre']}, "
+                 f"wanted {phase} and {centre}")
+    return search
+
+
 def scenario_wrap_low(bench):
-    # peak at 1; phase K-1 at distance 2 is excluded, K-2 at distance 3 is the second peak; the
-    # dwell phase k0 + 64 is 2047 and reported as 1
+    # peak at 1; phase K-1 at distance 2 is excluded, K-2 at distance 3 is the second peak; a
+    # dwell centred on 1 has the phase k0 + 64 = 2047, reported as 1
     k = bench.sizes.phases
-    search = wrap_scenario(bench, 1, k - 1, k - 2)
+    wrap_scenario(bench, 1, k - 1, k - 2)
+    search = dwell_wrap(bench, 1)
     if search.dwell_centre["k0"] + 64 < acq.HALF_CHIPS or search.result["dwell_phase"] != 1:
         sys.exit("wrap_low: the dwell phase does not wrap")
 
 
 def scenario_wrap_high(bench):
-    # peak at K-1; phase 1 at distance 2 is excluded, phase 2 at distance 3 is the second peak
+    # peak at K-1, a propagation from half-chip 2,045; phase 1 at distance 2 is excluded, phase 2
+    # at distance 3 is the second peak. Then a propagation that ends on chip 1,022, and a
+    # handover whose propagation passes 1,023 chips to start near chip 1
     k = bench.sizes.phases
     wrap_scenario(bench, k - 1, 1, 2)
+    dwell_wrap(bench, 2045)
+    count = acq.nominal_offsets(bench.sizes)[1] + acq.HO_LEAD
+
+    def wraps(ph, doppler):
+        start = acq.propagate(acq.nearest_half(ph), count, doppler)
+        return (start >> 32) >= acq.CHIPS and (start >> 32) % acq.CHIPS < 3
+    search = dwell_wrap(bench, None, handover=1, wanted=wraps)
+    record = search.handovers[0]
+    if (record["ph"] >> 32) < acq.CHIPS or record["chip"] > 3:
+        sys.exit(f"wrap_high: chip {record['chip']} of {record['ph'] >> 32} does not wrap")
 
 
 def scenario_wrap_zero(bench):
-    # peak at 0; phase K-2 at distance 2 is excluded, K-3 at distance 3 is the second peak; the
-    # dwell phase k0 + 64 is 2046 and reported as 0, and the handover propagates from it
+    # peak at 0, a propagation from half-chip 0; phase K-2 at distance 2 is excluded, K-3 at
+    # distance 3 is the second peak. A dwell centred on 0 has the phase k0 + 64 = 2046, reported
+    # as 0, and the handover propagates from it
     k = bench.sizes.phases
-    search = wrap_scenario(bench, 0, k - 2, k - 3, handover=1)
+    wrap_scenario(bench, 0, k - 2, k - 3, handover=1)
+    search = dwell_wrap(bench, 0, handover=1)
     if search.dwell_centre["k0"] + 64 != acq.HALF_CHIPS or search.result["dwell_phase"] != 0:
         sys.exit("wrap_zero: the dwell phase does not wrap to 0")
     if len(search.handovers) != 1:
@@ -511,29 +722,17 @@ def ratio_scenario(bench, offset):
     """Two equal peaks, so P * 256 == cfg_ratio * Q at cfg_ratio 0x0100 (offset 0); one LSB
     above it (offset 1) the test fails."""
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     sizes = bench.sizes
     cfg = default_cfg(bench, attempts=1, ratio=0x0100 + offset, if_word=0, scale=6, dopp=0, handover=0)
     phases = (int(bench.rng.integers(3, sizes.phases // 2)), int(bench.rng.integers(sizes.phases // 2 + 3,
                                                                                        sizes.phases)))
     search = bench.start(cfg)
     base = bench.n
-    outcomes = []
-    for kind, follow in (("main", 600), ("dwell", 296)):
-        bench.op(OP_CAPTURE)
-        start = bench.n
-        codes = designed(bench, cfg.ch, phases, base, 8 * sizes.samples)
-        bench.take_samples(codes)
-        step = search.main if kind == "main" else search.dwell
-        outcomes.append(("peak" if kind == "main" else "dwell",
-                         step(start, codes, bench.tick_of(start), bench.aid_at(start))))
-        search.capture_ids.append((bench.captures, search.captures[-1], kind == "dwell"))
-        bench.captures += 1
-        bench.take_samples(designed(bench, cfg.ch, phases, base, follow))
-        if search.done:
-            break
-    bench.op(OP_DONE, search.id)
-    bench.finish(search)
+
+    def source(count):
+        return designed(bench, cfg.ch, phases, base, count)
+    outcomes = bench.run(search, lambda kind, attempt: source, after=296)
     peak = search.peaks[0]
     if peak["value"] != peak["second"] or peak["phase"] != phases[0]:
         sys.exit(f"ratio: peaks {peak} are not equal at {phases}")
@@ -550,78 +749,53 @@ def scenario_ratio_over(bench):
 
 def scenario_handover(bench):
     """Nonzero aids that change around and inside the captures, latched at the first sample; the
-    code phase and the start tick wrap at the handover."""
+    start tick wraps at the handover. At the nominal cadence the handover phase is the main peak's
+    phase plus a fixed amount, which from a search of 128 chips does not reach the code wrap, so
+    the code wrap at the handover is left to acq_wrap_high."""
     sizes = bench.sizes
     prologue(bench)
+    nominal(bench)
     cfg = default_cfg(bench, ch=11, handover=1, ratio=0x0100)
     cfg.dopp = -1050000 & M32
     word = bin_word(cfg, 2, sizes)
-    length = 8 * sizes.samples
-    dwell_gap = 300
     main_start = bench.n
-    rate = (signal.CHIP_RATE + doppler_hz(word) / 1540.0) / signal.SAMPLE_RATE
-
-    # the search gap puts chip 1.3 at the handover start sample, well past a wrap of the code
-    # phase of the main capture (about chip 60)
-    want = 60.0
-    fixed = 2 * length + dwell_gap + acq.HO_LEAD
-    turns = 0
-    while True:
-        gap = int(round(((1.3 - want) % 1023.0 + 1023.0 * turns) / rate - fixed))
-        if gap >= 400:
-            break
-        turns += 1
-    dwell_start = main_start + length + gap
-    handover = dwell_start + length + dwell_gap
-    traj = bench.trajectory(cfg.ch, 2 * want, word, main_start, 50.0)
+    dwell_offset, handover_offset = acq.nominal_offsets(sizes)
+    dwell_start = main_start + dwell_offset
+    handover = dwell_start + handover_offset
+    traj = bench.trajectory(cfg.ch, 2 * 60.0, word, main_start, 50.0)
     # the start tick passes 2^48 between the handover sample and the start
     bench.tick0 = (-(acq.TICKS_PER_SAMPLE * handover) - 5100) & M48
 
+    def aids(kind, attempt):
+        def before():
+            if kind == "main":
+                bench.aid(with_sample=0)
+                bench.aid(with_sample=1)
+            else:
+                # new words in the clock of the first sample: the sample keeps the old ones
+                bench.aid(with_sample=1)
+                bench.aid(with_sample=0, index=bench.n + 5)
+                bench.aid(with_sample=1, index=bench.n + 9000)
+        return before
+
     search = bench.start(cfg)
-    bench.set_cadence(5)
-    bench.op(OP_CAPTURE)
-    bench.aid(with_sample=0)
-    bench.aid(with_sample=1)
-    codes, _ = bench.take(length, [traj])
-    search.main(main_start, codes, bench.tick_of(main_start), bench.aid_at(main_start))
-    search.capture_ids.append((bench.captures, search.captures[-1], False))
-    bench.captures += 1
-    bench.set_cadence(1)
-    bench.take(gap, [traj])
-    bench.set_cadence(5)
-    bench.op(OP_CAPTURE)
-    # new words in the clock of the first sample: the sample keeps the old ones
-    bench.aid(with_sample=1)
-    bench.aid(with_sample=0, index=dwell_start + 5)
-    bench.aid(with_sample=1, index=dwell_start + 9000)
-    codes, _ = bench.take(length, [traj])
-    if search.next != "dwell":
-        sys.exit("handover: the peak test fails")
-    search.dwell(dwell_start, codes, bench.tick_of(dwell_start), bench.aid_at(dwell_start))
-    search.capture_ids.append((bench.captures, search.captures[-1], True))
-    bench.captures += 1
-    bench.take(dwell_gap, [traj])
-    if search.next != "handover":
-        sys.exit("handover: the dwell fails")
-    bench.op(OP_DWELL_END)
-    record = search.handover(handover, bench.tick_of(handover))
-    bench.take(400, [traj])
-    bench.op(OP_DONE, search.id)
-    bench.finish(search)
-    if (record["ph"] >> 32) < acq.CHIPS or record["chip"] > 3:
-        sys.exit(f"handover: chip {record['chip']} of {record['ph'] >> 32} does not wrap")
+    expect(bench.run(search, lambda kind, attempt: [traj], aid_plan=aids), [("peak", True), ("dwell", True)],
+           "handover")
+    record = search.handovers[0]
+    dwell_capture = search.captures[1]
+    if dwell_capture["start"] != dwell_start or search.handovers[0]["count"] != handover_offset + acq.HO_LEAD:
+        sys.exit("handover: the captures are not where the timing puts them")
     if record["tick"] > bench.tick_of(handover):
         sys.exit("handover: the start tick does not wrap")
-    dwell_capture = search.captures[1]
     if dwell_capture["carr_aid"] == bench.aid_at(dwell_start + 1)[0]:
         sys.exit("handover: the dwell aid is not the one before the first sample")
-    print(f"handover: chip {record['chip']} frac {record['frac']:#010x} gap {gap} "
+    print(f"handover: chip {record['chip']} frac {record['frac']:#010x} "
           f"M {search.dwell_centre['count']} start tick {record['tick']:#x} tx {record['tx_tick']:#x}")
 
 
 def scenario_abort_capture(bench):
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     sizes = bench.sizes
     cfg = default_cfg(bench)
     search = bench.start(cfg)
@@ -654,13 +828,13 @@ def scenario_abort_capture(bench):
 
 def scenario_abort_search(bench):
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     sizes = bench.sizes
     # abort after the second dump of the main search
     cfg = default_cfg(bench)
     signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 1, cn0=50.0)
     search = bench.start(cfg)
-    bench.capture(search, "main", signals("main", 0))
+    bench.capture(search, "main", signals("main", 0), decide=False)
     bench.take(200)
     bench.op(OP_WAIT_DUMPS, 2)
     bench.op(OP_ABORT)
@@ -675,9 +849,8 @@ def scenario_abort_search(bench):
     cfg = default_cfg(bench)
     signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 2, cn0=50.0)
     search = bench.start(cfg)
-    bench.capture(search, "main", signals("main", 0))
-    bench.take(200)
-    bench.capture(search, "dwell", signals("dwell", 0))
+    bench.capture(search, "main", signals("main", 0), gap_signals=signals("gap", 0))
+    bench.capture(search, "dwell", signals("dwell", 0), decide=False)
     bench.op(OP_WAIT_DUMPS, sizes.groups * sizes.bins * sizes.ms + 1)
     bench.op(OP_START_ABORT)
     search.result.update(dwell_peak=0, dwell_phase=0, dwell_bin=0)
@@ -691,12 +864,11 @@ def scenario_abort_search(bench):
     cfg = default_cfg(bench)
     signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 1, cn0=50.0)
     search = bench.start(cfg)
-    bench.capture(search, "main", signals("main", 0))
-    bench.take(200)
-    if not bench.capture(search, "dwell", signals("dwell", 0)):
+    bench.capture(search, "main", signals("main", 0), gap_signals=signals("gap", 0))
+    if not bench.capture(search, "dwell", signals("dwell", 0), gap_signals=signals("gap", 0)):
         sys.exit("abort_search: the dwell fails")
-    bench.take(100)
-    bench.op(OP_DWELL_END)
+    # no sample after the dwell decision, so the abort comes before the handover sample
+    bench.op(OP_DWELL_END, WAIT)
     bench.op(OP_ABORT)
     bench.op(OP_DONE, search.id)
     bench.take(300)
@@ -713,7 +885,7 @@ def scenario_abort_load(bench):
     """An abort while a code read is in flight, and a start in the done_evt clock for another
     channel: the discarded reply is never taken as code."""
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     sizes = bench.sizes
     cfg = default_cfg(bench, ch=3)
     search = bench.start(cfg, garbage=False)
@@ -739,12 +911,12 @@ def scenario_abort_load(bench):
 
 def scenario_reset_search(bench):
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     sizes = bench.sizes
     cfg = default_cfg(bench)
     signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 1, cn0=50.0)
     search = bench.start(cfg)
-    bench.capture(search, "main", signals("main", 0))
+    bench.capture(search, "main", signals("main", 0), decide=False)
     bench.take(100)
     bench.op(OP_WAIT_DUMPS, 3)
     bench.finish(search, result=False)
@@ -760,39 +932,29 @@ def scenario_reset_search(bench):
 
 
 def scenario_refused_busy(bench):
-    """Starts while busy are refused and leave the search alone; the next start clears the flag."""
+    """Starts while busy are refused and leave the search alone; the next start clears the flag.
+    The starts come in the main capture, in the main search and in the dwell search, between
+    samples of the running stream."""
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     sizes = bench.sizes
+    length = 8 * sizes.samples
     cfg = default_cfg(bench)
     signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 1, cn0=50.0)
     search = bench.start(cfg)
-    bench.op(OP_CAPTURE)
-    start = bench.n
-    codes1, _ = bench.take(8 * 100, signals("main", 0))
-    bench.refused_start(search)
-    bench.garbage_cfg()
-    codes2, _ = bench.take(8 * sizes.samples - 8 * 100, signals("main", 0))
-    codes = np.concatenate([codes1, codes2])
-    search.main(start, codes, bench.tick_of(start), bench.aid_at(start))
-    search.capture_ids.append((bench.captures, search.captures[-1], False))
-    bench.captures += 1
-    bench.take(100)
-    bench.op(OP_WAIT_DUMPS, 2)
-    bench.refused_start(search)
-    bench.garbage_cfg()
-    outcomes = [("peak", True)]
-    bench.capture(search, "dwell", signals("dwell", 0))
-    bench.take(100)
-    bench.op(OP_WAIT_DUMPS, sizes.groups * sizes.bins * sizes.ms + 2)
-    bench.refused_start(search)
-    bench.op(OP_DWELL_END)
-    search.handover(bench.n, bench.tick_of(bench.n))
-    bench.take(300)
-    bench.op(OP_DONE, search.id)
-    bench.finish(search)
-    outcomes.append(("dwell", search.detected == 1))
-    expect(outcomes, [("peak", True), ("dwell", True)], "refused_busy")
+
+    def refuse(garbage=True):
+        def steps():
+            bench.refused_start(search)
+            if garbage:
+                bench.garbage_cfg()
+        return steps
+
+    def hooks(kind, attempt):
+        if kind == "main":
+            return {8 * 100: refuse(), length + 1000: refuse()}
+        return {length + 600: refuse(False)}
+    expect(bench.run(search, signals, hooks=hooks), [("peak", True), ("dwell", True)], "refused_busy")
     # the next accepted start clears the flag
     cfg = default_cfg(bench, handover=0)
     signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 0, cn0=50.0)
@@ -803,7 +965,7 @@ def scenario_refused_busy(bench):
 def scenario_refused_ch(bench):
     """A start with cfg_ch above 11 is refused while idle and while busy; channel 11 is taken."""
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     sizes = bench.sizes
     for ch in (12, 15):
         cfg = acq.Config(ch=ch)
@@ -813,27 +975,14 @@ def scenario_refused_ch(bench):
     cfg = default_cfg(bench, ch=11)
     signals = planted(bench, cfg, int(bench.rng.integers(0, sizes.phases)), 2, cn0=50.0)
     search = bench.start(cfg, garbage=False)
-    bench.op(OP_CAPTURE)
-    start = bench.n
-    codes1, _ = bench.take(8 * 64, signals("main", 0))
-    bench.set_cfg(acq.Config(ch=13, attempts=1))
-    bench.refused_start(search)
-    codes2, _ = bench.take(8 * sizes.samples - 8 * 64, signals("main", 0))
-    search.main(start, np.concatenate([codes1, codes2]), bench.tick_of(start), bench.aid_at(start))
-    search.capture_ids.append((bench.captures, search.captures[-1], False))
-    bench.captures += 1
-    bench.take(100)
-    outcomes = [("peak", True)]
-    while not search.done:
-        if search.next == "dwell":
-            bench.capture(search, "dwell", signals("dwell", 0))
-            bench.take(100)
-        else:
-            bench.op(OP_DWELL_END)
-            search.handover(bench.n, bench.tick_of(bench.n))
-            bench.take(300)
-    bench.op(OP_DONE, search.id)
-    bench.finish(search)
+
+    def refuse():
+        bench.set_cfg(acq.Config(ch=13, attempts=1))
+        bench.refused_start(search)
+
+    def hooks(kind, attempt):
+        return {8 * 64: refuse} if kind == "main" else {}
+    bench.run(search, signals, hooks=hooks)
     if search.detected != 1:
         sys.exit("refused_ch: no detection")
 
@@ -842,7 +991,7 @@ def scenario_front_scales(bench):
     """Shifts 1, 5 and 7 and random IF words at a random cadence; a centre Doppler whose outer
     bins wrap past 2^31."""
     prologue(bench)
-    bench.set_cadence(0)
+    nominal(bench)
     sizes = bench.sizes
     for scale, dopp in ((1, 0x7FFF8000), (5, -0x7FFFA000), (7, int(bench.rng.integers(-50, 50)) * 4000)):
         cfg = default_cfg(bench, scale=scale, ratio=0, dwell=0x0200, attempts=1, handover=1)
@@ -860,7 +1009,7 @@ def scenario_done_meet(bench):
     """Commands in the clock of done_evt: an abort does nothing, a start is taken, and a start
     with an abort is neither taken nor refused."""
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     sizes = bench.sizes
 
     def launch(cfg):
@@ -900,7 +1049,7 @@ def scenario_touch(bench):
     the start to the clock before the handover drop the handover; the same on other channels,
     before the start or in the handover clock do not."""
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     sizes = bench.sizes
 
     def search_with(touches=(), before=(), at_done=None, dropped=False):
@@ -940,7 +1089,7 @@ def scenario_step(bench):
     """Time steps from the handover sample to the clock before the record move its start tick and
     not its transmit-epoch tick; a step before the sample or in the record's clock moves neither."""
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     sizes = bench.sizes
     for steps in ([(0, 4000)], [(1, -2500), (28, 1234)], [(HO_CLOCKS, 777)], [(-1, 5000)],
                   [(14, -(1 << 31)), (HO_CLOCKS + 1, 99)]):
@@ -959,12 +1108,12 @@ def scenario_random_init(bench):
 
 def scenario_full(bench):
     prologue(bench)
-    bench.set_cadence(1)
+    nominal(bench)
     cfg = default_cfg(bench)
     b = int(bench.rng.integers(0, bench.sizes.bins))
     signals = planted(bench, cfg, int(bench.rng.integers(0, bench.sizes.phases)), b, cn0=44.0)
     search = bench.start(cfg)
-    expect(bench.run(search, signals, gap=3000, dwell_gap=1000), [("peak", True), ("dwell", True)], "full")
+    expect(bench.run(search, signals), [("peak", True), ("dwell", True)], "full")
 
 
 SCENARIOS = dict(basic=(scenario_basic, "small"), cells_signal=(scenario_cells_signal, "small"),
@@ -982,7 +1131,8 @@ SCENARIOS = dict(basic=(scenario_basic, "small"), cells_signal=(scenario_cells_s
                  random_handover=(scenario_handover, "medium"), touch=(scenario_touch, "small"),
                  step=(scenario_step, "small"),
                  front_scales=(scenario_front_scales, "small"),
-                 done_meet=(scenario_done_meet, "small"), abort_load=(scenario_abort_load, "small"), full=(scenario_full, "full"))
+                 done_meet=(scenario_done_meet, "small"), abort_load=(scenario_abort_load, "small"),
+                 full=(scenario_full, "full"))
 
 
 def main():

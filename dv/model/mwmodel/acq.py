@@ -20,6 +20,16 @@ TICKS_PER_CHIP = 80
 HOLD_SHIFT = 6
 MAX_CHANNEL = 11
 
+# engine clock counts past the passes: last capture sample to the peak decision (two more with
+# fewer than 16 groups) and to the dwell decision
+CLOCKS_PER_SAMPLE = 5
+PEAK_DECISION_CLOCKS = 148
+SHORT_SEARCH_CLOCKS = 2
+DWELL_PASSES = 3
+DWELL_DECISION_CLOCKS = 172
+# a spacing known not to be five clocks, its exact value unknown
+OFF_CADENCE = -1
+
 COS = np.array([6, 5, 3, 1, -1, -3, -5, -6, -6, -5, -3, -1, 1, 3, 5, 6], dtype=np.int64)
 SIN = np.array([1, 3, 5, 6, 6, 5, 3, 1, -1, -3, -5, -6, -6, -5, -3, -1], dtype=np.int64)
 
@@ -35,6 +45,68 @@ class Sizes:
         self.samples = MS_SAMPLES * ms
         self.words = (self.samples + 7) // 8
         self.cells = self.phases * bins
+
+
+def pass_clocks(sizes):
+    return TAPS + sizes.samples
+
+
+def peak_decision_clocks(sizes):
+    """Clocks from the last sample of a main capture to its peak decision."""
+    short = SHORT_SEARCH_CLOCKS if sizes.groups < 16 else 0
+    return sizes.groups * sizes.bins * pass_clocks(sizes) + PEAK_DECISION_CLOCKS + short
+
+
+def dwell_decision_clocks(sizes):
+    """Clocks from the last sample of a dwell capture to the dwell decision."""
+    return DWELL_PASSES * pass_clocks(sizes) + DWELL_DECISION_CLOCKS
+
+
+def nominal_offsets(sizes):
+    """Samples from the first sample of a main capture to the first of its dwell capture, and
+    from there to the handover sample, when every sample comes five clocks after the one before."""
+    length = DECIM * sizes.samples
+    dwell = length + (peak_decision_clocks(sizes) + 1) // CLOCKS_PER_SAMPLE
+    handover = length + dwell_decision_clocks(sizes) // CLOCKS_PER_SAMPLE
+    return dwell, handover
+
+
+class Stream:
+    """The clock of every sample sent and its spacing from the sample before, where known.
+
+    A clock is None where it is not known. A spacing is None where it is not known and
+    OFF_CADENCE where it is known not to be five clocks.
+    """
+
+    def __init__(self):
+        self.clocks = []
+        self.spacings = []
+
+    def add(self, clock, spacing):
+        self.clocks.append(clock)
+        self.spacings.append(spacing)
+
+    def clock(self, index):
+        return self.clocks[index] if index < len(self.clocks) else None
+
+    def slipped(self, first, last, decision):
+        """Whether a sample after sample first is off cadence, up to sample last and every later
+        sample whose clock is at or before the decision clock (none when decision is None)."""
+        for index in range(first + 1, len(self.clocks)):
+            if index > last:
+                clock = self.clocks[index]
+                if decision is None:
+                    break
+                if clock is None:
+                    raise ValueError(f"sample {index}: clock unknown at a decision")
+                if clock > decision:
+                    break
+            spacing = self.spacings[index]
+            if spacing is None:
+                raise ValueError(f"sample {index}: spacing unknown in an attempt")
+            if spacing != CLOCKS_PER_SAMPLE:
+                return True
+        return False
 
 
 # front end
@@ -227,7 +299,10 @@ class Search:
 
     The generator places the captures: main(start, codes, aids) for the main
     capture of a new attempt, then dwell(...) if the peak test passed, then
-    handover(...) if the dwell passed and the handover is enabled.
+    handover(...) if the dwell passed and the handover is enabled. Given the
+    Stream of sample clocks, each decision also fails when a sample after the
+    first of the main capture, up to the decision clock or the handover sample,
+    came other than five clocks after the one before.
     """
 
     def __init__(self, sizes, cfg, code_words):
@@ -244,6 +319,10 @@ class Search:
         self.result = dict(peak=0, second=0, peak_phase=0, peak_bin=0, noise=0, dwell_peak=0,
                            dwell_phase=0, dwell_bin=0, capt_tick=0)
         self.detected = 0
+        self.ended_at_handover = False
+        self.decision = None
+        # kind, outcome of the test itself, and whether the attempt had slipped
+        self.decisions = []
         self.touched = False
         self.next = "main"
         self.done = False
@@ -257,7 +336,17 @@ class Search:
         self.result["capt_tick"] = tick & M48
         return record
 
-    def main(self, start, codes, tick, aids):
+    def _decision(self, stream, last, clocks):
+        """Clock of a decision after capture sample last, and whether the attempt has slipped by
+        then. Without a stream every sample is taken to come at the nominal cadence."""
+        if stream is None:
+            return None, False
+        clock = stream.clock(last)
+        decision = None if clock is None else clock + clocks
+        return decision, stream.slipped(self.main_capture["start"], last, decision)
+
+    def main(self, start, codes, tick, aids, stream=None):
+        """stream: the sample clocks (Stream), placed at least up to the decision."""
         assert self.next == "main"
         self.attempts += 1
         self.result.update(peak=0, second=0, peak_phase=0, peak_bin=0, noise=0, dwell_peak=0,
@@ -294,8 +383,12 @@ class Search:
         self.noise = noise
         self.result.update(peak=peak["value"], second=peak["second"], peak_phase=peak["phase"],
                            peak_bin=peak["bin"], noise=noise)
-        passed = peak["value"] * 256 >= self.cfg.ratio * peak["second"]
+        self.decision, slipped = self._decision(stream, start + DECIM * sizes.samples - 1,
+                                                peak_decision_clocks(sizes))
+        test = peak["value"] * 256 >= self.cfg.ratio * peak["second"]
+        passed = test and not slipped
         peak["passed"] = passed
+        self.decisions.append(("peak", test, slipped))
         if passed:
             self.next = "dwell"
         else:
@@ -309,7 +402,7 @@ class Search:
         else:
             self.next = "main"
 
-    def dwell(self, start, codes, tick, aids):
+    def dwell(self, start, codes, tick, aids, stream=None):
         assert self.next == "dwell"
         sizes = self.sizes
         capture = self._capture(start, codes, tick, aids)
@@ -339,7 +432,11 @@ class Search:
         dwell_bin = peak["bin"] - 1 + entries[best]["tag"]
         self.result.update(dwell_peak=value, dwell_phase=phase, dwell_bin=dwell_bin)
         self.dwell_doppler = bin_doppler(self.cfg.dopp, dwell_bin, sizes.bins)
-        passed = value * sizes.cells * 256 > self.cfg.dwell * self.noise
+        self.decision, slipped = self._decision(stream, start + DECIM * sizes.samples - 1,
+                                                dwell_decision_clocks(sizes))
+        test = value * sizes.cells * 256 > self.cfg.dwell * self.noise
+        passed = test and not slipped
+        self.decisions.append(("dwell", test, slipped))
         if passed:
             self.detected = 1
             if self.cfg.handover:
@@ -351,10 +448,18 @@ class Search:
             self._fail()
         return passed
 
-    def handover(self, index, tick, steps=0):
+    def handover(self, index, tick, steps=0, stream=None):
         """steps: the sum of the time steps from the handover sample to the clock before the
-        record, which move the start tick but not the transmit-epoch tick."""
+        record, which move the start tick but not the transmit-epoch tick. A handover sample of
+        a slipped attempt fails the attempt instead, and None is returned."""
         assert self.next == "handover"
+        slipped = stream is not None and stream.slipped(self.main_capture["start"], index, None)
+        self.decisions.append(("handover", True, slipped))
+        if slipped:
+            self.detected = 0
+            self._fail()
+            self.ended_at_handover = self.done
+            return None
         capture = self.dwell_capture
         count_h = (index - capture["start"]) & M32
         count = (count_h + HO_LEAD) & M32
@@ -376,4 +481,5 @@ class Search:
     def status(self):
         issued = [record for record in self.handovers if not record["dropped"]]
         return dict(detected=self.detected, handover=int(bool(issued)),
-                    ho_drop=int(len(issued) < len(self.handovers)), attempts=self.attempts)
+                    ho_drop=int(len(issued) < len(self.handovers)), attempts=self.attempts,
+                    ho_failed=int(self.ended_at_handover))

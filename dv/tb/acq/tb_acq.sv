@@ -12,7 +12,7 @@ module tb_acq;
   localparam CELL_W = `MW_ACQ_CELL_W;
   localparam ACC_W = `MW_ACQ_ACC_W;
 
-  localparam MAX_SAMPLES = 1 << 18;
+  localparam MAX_SAMPLES = 1 << 20;
   localparam MAX_PLAN = 1024;
   localparam MAX_AIDS = 256;
   localparam MAX_CAPTURES = 16;
@@ -45,6 +45,11 @@ module tb_acq;
   localparam STEP_NOW = 0;
   localparam STEP_WITH_SAMPLE = 1;
   localparam STEP_AFTER_SAMPLE = 2;
+
+  localparam WAIT = 0;
+  localparam ON_TIME = 1;
+  localparam HANDOVER_PASSES = 1;
+  localparam HANDOVER_FAILS = 2;
 
   localparam AT_START = 1;
   localparam AT_ABORT = 2;
@@ -305,9 +310,10 @@ module tb_acq;
   int cap_attempt_e[MAX_CAPTURES];
   logic [63:0] exp_word[MAX_CAPTURES*1024];
 
+  localparam RESULT_FIELDS = 18;
   int res_known[MAX_SEARCHES];
   int checked[MAX_SEARCHES];
-  logic [63:0] res_e[MAX_SEARCHES][17];
+  logic [63:0] res_e[MAX_SEARCHES][RESULT_FIELDS];
 
   // +code_slow: every code reply takes 15 clocks, and an abort must meet a read in flight
   bit code_slow = 0;
@@ -342,7 +348,7 @@ module tb_acq;
     int fd;
     int code;
     int kind;
-    logic [63:0] v[17];
+    logic [63:0] v[RESULT_FIELDS];
     int file_groups;
     int file_bins;
     int file_ms;
@@ -498,12 +504,13 @@ module tb_acq;
           exp_ho.push_back(ho);
         end
         REC_RESULT: begin
-          code = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", v[0], v[1],
-                         v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11], v[12], v[13],
-                         v[14], v[15], v[16]);
-          if (code != 17 || v[0] >= MAX_SEARCHES) $fatal(1, "expected.txt: bad result record");
+          code = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", v[0],
+                         v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11], v[12],
+                         v[13], v[14], v[15], v[16], v[17]);
+          if (code != RESULT_FIELDS || v[0] >= MAX_SEARCHES)
+            $fatal(1, "expected.txt: bad result record");
           res_known[v[0]] = 1;
-          for (int k = 0; k < 17; k++) res_e[v[0]][k] = v[k];
+          for (int k = 0; k < RESULT_FIELDS; k++) res_e[v[0]][k] = v[k];
         end
         default: $fatal(1, "expected.txt: unknown record %0d", kind);
       endcase
@@ -574,6 +581,14 @@ module tb_acq;
   int wait_left = 0;
   int last_n = -1;
   int lag = 0;
+  // strict stream: every sample spacing clocks after the one before, across plan steps
+  int strict = 0;
+  int spacing = 5;
+  longint last_sample_cycle = -1000;
+  int capture_due = -1;
+  // the model's outcome of the coming handover sample, and stat_attempts after a failing one
+  int ho_verdict = 0;
+  int ho_attempts = 0;
   int reset_left = 0;
 
   function automatic logic [255:0] status_word();
@@ -643,10 +658,10 @@ module tb_acq;
   endtask
 
   task automatic check_result();
-    logic [63:0] e[17];
+    logic [63:0] e[RESULT_FIELDS];
     int mask;
     if (!res_known[sid]) $fatal(1, "search %0d ended, but the model ends it by a reset", sid);
-    for (int k = 0; k < 17; k++) e[k] = res_e[sid][k];
+    for (int k = 0; k < RESULT_FIELDS; k++) e[k] = res_e[sid][k];
     mask = int'(e[1]);
     check64("stat_busy in the done_evt clock", stat_busy, 1);
     check64("stat_done in the done_evt clock", stat_done, 1);
@@ -888,6 +903,9 @@ module tb_acq;
         if (aborting) check64("done_evt in the clock after the abort", done_cycle, abort_cycle + 1);
         else if (res_e[sid][12] != 0 || res_e[sid][16] != 0)
           check64("done_evt clocks after the handover sample", done_cycle - ho_sample_clock, 29);
+        else if (res_e[sid][17] != 0)
+          check64("done_evt clocks after a failing handover sample", done_cycle - ho_sample_clock,
+                  1);
         check_result();
         post_check_at = cycle + 1;
         post_status = status_rest();
@@ -909,10 +927,29 @@ module tb_acq;
       if (pass_main && pass_first && pass_k0 == 0) main_first_pass = cycle - 1;
     end
 
-    // capture requests
+    // stat_detected from the passing dwell decision to the handover sample, and cleared in the
+    // clock after a handover sample that fails, where a further attempt is counted
+    if (ho_verdict != 0 && active && cycle - 1 == ho_sample_clock)
+      check64("stat_detected in the clock of the handover sample", stat_detected, 1);
+    if (ho_verdict != 0 && active && cycle - 1 == ho_sample_clock + 1) begin
+      check64("stat_detected in the clock after the handover sample", stat_detected,
+              ho_verdict == HANDOVER_PASSES);
+      if (ho_verdict == HANDOVER_FAILS)
+        check64("stat_attempts in the clock after a failing handover sample", stat_attempts,
+                ho_attempts);
+      ho_verdict = 0;
+    end
+
+    // capture requests; with the stream running on, the plan has already named the first sample
     if (cap_req) begin
-      capreq_pending++;
-      capreq_n = next_n;
+      if (capture_due >= 0) begin
+        check64("capture request before the sample that the model starts the capture with", next_n,
+                capture_due);
+        capture_due = -1;
+      end else begin
+        capreq_pending++;
+        capreq_n = next_n;
+      end
     end
   endtask
 
@@ -968,8 +1005,12 @@ module tb_acq;
       aid_ptr++;
       return;
     end
+    if (capture_due == next_n)
+      fail($sformatf("no capture request before sample %0d, which begins the capture in the model",
+                     next_n));
     smp_valid <= 1;
     smp_data <= samples[next_n];
+    last_sample_cycle = cycle;
     tick <= tick_of(next_n);
     if (ho_armed) begin
       ho_sample_clock = cycle;
@@ -990,6 +1031,27 @@ module tb_acq;
     lag = 0;
     next_n++;
     issued = 1;
+  endtask
+
+  // an aid event of its own clock, sent while a strict stream waits for its next sample
+  task automatic issue_aid_early();
+    if (aid_ptr < aid_count && aid_index[aid_ptr] == next_n && aid_with[aid_ptr] == 0) begin
+      aid_valid <= 1;
+      carr_aid <= aid_carr[aid_ptr];
+      code_aid <= aid_code[aid_ptr];
+      aid_ptr++;
+    end
+  endtask
+
+  task automatic open_capture();
+    capture_index++;
+    capture_words = 0;
+    capture_written = 0;
+    dwell_end_seen = 0;
+    if (capture_index >= MAX_CAPTURES || !cap_known[capture_index])
+      $fatal(1, "no expected capture %0d", capture_index);
+    checks++;
+    if (cap_sid[capture_index] != sid) fail("capture belongs to another search");
   endtask
 
   // host start, enable bit low or code write, one clock each
@@ -1056,20 +1118,35 @@ module tb_acq;
       end
       OP_CADENCE: begin
         cadence = int'(a[0]);
+        strict = int'(a[1]);
         next_step();
       end
       OP_SEND: begin
+        // a[1]: clocks from the sample before to the first one, 0 for the cadence
         if (step_state == 0) begin
           send_left = int'(a[0]);
           gap_left = 0;
+          spacing = a[1] != 0 ? int'(a[1]) : cadence;
           step_state = 1;
         end
-        if (gap_left > 0) gap_left--;
+        if (strict) begin
+          if (cycle - last_sample_cycle >= spacing) begin
+            // a[2]: the model knows the spacing of the first sample, so it must not come late
+            if (send_left == int'(a[0]) && a[2] != 0 && cycle - last_sample_cycle != spacing)
+              $fatal(1, "stimulus: step %0d sends sample %0d after %0d clocks, not %0d", pc, next_n,
+                     cycle - last_sample_cycle, spacing);
+            issue_sample(took);
+            if (took) begin
+              send_left--;
+              spacing = cadence;
+            end
+          end else issue_aid_early();
+        end else if (gap_left > 0) gap_left--;
         else begin
           issue_sample(took);
           if (took) begin
             send_left--;
-            gap_left = cadence == 0 ? $urandom_range(4, 0) : cadence - 1;
+            gap_left = cadence == 0 ? $urandom_range(3, 0) : cadence - 1;
           end
         end
         if (send_left == 0) next_step();
@@ -1090,25 +1167,35 @@ module tb_acq;
         next_step();
       end
       OP_CAPTURE: begin
-        if (capreq_pending > 0) begin
+        // a[0] ON_TIME: the stream runs on, and the capture begins a[1] samples later
+        if (a[0] == ON_TIME) begin
+          if (capreq_pending > 0) begin
+            check64("capture request before the sample that the model starts the capture with",
+                    capreq_n, next_n + int'(a[1]));
+            capreq_pending--;
+          end else capture_due = next_n + int'(a[1]);
+          open_capture();
+          next_step();
+        end else if (capreq_pending > 0) begin
           checks++;
           if (capreq_n != next_n)
             fail($sformatf("capture began at sample %0d, the model expects it at %0d", capreq_n,
                            next_n));
           capreq_pending--;
-          capture_index++;
-          capture_words = 0;
-          capture_written = 0;
-          dwell_end_seen = 0;
-          if (capture_index >= MAX_CAPTURES || !cap_known[capture_index])
-            $fatal(1, "no expected capture %0d", capture_index);
-          checks++;
-          if (cap_sid[capture_index] != sid) fail("capture belongs to another search");
+          open_capture();
           next_step();
         end
       end
       OP_DWELL_END: begin
-        if (step_state == 0 && dwell_end_seen) begin
+        // a[0] ON_TIME: the next sample is the handover sample, with the stream running on
+        if (a[0] == ON_TIME) begin
+          checks++;
+          if (!dwell_end_seen) fail("the dwell has not ended before the model's handover sample");
+          ho_armed = 1;
+          ho_verdict = int'(a[1]);
+          ho_attempts = int'(a[2]);
+          next_step();
+        end else if (step_state == 0 && dwell_end_seen) begin
           step_state = 1;
           wait_left = SETTLE;
         end else if (step_state == 1) begin
@@ -1191,6 +1278,7 @@ module tb_acq;
           deferred_sid = 0;
           post_check_at = -1;
           capreq_pending = 0;
+          capture_due = -1;
         end
         if (reset_left > 0) begin
           rst_n <= 0;
