@@ -1102,6 +1102,160 @@ def scenario_step(bench):
         bench.take(20)
 
 
+def slip_search(bench, plan, wanted, name, **fields):
+    """A search on a strong satellite with one attempt per entry of plan, each a map from a kind
+    of run() spacings to the spacings of that attempt. Every decision that fails must fail by a
+    slip alone, and every planned slip must fail its attempt."""
+    cfg = default_cfg(bench, attempts=len(plan), ratio=0x0100, **fields)
+    signals = planted(bench, cfg, int(bench.rng.integers(0, bench.sizes.phases)),
+                      int(bench.rng.integers(0, bench.sizes.bins)), cn0=50.0)
+    search = bench.start(cfg)
+    bench.aid()
+    outcomes = bench.run(search, signals, slips=lambda kind, attempt: plan[attempt].get(kind))
+    expect(outcomes, wanted, name)
+    slips = [(kind, slipped) for kind, test, slipped in search.decisions if not test or slipped]
+    if any(not test for _, test, _ in search.decisions):
+        sys.exit(f"{name}: a test fails without a slip: {search.decisions}")
+    failed = [kind for kind, passed in outcomes if not passed]
+    if [kind for kind, _ in slips] != failed:
+        sys.exit(f"{name}: the slips {slips} are not the failed decisions {failed}")
+    bench.take(20)
+    return search
+
+
+def slip_clocks(bench):
+    """Offsets and spacings that put a sample in the very clock of a decision: the last regular
+    sample before the capture request that follows the peak decision and the first after the
+    dwell decision, counted from the first sample of the capture, and the spacing that moves
+    that sample onto the decision clock (five where it is there already)."""
+    length = 8 * bench.sizes.samples
+    peak = acq.peak_decision_clocks(bench.sizes)
+    dwell = acq.dwell_decision_clocks(bench.sizes)
+    peak_samples = (peak + 1) // STRICT_CLOCKS
+    dwell_samples = dwell // STRICT_CLOCKS
+    on_peak = peak - STRICT_CLOCKS * (peak_samples - 1)
+    on_dwell = dwell - STRICT_CLOCKS * dwell_samples
+    return dict(length=length, peak_last=length + peak_samples - 1, on_peak=on_peak,
+                dwell_next=length + dwell_samples, on_dwell=on_dwell)
+
+
+PEAK_SLIP = [("peak", False)]
+DWELL_SLIP = [("peak", True), ("dwell", False)]
+HANDOVER_SLIP = [("peak", True), ("dwell", True), ("handover", False)]
+DETECTED = [("peak", True), ("dwell", True), ("handover", True)]
+
+
+def scenario_slip_capture(bench):
+    """A gap of twelve clocks and a sample one clock after the one before inside the main
+    capture fail the peak decision; a clean attempt then hands over. A gap of ten clocks in the
+    only attempt ends the search without a detection."""
+    prologue(bench)
+    nominal(bench)
+    length = 8 * bench.sizes.samples
+    slip_search(bench, [{"main": {5000: 12}}, {"main": {length - 7: 1}}, {}],
+                PEAK_SLIP * 2 + DETECTED, "slip_capture")
+    slip_search(bench, [{"main": {1: 10}}], PEAK_SLIP, "slip_capture")
+
+
+def scenario_slip_search(bench):
+    """Off-cadence samples after the main capture, up to and including the clock of the peak
+    decision, fail it: a gap in the main search, a close sample right after the capture, and a
+    sample moved onto the decision clock. A close first sample of the dwell capture, in the
+    clock after the capture request, passes the peak decision and fails the dwell. An abort in
+    the clock of a failing peak decision wins: no new attempt begins."""
+    prologue(bench)
+    nominal(bench)
+    at = slip_clocks(bench)
+    if at["on_peak"] in (STRICT_CLOCKS, 1):
+        sys.exit("slip_search: the peak decision falls on the sample grid of this size")
+    slip_search(bench, [{"main": {at["length"] + 1000: 15}}, {"main": {at["length"] + 1: 1}},
+                        {"main": {at["peak_last"]: at["on_peak"]}}, {"dwell": {0: 1}}, {}],
+                PEAK_SLIP * 3 + DWELL_SLIP + DETECTED, "slip_search")
+
+    # the sample before the decision clock is off cadence, and the abort comes in that clock
+    cfg = default_cfg(bench, attempts=3, ratio=0x0100)
+    signals = planted(bench, cfg, int(bench.rng.integers(0, bench.sizes.phases)), 1, cn0=50.0)
+    search = bench.start(cfg)
+    if bench.capture(search, "main", signals("main", 0), slips={at["peak_last"]: at["on_peak"] - 1},
+                     gap_signals=signals("gap", 0)):
+        sys.exit("slip_search: the peak decision passes")
+    bench.op(OP_ABORT)
+    search.aborted = 1
+    search.check = CHECK_DWELL | CHECK_REFUSED
+    bench.op(OP_DONE, search.id)
+    bench.take(100)
+    bench.finish(search)
+    if search.attempts != 1 or search.decisions != [("peak", True, True)]:
+        sys.exit(f"slip_search: decisions {search.decisions}")
+
+
+def scenario_slip_dwell(bench):
+    """Off-cadence samples in the dwell capture fail the dwell decision: a gap and a close
+    sample inside it, and its first sample late by a gap or one clock after the sample before."""
+    prologue(bench)
+    nominal(bench)
+    slip_search(bench, [{"dwell": {3000: 12}}, {"dwell": {9001: 1}}, {"dwell": {0: 14}}, {"dwell": {0: 6}},
+                        {"dwell": {0: 1}}, {}],
+                DWELL_SLIP * 5 + DETECTED, "slip_dwell")
+
+
+def scenario_slip_decision(bench):
+    """Off-cadence samples after the dwell capture, up to and including the clock of the dwell
+    decision, fail it: a gap in the dwell search, a close sample right after the capture and a
+    sample moved onto the decision clock. Samples after the handover sample are not checked."""
+    prologue(bench)
+    nominal(bench)
+    at = slip_clocks(bench)
+    if at["on_dwell"] == STRICT_CLOCKS:
+        sys.exit("slip_decision: the dwell decision falls on the sample grid of this size")
+    slip_search(bench, [{"dwell": {at["length"] + 500: 10}}, {"dwell": {at["length"] + 1: 1}},
+                        {"dwell": {at["dwell_next"]: at["on_dwell"]}}, {}],
+                DWELL_SLIP * 3 + DETECTED, "slip_decision")
+
+
+def scenario_slip_handover(bench):
+    """A handover sample late by a gap or by a single clock fails the attempt after a passing
+    dwell: stat_detected clears in the clock after it, and a later attempt hands over. In the
+    only attempt the search ends in the clock after the handover sample, with no record."""
+    prologue(bench)
+    nominal(bench)
+    slip_search(bench, [{"handover": {0: 12}}, {"handover": {0: 6}}, {}],
+                HANDOVER_SLIP * 2 + DETECTED, "slip_handover")
+    slip_search(bench, [{"handover": {0: 10}}], HANDOVER_SLIP, "slip_handover")
+
+
+def scenario_slip_close(bench):
+    """A handover sample that comes early, three or four clocks after the one before, fails the
+    attempt; two clocks after it, in the clock of the dwell decision, it fails the dwell."""
+    prologue(bench)
+    nominal(bench)
+    at = slip_clocks(bench)
+    early = [spacing for spacing in range(1, STRICT_CLOCKS) if spacing > at["on_dwell"]]
+    if not early or at["on_dwell"] == STRICT_CLOCKS:
+        sys.exit("slip_close: no early handover sample at this size")
+    plan = [{"handover": {0: spacing}} for spacing in early]
+    plan += [{"dwell": {at["dwell_next"]: at["on_dwell"]}}, {}]
+    slip_search(bench, plan, HANDOVER_SLIP * len(early) + DWELL_SLIP + DETECTED, "slip_close")
+
+
+def scenario_slip_cadence(bench):
+    """Samples at a random spacing of one to four clocks, and samples in every clock, slip every
+    attempt in its main capture; the next search at the nominal cadence hands over."""
+    prologue(bench)
+    for cadence, attempts in ((0, 2), (1, 1)):
+        bench.set_cadence(cadence)
+        cfg = default_cfg(bench, attempts=attempts, ratio=0x0100)
+        signals = planted(bench, cfg, int(bench.rng.integers(0, bench.sizes.phases)),
+                          int(bench.rng.integers(0, bench.sizes.bins)), cn0=50.0)
+        search = bench.start(cfg)
+        expect(bench.run(search, signals), PEAK_SLIP * attempts, "slip_cadence")
+        if search.decisions != [("peak", True, True)] * attempts:
+            sys.exit(f"slip_cadence: decisions {search.decisions}")
+        bench.take(20)
+    nominal(bench)
+    slip_search(bench, [{}], DETECTED, "slip_cadence")
+
+
 def scenario_random_init(bench):
     scenario_basic(bench)
 
@@ -1132,7 +1286,11 @@ SCENARIOS = dict(basic=(scenario_basic, "small"), cells_signal=(scenario_cells_s
                  step=(scenario_step, "small"),
                  front_scales=(scenario_front_scales, "small"),
                  done_meet=(scenario_done_meet, "small"), abort_load=(scenario_abort_load, "small"),
-                 full=(scenario_full, "full"))
+                 full=(scenario_full, "full"),
+                 slip_capture=(scenario_slip_capture, "small"), slip_search=(scenario_slip_search, "small"),
+                 slip_dwell=(scenario_slip_dwell, "small"), slip_decision=(scenario_slip_decision, "small"),
+                 slip_handover=(scenario_slip_handover, "small"), slip_close=(scenario_slip_close, "medium"),
+                 slip_cadence=(scenario_slip_cadence, "small"))
 
 
 def main():
