@@ -1256,6 +1256,20 @@ def scenario_slip_cadence(bench):
     slip_search(bench, [{}], DETECTED, "slip_cadence")
 
 
+def scenario_reset_samples(bench):
+    """The first sample after a reset in each of the first nine clocks out of it, then a search
+    at the nominal cadence. Reset clears the count of clocks since the last sample, and none of
+    these samples belongs to an attempt, so nothing may be flagged and the search hands over."""
+    prologue(bench)
+    nominal(bench)
+    for wait in range(-1, 8):
+        bench.op(OP_RESET, 2, 0)
+        if wait >= 0:
+            bench.op(OP_WAIT, wait)
+        bench.take(40)
+    slip_search(bench, [{}], DETECTED, "reset_samples")
+
+
 def scenario_random_init(bench):
     scenario_basic(bench)
 
@@ -1290,7 +1304,8 @@ SCENARIOS = dict(basic=(scenario_basic, "small"), cells_signal=(scenario_cells_s
                  slip_capture=(scenario_slip_capture, "small"), slip_search=(scenario_slip_search, "small"),
                  slip_dwell=(scenario_slip_dwell, "small"), slip_decision=(scenario_slip_decision, "small"),
                  slip_handover=(scenario_slip_handover, "small"), slip_close=(scenario_slip_close, "medium"),
-                 slip_cadence=(scenario_slip_cadence, "small"))
+                 slip_cadence=(scenario_slip_cadence, "small"),
+                 reset_samples=(scenario_reset_samples, "small"))
 
 
 def main():
