@@ -466,7 +466,7 @@ def disc_status(script, rng):
         check()
 
         # the run write copies MODE as an edge would
-        script.write_start(rng.randint(2 * 81_840, 3 * 81_840))
+        script.write_start(rng.randint(90_000, 120_000))
         script.write(address("CTRL"), 1)
         steer = mode & 3
         loop.edge(discipline.Shadow(steer=steer))
