@@ -67,7 +67,7 @@ Other weaknesses
 - The carrier table offset raises the correlation loss of the replica from 0.471 to 0.505 dB where the phase sweeps the cycle within a dump (a Doppler well above the loop bandwidth), because it gives more of the cycle to the indices near the boundary between two table step pairs, where the mean table vector is shortest. A loop at rest keeps its loss of 0.505 dB. The figures are computed by the table generator and have not been measured in the closed loop.
 - The replica dither register shifts one bit a sample, so successive dither values are correlated. A computation of each dump's replica phase from the LFSR sequence gives 0.21 degrees of scatter from dump to dump against 0.15 with independent dither values and the same mean, below 0.04 degrees after the loop, so the register is kept (Loop engine, section Thermal noise). A closed-loop run of the 38, 44 and 50 dB-Hz scenario over its first 10 s, with the C model's dither register stepped 24 times a sample instead, changed the jitter by 5% or less and the code noise by 14% or less at every point (50 dB-Hz at 0.5 Hz: 4.20 against 4.24 degrees), within the scatter of 8 s of data. That C model was a copy for the experiment only.
 - Simulation starts from unknown values on the simulator and from random values only under Verilator.
-- Under Verilator some random initial states make ``a_frequency_integrator`` of ``mw_loop_filter_chk`` fail in the second clock of the first reset, before any register is reset. ``tb_top_regs`` with ``+verilator+seed+15`` (for example ``+test=reset``) stops there, and seed 16 does not. The test list runs no top-level test on seed 15, and the simulator's runs are not affected.
+- Under Verilator some random initial states make ``a_frequency_integrator`` of ``mw_loop_filter_chk`` fail at the second clock edge of the run, while ``rst_n`` is still low. ``tb_top_regs`` with ``+verilator+seed+15`` (for example ``+test=reset``) stops there, and seed 16 does not. The test list runs no top-level test on seed 15, and the simulator's runs are not affected.
 - The front end's removal of the code bias at zero code Doppler is checked only in the loop engine's closed loop (``loop_bias_band_1``, ``loop_bias_band_5``). At the top level the satellite at 150 Hz in ``multi_twelve`` and ``multi_steer`` has a code Doppler of about 0.1 chip/s and moves about half a sample in a run, where sharp chips would have left it a bias of up to 30.5 ns, but no test checks the code phase of a single channel against truth, only the weighted bias.
 - The 250 ms lock bound of ``multi_cn0`` is marginal at 35 dB-Hz. Before the second-order trial the same scenario on seed 10, run outside the test list, left the 35 dB-Hz channel unlocked to the end of the run (2 of 3,070 checks failed), with sharp chips and through the front end alike. It has not been run on seed 10 since.
 - Through the 2.0 MHz front end the C/N0 estimate reads about 1 dB lower, because the estimator sees the C/N0 at the correlators. In one ``multi_cn0`` run the single readings lay 2.4 to 3.6 dB below the signal ahead of the front end, and the 38 dB-Hz reading was outside the Loop engine chapter's bound of 3 dB below, which that chapter states for the mean of the estimates. The chapter does not say whether its bound counts the front end's loss, and the mean through the front end has not been measured.
