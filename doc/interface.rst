@@ -102,12 +102,19 @@ A sample is taken in every clock where ``s_sample_valid`` is high. Samples
 are expected exactly five clocks apart. A sample that arrives any other number
 of clocks after the previous one sets the sticky ``CADENCE`` interrupt status
 bit. It is still used, except that the tracking bank ignores a sample that
-arrives in the clock right after a sample it used. No channel correlates or
-advances on such a sample, so every running channel's phases fall one sample
-behind the signal, and an epoch strobed with it latches no channel, so the
-time solution finds that epoch without a usable measurement. The first sample
-after reset or after ``CTRL.RUN`` is never a cadence error, even when the
-tracking bank ignores it.
+arrives in the clock right after a sample it used. The first sample after
+reset or after ``CTRL.RUN`` is never a cadence error, even when the tracking
+bank ignores it.
+
+The channels advance once per sample that the tracking bank uses, so they fall
+behind the signal whenever the bank misses a sample: when it ignores one, or
+when ten clocks or more pass between two samples that it uses. Every channel
+running at that sample is then marked lagged. The mark shows as ``CH_STATUS``
+bit 14 from the second clock after the ``s_sample_valid`` clock of the sample,
+and from that sample on the time solution does not measure the channel. An
+accepted start of the channel, or clearing its ``CH_CTRL.ENABLE``, removes the
+mark. The first sample after reset never marks a channel, and ``CTRL.RUN``
+does not change the rule (Tracking bank, section Missed samples).
 
 APB
 ~~~
@@ -899,7 +906,7 @@ Channel c (0 to 11) has a window at 0x1000 + 0x100 c. Offsets:
      - ``CH_STATUS``
      - RO
      - 0
-     - bit 0 running, bit 1 phase lock and bit 2 FLL active (see Channel loop status), bit 3 bit sync, bits 7:4 generation, bit 8 start rejected, bit 9 deadline missed, bit 10 dump overrun, bit 11 handover dropped, bit 12 prediction committed, bit 13 correction refused; bits 11:8 and 13 are sticky and clear in the clock where a ``CH_CMD.START`` write completes, and an event in that clock leaves its bit set
+     - bit 0 running, bit 1 phase lock and bit 2 FLL active (see Channel loop status), bit 3 bit sync, bits 7:4 generation, bit 8 start rejected, bit 9 deadline missed, bit 10 dump overrun, bit 11 handover dropped, bit 12 prediction committed, bit 13 correction refused, bit 14 lagged (read live, see Samples); bits 11:8 and 13 are sticky and clear in the clock where a ``CH_CMD.START`` write completes, and an event in that clock leaves its bit set
    * - 0x2C
      - ``CH_CN0``
      - RO
@@ -1072,6 +1079,9 @@ holds until the next strobe of the same kind unless stated otherwise.
    * - ``ch_gen``
      - tracking bank, all
      - 4-bit generation per channel, advanced at every start and every enable clear; it wraps from 15 to 0
+   * - ``ch_lagged``
+     - tracking bank, registers
+     - one bit per channel, set in the clock after the bank misses a sample while the channel runs and cleared when the generation advances; read live as ``CH_STATUS`` bit 14
    * - ``aid_valid`` and the aid words
      - disciplining loop, tracking bank and acquisition
      - in the clock of ``spi_frame_done``; the words apply from the first sample after that clock
@@ -1218,7 +1228,9 @@ Errors
    * - Sample not five clocks after the previous one
      - sample used, ``CADENCE`` set
    * - Sample in the clock right after a sample that the tracking bank used
-     - ``CADENCE`` set; the tracking bank ignores the sample, and an epoch strobed with it has no valid latch
+     - ``CADENCE`` set; the tracking bank ignores the sample, and an epoch strobed with it has no valid latch; every running channel is marked lagged (``CH_STATUS`` bit 14) and left out of the solution until it is restarted
+   * - Ten clocks or more between two samples that the tracking bank uses
+     - ``CADENCE`` set; every running channel is marked lagged (``CH_STATUS`` bit 14) and left out of the solution until it is restarted, from the epoch latched at the sample after the gap
    * - ``CH_CMD.TXCORR`` with a ``GEN`` other than the channel's generation
      - command refused, ``CH_STATUS`` bit 13
    * - Loop update misses its load epoch
@@ -1234,7 +1246,7 @@ Errors
    * - PPS offset outside a quarter period
      - clamped, ``PPS_CLAMP``
    * - Samples stop
-     - epochs go on from T as no-sample epochs without usable measurements, so pulses continue and holdover follows after ``HOLD_N`` of them
+     - epochs go on from T as no-sample epochs without usable measurements, so pulses continue and holdover follows after ``HOLD_N`` of them; when the samples return after ten clocks or more, every running channel is marked lagged
    * - Disciplining result too late for its edge
      - target dropped, no pulse for that boundary, ``PPS_LATE``; the next pulse follows at the next boundary
    * - Target closer than 1 ms to its edge when formed

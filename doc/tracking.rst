@@ -5,14 +5,15 @@ The tracking bank (``mw_track_bank``) holds twelve channels
 (``mw_track_channel``), the code RAM with its read arbiter, the global code
 aid remainder accumulator, the dump and measurement read muxes and the start
 logic. Each channel keeps its whole state in its own flops and processes a
-sample in two clocks, the clock of its ``smp_valid`` and the next. Every
-result is defined per sample, so the sample cadence does not change it, with
-one exception: a sample that arrives in the clock right after a used sample is
-not used at all, by any channel or by the global accumulator. The nominal
-cadence of five clocks, and any spacing of two clocks or more, loses nothing.
-Such a close sample is a cadence error at the time base (``CADENCE``), except
-when it is the first sample after ``CTRL.RUN``. An epoch strobe that comes with
-it latches no channel (see Epoch latch).
+sample in two clocks, the clock of its ``smp_valid`` and the next. The NCOs
+advance once per used sample, so a channel follows the signal only while the
+bank uses every sample of the five-clock cadence. Spacings of two to nine
+clocks change no result. A sample that arrives in the clock right after a used
+sample is not used at all, by any channel or by the global accumulator, and a
+spacing of ten clocks or more between used samples means that at least one
+sample never came. Either way the bank has missed a sample, and every running
+channel is marked lagged and kept out of the time solution until it is
+restarted (see Missed samples).
 
 Numbers below are unsigned unless stated otherwise. Additions on the NCOs are
 modulo the width of their result. "Clock s" is the clock in which
@@ -69,6 +70,9 @@ Channel state
    * - mode
      - 2
      - idle, waiting for the start tick, or running
+   * - lagged flag
+     - 1
+     - set when the bank misses a sample while the channel runs (see Missed samples)
 
 A channel processes a used sample when ``ch_enable`` is high for it in clock s
 and it is running, or it is waiting and the start condition of Starts holds
@@ -84,11 +88,14 @@ otherwise.
 1. The replica is formed from P, F, K, the code window and R.
 2. The six products are added to the sums.
 3. If ``epoch_stb`` is high in clock s, the epoch latch takes P, C, F, K and X.
+   The latch is valid unless the lagged flag is set or this sample sets it.
 4. The carrier NCO, the code NCO and R advance.
 5. If the code NCO wrapped from chip 1022 to chip 0 (a code epoch), the sums
    including this sample are dumped with the X of the period just ended, the
    sums clear, X advances, pending words are loaded and the deadline is
    checked.
+6. If the sample comes after a gap and the channel was running before it, the
+   lagged flag is set (see Missed samples).
 
 The replica of a sample therefore uses the phases before that sample's
 advance. The global accumulator advances once for every used sample, whether
@@ -610,6 +617,46 @@ start or an enable clear discards a pending correction, including one accepted
 in the clock where the start takes effect or the enable is cleared. The dump
 at that epoch still carries the old X.
 
+Missed samples
+--------------
+
+The bank misses a sample in clock s when either of these holds:
+
+* a used sample in clock s comes ten clocks or more after the previous used
+  sample, so at least one five-clock slot passed without a sample,
+* ``smp_valid`` is high in clock s and the sample is ignored because clock
+  s - 1 held a used sample.
+
+The first used sample after reset has no previous used sample and is never a
+gap. The bank counts the clocks since its last used sample, saturating at 15,
+and only ``rst_n`` clears the count. ``CTRL.RUN`` does not change the rule,
+so the first sample after ``CTRL.RUN``, when it is ignored, is a missed sample
+although it is no cadence error.
+
+At a missed sample in clock s, every channel that is running in clock s, has
+its ``ch_enable`` bit high and has no accepted start taking effect in clock s
+sets its lagged flag at the end of clock s. ``ch_lagged`` bit c is then high
+from clock s + 1. A channel that is idle, waiting or in its start sample is
+not marked, so a channel whose start sample is the first used sample after a
+gap runs unmarked from the record's state. A channel that ran at the used
+sample of clock s - 1 is running in clock s and is marked by an ignored sample
+in clock s.
+
+The flag clears at the end of every clock in which G advances, that is clock
+c + 2 of an accepted start (``ch_lagged`` low from clock c + 3, with the new
+generation) and the clock of an enable clear (low from the next clock). A
+missed sample in that same clock leaves the flag clear. Nothing else clears
+it, so a rejected start leaves it set.
+
+While the flag is set, and at the sample that sets it, the channel's epoch
+latch has ``s_meas_valid`` low (see Epoch latch), so the time solution never
+measures the channel. A latch taken before clock s keeps its values until the
+next epoch strobe. The NCOs, correlators, dumps, loop words, corrections and
+the deadline go on as for any running channel. A missed sample raises no
+event in the bank. It is a cadence error at the time base, except when it is
+the first sample after ``CTRL.RUN``. The host restarts the channel to bring
+it back into the solution.
+
 Epoch latch
 -----------
 
@@ -617,7 +664,8 @@ In a clock with ``epoch_stb`` every channel copies its P, C, F, K, X and G as
 they stand before any advance in that clock, and ``meas_tick`` takes ``tick``
 of that clock. ``s_meas_valid`` of a channel is high when the channel
 processes that sample, which includes a channel whose start sample it is (it
-then latches the record's state). A code epoch, a word load or a correction at
+then latches the record's state), and its lagged flag is neither set before
+that sample nor set by it (see Missed samples). A code epoch, a word load or a correction at
 the same sample does not reach the latch. ``latch_done`` is high in the clock
 after ``epoch_stb``, and the latched values and ``meas_tick`` hold until the
 next epoch strobe. The latch also holds a correction flag (``s_meas_txc``),
@@ -726,6 +774,8 @@ Port timing
      - Effect
    * - ``smp_valid`` (used sample, clock s)
      - sample processed in clocks s and s + 1; ``dump_pending``, ``overrun_evt`` and ``deadline_evt`` in clock s + 2
+   * - ``smp_valid`` of a missed sample (clock s)
+     - ``ch_lagged`` of every marked channel high in clock s + 1
    * - ``epoch_stb``
      - ``latch_done`` and the latch readable in clock c + 1
    * - ``s_dump_sel``, ``s_meas_sel``
@@ -733,7 +783,7 @@ Port timing
    * - ``s_dump_ack``
      - pending bit low in clock c + 1
    * - ``s_start_valid``, ``s_ho_valid``
-     - new generation or ``start_err_evt``, ``ho_drop_evt`` in clock c + 3
+     - new generation and ``ch_lagged`` low, or ``start_err_evt``, ``ho_drop_evt``, in clock c + 3
    * - ``s_upd_valid``
      - pending in clock c + 1, used at the first code epoch in clock c or later
    * - ``s_txc_valid``
@@ -743,7 +793,7 @@ Port timing
    * - ``tstep_stb``
      - start tick moved by ``tstep_ticks`` for a record received in clock c or earlier, in a waiting channel from clock c + 3
    * - ``ch_enable`` bit low
-     - no sample processed in clock c; generation advanced in clock c + 1 after an enable clear
+     - no sample processed in clock c; generation advanced and ``ch_lagged`` low in clock c + 1 after an enable clear
    * - ``s_code_rd``, ``s_acq_rd``
      - read data at most 15 clocks later
 
