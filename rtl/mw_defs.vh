@@ -255,6 +255,7 @@
 `define MW_CHS_HO_DROP 11
 `define MW_CHS_PRED 12
 `define MW_CHS_TXC_REFUSED 13
+`define MW_CHS_LAGGED 14
 
 `define MW_REG_CODE_BASE 16'h4000
 `define MW_REG_CODE_LAST 16'h45fc

@@ -220,6 +220,7 @@ module mw_gpsdo_top (
   wire                            code_rvalid;
   wire [                    31:0] code_rdata;
   wire [             `MW_NCH-1:0] ch_running;
+  wire [             `MW_NCH-1:0] ch_lagged;
   wire [   `MW_NCH*`MW_GEN_W-1:0] ch_gen;
   wire [             `MW_NCH-1:0] start_err_evt;
   wire [             `MW_NCH-1:0] deadline_evt;
@@ -422,6 +423,7 @@ module mw_gpsdo_top (
       .s_meas_carr_phase(meas_carr_phase),
       .s_meas_txc       (meas_txc),
       .ch_running       (ch_running),
+      .ch_lagged        (ch_lagged),
       .ch_gen           (ch_gen),
       .start_err_evt    (start_err_evt),
       .deadline_evt     (deadline_evt),
@@ -783,6 +785,7 @@ module mw_gpsdo_top (
       .m_code_rvalid      (code_rvalid),
       .m_code_rdata       (code_rdata),
       .ch_running         (ch_running),
+      .ch_lagged          (ch_lagged),
       .ch_gen             (ch_gen),
       .start_err_evt      (start_err_evt),
       .deadline_evt       (deadline_evt),

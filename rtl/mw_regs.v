@@ -152,6 +152,7 @@ module mw_regs (
     input  wire [           31:0] m_code_rdata,
 
     input wire [          `MW_NCH-1:0] ch_running,
+    input wire [          `MW_NCH-1:0] ch_lagged,
     input wire [`MW_NCH*`MW_GEN_W-1:0] ch_gen,
     input wire [          `MW_NCH-1:0] start_err_evt,
     input wire [          `MW_NCH-1:0] deadline_evt,
@@ -550,6 +551,7 @@ module mw_regs (
       .m_txc_gen       (m_txc_gen),
       .m_txc_ticks     (m_txc_ticks),
       .ch_running      (ch_running),
+      .ch_lagged       (ch_lagged),
       .ch_gen          (ch_gen),
       .start_err_evt   (start_err_evt),
       .deadline_evt    (deadline_evt),

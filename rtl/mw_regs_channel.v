@@ -15,6 +15,7 @@ module mw_regs_channel (
     input wire [31:0] resid_hi,
 
     input wire                 running,
+    input wire                 lagged,
     input wire                 lock,
     input wire                 fll,
     input wire                 bitsync,
@@ -125,7 +126,8 @@ module mw_regs_channel (
   assign status_word[`MW_CHS_HO_DROP] = ho_drop_reg;
   assign status_word[`MW_CHS_PRED] = pred_committed;
   assign status_word[`MW_CHS_TXC_REFUSED] = txc_refuse_reg;
-  assign status_word[31:`MW_CHS_TXC_REFUSED+1] = {(31 - `MW_CHS_TXC_REFUSED) {1'b0}};
+  assign status_word[`MW_CHS_LAGGED] = lagged;
+  assign status_word[31:`MW_CHS_LAGGED+1] = {(31 - `MW_CHS_LAGGED) {1'b0}};
 
   // read mux of the words held here
   always @(*) begin

@@ -53,6 +53,7 @@ module mw_regs_windows (
     output wire [`MW_STEP_W-1:0] m_txc_ticks,
 
     input wire [          `MW_NCH-1:0] ch_running,
+    input wire [          `MW_NCH-1:0] ch_lagged,
     input wire [`MW_NCH*`MW_GEN_W-1:0] ch_gen,
     input wire [          `MW_NCH-1:0] start_err_evt,
     input wire [          `MW_NCH-1:0] deadline_evt,
@@ -100,6 +101,7 @@ module mw_regs_windows (
           .resid_capture(read_capture & (read_ch == ch) & (read_offset == `MW_CH_RESID_LO)),
           .resid_hi(res_rd_data[`MW_BIAS_W-1:32]),
           .running(ch_running[ch]),
+          .lagged(ch_lagged[ch]),
           .lock(ch_lock[ch]),
           .fll(ch_fll[ch]),
           .bitsync(ch_bitsync[ch]),

@@ -89,6 +89,7 @@ module mw_track_bank (
     output wire                      s_meas_txc,
 
     output wire [          `MW_NCH-1:0] ch_running,
+    output wire [          `MW_NCH-1:0] ch_lagged,
     output wire [`MW_NCH*`MW_GEN_W-1:0] ch_gen,
     output wire [          `MW_NCH-1:0] start_err_evt,
     output wire [          `MW_NCH-1:0] deadline_evt,
@@ -112,10 +113,28 @@ module mw_track_bank (
   localparam [`MW_AID_REM_W:0] AID_DIV = `MW_AID_DIV;
   localparam integer SEED_BASE = 32'h4d57_0000;
   localparam integer SEED_STEP = 32'h0000_1111;
+  localparam GAP_W = 4;
+  localparam [GAP_W-1:0] GAP_MIN = 10;
+  localparam [GAP_W-1:0] GAP_ONE = 1;
 
   // samples less than two clocks apart are not used
   reg sample_used_d_reg;
   wire sample_used = smp_valid && !sample_used_d_reg;
+
+  // clocks since the last used sample, zero before the first one; a sample
+  // not used, or used ten clocks or more after it, leaves a slot missing
+  reg [GAP_W-1:0] since_used_reg;
+  wire sample_missed = smp_valid && (sample_used_d_reg || (since_used_reg >= GAP_MIN));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_used_reg <= {GAP_W{1'b0}};
+    end else if (sample_used) begin
+      since_used_reg <= GAP_ONE;
+    end else if ((since_used_reg != {GAP_W{1'b0}}) && (since_used_reg != {GAP_W{1'b1}})) begin
+      since_used_reg <= since_used_reg + GAP_ONE;
+    end
+  end
 
   // aid registers and the code aid remainder accumulator, whose carry is
   // registered ahead for the next sample
@@ -467,6 +486,7 @@ module mw_track_bank (
           .clk            (clk),
           .rst_n          (rst_n),
           .smp_valid      (sample_used),
+          .smp_missed     (sample_missed),
           .smp_data       (smp_data),
           .tick_lo_d1     (tick_d1_reg[CMP_W-1:0]),
           .tick_hi_d2     (tick_hi_d2_reg),
@@ -517,6 +537,7 @@ module mw_track_bank (
           .meas_carr_phase(ch_meas_carr_phase[c*NCO_W+:NCO_W]),
           .meas_txc       (ch_meas_txc[c]),
           .running        (ch_running[c]),
+          .lagged         (ch_lagged[c]),
           .waiting_host   (waiting_host[c]),
           .gen            (gen[c*GEN_W+:GEN_W]),
           .deadline_evt   (deadline_evt[c]),

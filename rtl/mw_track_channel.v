@@ -18,6 +18,7 @@ module mw_track_channel #(
     input wire rst_n,
 
     input wire                  smp_valid,
+    input wire                  smp_missed,
     input wire [           1:0] smp_data,
     input wire [     CMP_W-1:0] tick_lo_d1,
     input wire [TICK_W-1:CMP_W] tick_hi_d2,
@@ -76,6 +77,7 @@ module mw_track_channel #(
     output wire              meas_txc,
 
     output wire             running,
+    output wire             lagged,
     output wire             waiting_host,
     output wire [GEN_W-1:0] gen,
     output wire             deadline_evt,
@@ -112,6 +114,7 @@ module mw_track_channel #(
   reg deadline_evt_reg;
   reg overrun_evt_reg;
   reg meas_valid_reg;
+  reg lagged_reg;
   reg stage2_reg;
   reg carr_step_reg;
   reg chip_step_reg;
@@ -480,6 +483,19 @@ module mw_track_channel #(
     end
   end
 
+  // lagged after a missed sample until the generation advances
+  wire lag_mark = smp_missed && enable && !start_load && (mode_reg == MODE_RUN);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lagged_reg <= 1'b0;
+    end else if (enable_clear || (start_load && enable)) begin
+      lagged_reg <= 1'b0;
+    end else if (lag_mark) begin
+      lagged_reg <= 1'b1;
+    end
+  end
+
   // epoch latch; a correction taken at a code epoch in the latch clock
   // belongs to the next latch, as the tick it moves does
   wire txc_taken = code_epoch && txc_valid_reg;
@@ -491,7 +507,7 @@ module mw_track_channel #(
       txc_since_reg  <= 1'b0;
     end else begin
       if (epoch_stb) begin
-        meas_valid_reg <= advance;
+        meas_valid_reg <= advance && !lagged_reg && !lag_mark;
         meas_txc_reg   <= txc_since_reg;
       end
       if (!enable || start_load) begin
@@ -608,6 +624,7 @@ module mw_track_channel #(
   assign meas_txc = meas_txc_reg;
 
   assign running = mode_reg == MODE_RUN;
+  assign lagged = lagged_reg;
   assign waiting_host = (mode_reg == MODE_WAIT) && host_reg;
   assign gen = gen_reg;
   assign deadline_evt = deadline_evt_reg;
