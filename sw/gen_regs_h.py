@@ -76,9 +76,9 @@ CONSTANTS = (
 
 
 def literal(text):
-    """Value of a Verilog number such as 16'h0100, 10'd1000 or 31."""
+    """Value of a Verilog number such as 16'h0100, 10'd1000, 21'sd4096 or 31."""
     text = text.replace("_", "").strip()
-    match = re.fullmatch(r"(?:(\d+)\s*)?'([hdb])([0-9a-fA-F]+)", text)
+    match = re.fullmatch(r"(?:(\d+)\s*)?'s?([hdb])([0-9a-fA-F]+)", text)
     if match:
         return int(match.group(3), {"h": 16, "d": 10, "b": 2}[match.group(2)])
     if re.fullmatch(r"\d+", text):

@@ -213,6 +213,8 @@
 #define MW_CHS_PRED (1u << 12u)
 #define MW_CHS_TXC_REFUSED_BIT 13u
 #define MW_CHS_TXC_REFUSED (1u << 13u)
+#define MW_CHS_LAGGED_BIT 14u
+#define MW_CHS_LAGGED (1u << 14u)
 #define MW_CTRL_RUN_BIT 0u
 #define MW_CTRL_RUN (1u << 0u)
 #define MW_STS_RUNNING_BIT 0u
