@@ -812,14 +812,16 @@ keeps its own integrals in wide arithmetic: the carrier phase as one
 cycles-and-fraction sum of the increments, the code phase as chips times
 2^12 plus fraction reduced modulo one code period, and the transmit-epoch
 tick. It keeps its own words in force, pending words and pending correction
-by the rules above. It asserts in every clock after a start and between
-samples that the channel's phases, transmit-epoch tick and words equal its
-own, in every clock that the pending words and correction do, and at every
-epoch latch and dump that the values at the ports equal the harness's values
-at that sample. The aids, the remainder carry, loop updates, corrections,
-starts and enable clears arrive at any clock. The proof is unbounded, by
-k-induction with a base case and an induction step of 16 clocks each
-(``make formal``).
+by the rules above, and its own lagged flag by the rules of Missed samples,
+with the bank's missed-sample strobe free. It asserts in every clock after a
+start and between samples that the channel's phases, transmit-epoch tick and
+words equal its own, in every clock that the pending words, correction and
+lagged flag do, and at every epoch latch and dump that the values at the ports
+equal the harness's values at that sample, with ``s_meas_valid`` low at a
+latch that the lagged flag keeps out. The aids, the remainder carry, loop
+updates, corrections, starts and enable clears arrive at any clock. The proof
+is unbounded, by k-induction with a base case and an induction step of 16
+clocks each (``make formal``).
 
 The bound checker of the channel states the same integrals as concurrent
 assertions, and adds the dump handshake (the pending flag holds until an
@@ -828,4 +830,9 @@ code epochs, and that the next code word has always arrived when the window
 needs it. The bound checker of the bank asserts that the read grant is
 one-hot or empty, goes only to a requester, is never withheld while a
 request waits, and reaches every requester within 13 clocks of waiting, and
-that host and acquisition reads are answered within 15 clocks.
+that host and acquisition reads are answered within 15 clocks. It also
+keeps its own count of the clocks since the last used sample and asserts
+that a missed sample marks exactly the channels given in Missed samples, that
+the flag falls only where the generation advances and is never set on a
+channel that is not running, and the channel's checker asserts that a latch
+taken while the flag is set, or at the sample that sets it, is not valid.

@@ -27,7 +27,9 @@ module mw_track_bank_chk #(
     input logic [`MW_AID_REM_W-1:0] rem_acc_reg,
 
     input logic [`MW_TICK_W-1:0] tick,
+    input logic                  smp_valid,
     input logic                  sample_used,
+    input logic [   `MW_NCH-1:0] ch_lagged,
     input logic [   `MW_NCH-1:0] ch_enable,
     input logic [   `MW_NCH-1:0] ch_running,
     input logic [   `MW_NCH-1:0] load_host,
@@ -185,6 +187,69 @@ module mw_track_bank_chk #(
     end
   endgenerate
 
+  // missed samples: the checker keeps its own clocks since the last used
+  // sample, from reset, and its own enable history
+  localparam int GapMin = 10;
+
+  logic               used_d;
+  logic               used_seen;
+  logic [        4:0] used_since;
+  logic               used_now;
+  logic               missed;
+  logic [`MW_NCH-1:0] enable_d;
+  logic [`MW_NCH-1:0] lag_mark;
+  logic [`MW_NCH-1:0] gen_moved;
+
+  assign used_now = smp_valid && !used_d;
+  assign missed   = (smp_valid && used_d) || (used_now && used_seen && used_since >= GapMin);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used_d <= 1'b0;
+      used_seen <= 1'b0;
+      used_since <= '0;
+      enable_d <= '0;
+    end else begin
+      used_d   <= used_now;
+      enable_d <= ch_enable;
+      if (used_now) begin
+        used_seen  <= 1'b1;
+        used_since <= 5'd1;
+      end else if (used_since != '1) begin
+        used_since <= used_since + 5'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int channel = 0; channel < `MW_NCH; channel++) begin
+      lag_mark[channel] = missed && ch_running[channel] && ch_enable[channel] &&
+          !load_host[channel] && !load_ho[channel];
+      gen_moved[channel] = (enable_d[channel] && !ch_enable[channel]) || load_host[channel] ||
+          load_ho[channel];
+    end
+  end
+
+  a_used_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) sample_used == used_now);
+  a_lagged_running :
+  assert property (@(posedge clk) disable iff (!rst_n) (ch_lagged & ~ch_running) == '0);
+
+  generate
+    for (genvar c = 0; c < `MW_NCH; c++) begin : g_lagged
+      a_lag_marked :
+      assert property (@(posedge clk) disable iff (!rst_n) lag_mark[c] |=> ch_lagged[c]);
+      a_lag_cleared :
+      assert property (@(posedge clk) disable iff (!rst_n) gen_moved[c] |=> !ch_lagged[c]);
+      a_lag_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ch_lagged[c] && !gen_moved[c] |=> ch_lagged[c]);
+      a_lag_only_marked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !ch_lagged[c] && !lag_mark[c] |=> !ch_lagged[c]);
+    end
+  endgenerate
+
   // cover points
   localparam int GenW = `MW_GEN_W;
 
@@ -243,7 +308,9 @@ bind mw_track_bank mw_track_bank_chk u_mw_track_bank_chk (
     .aid_rem_reg  (aid_rem_reg),
     .rem_acc_reg  (rem_acc_reg),
     .tick         (tick),
+    .smp_valid    (smp_valid),
     .sample_used  (sample_used),
+    .ch_lagged    (ch_lagged),
     .ch_enable    (ch_enable),
     .ch_running   (ch_running),
     .load_host    (load_host),

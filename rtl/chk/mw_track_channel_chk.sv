@@ -46,6 +46,8 @@ module mw_track_channel_chk #(
 
     input logic              epoch_stb,
     input logic              meas_valid,
+    input logic              lagged_reg,
+    input logic              lag_mark,
     input logic [CHIP_W-1:0] meas_chip,
     input logic [ NCO_W-1:0] meas_frac,
     input logic [TICK_W-1:0] meas_tx_tick,
@@ -240,7 +242,8 @@ module mw_track_channel_chk #(
   // epoch latch at the ports
   a_latch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shadow_valid && epoch_stb && advance && !start_load |=> meas_valid &&
+      shadow_valid && epoch_stb && advance && !start_load && !lagged_reg && !lag_mark |=>
+      meas_valid &&
       {meas_carr_cyc, meas_carr_phase} == $past(
       carr_integral
   ) && {meas_chip, meas_frac} == $past(
@@ -248,6 +251,11 @@ module mw_track_channel_chk #(
   ) && meas_tx_tick == $past(
       tx_integral
   ));
+
+  // a lagged channel is never measured, from the sample that marks it
+  a_latch_lagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      epoch_stb && (lagged_reg || lag_mark) |=> !meas_valid);
 
   // one word load per code epoch
   a_words_only_at_epoch :
@@ -335,6 +343,8 @@ bind mw_track_channel mw_track_channel_chk #(
     .dump_tx_tick      (dump_tx_tick),
     .epoch_stb         (epoch_stb),
     .meas_valid        (meas_valid),
+    .lagged_reg        (lagged_reg),
+    .lag_mark          (lag_mark),
     .meas_chip         (meas_chip),
     .meas_frac         (meas_frac),
     .meas_tx_tick      (meas_tx_tick),

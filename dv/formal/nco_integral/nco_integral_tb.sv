@@ -3,6 +3,7 @@ module nco_integral_tb (
     input wire rst_n,
 
     input wire        smp_valid,
+    input wire        smp_missed,
     input wire [ 1:0] smp_data,
     input wire [ 3:0] tick_lo_d1,
     input wire [15:4] tick_hi_d2,
@@ -50,6 +51,8 @@ module nco_integral_tb (
   wire dump_pending;
   wire [TICK_W-1:0] dump_tx_tick;
   wire meas_valid;
+  wire running;
+  wire lagged;
   wire [CHIP_W-1:0] meas_chip;
   wire [NCO_W-1:0] meas_frac;
   wire [TICK_W-1:0] meas_tx_tick;
@@ -71,6 +74,7 @@ module nco_integral_tb (
       .clk            (clk),
       .rst_n          (rst_n),
       .smp_valid      (smp_valid),
+      .smp_missed     (smp_missed),
       .smp_data       (smp_data),
       .tick_lo_d1     (tick_lo_d1),
       .tick_hi_d2     (tick_hi_d2),
@@ -119,7 +123,8 @@ module nco_integral_tb (
       .meas_tx_tick   (meas_tx_tick),
       .meas_carr_cyc  (meas_carr_cyc),
       .meas_carr_phase(meas_carr_phase),
-      .running        (),
+      .running        (running),
+      .lagged         (lagged),
       .waiting_host   (),
       .gen            (),
       .deadline_evt   (),
@@ -228,15 +233,32 @@ module nco_integral_tb (
     end
   end
 
+  // lagged from a missed sample while running until a start or an enable clear
+  reg  enable_prev = 1'b0;
+  reg  lag_model = 1'b0;
+  wire lag_set = smp_missed && running && enable && !start_load;
+
+  always @(posedge clk) begin
+    enable_prev <= rst_n && enable;
+    if (!rst_n || start_load || (enable_prev && !enable)) begin
+      lag_model <= 1'b0;
+    end else if (lag_set) begin
+      lag_model <= 1'b1;
+    end
+  end
+
   // measurements taken at the epoch sample and the last dump
   reg latch_check = 1'b0;
+  reg latch_lagged = 1'b0;
   reg [CYC_W+NCO_W-1:0] latch_carr;
   reg [31:0] latch_code;
   reg [TICK_W-1:0] latch_tx;
   reg dump_check = 1'b0;
 
   always @(posedge clk) begin
-    latch_check <= rst_n && epoch_stb && advance && shadow_valid && !start_load;
+    latch_check <= rst_n && epoch_stb && advance && shadow_valid && !start_load && !lag_model &&
+        !lag_set;
+    latch_lagged <= rst_n && epoch_stb && shadow_valid && (lag_model || lag_set);
     latch_carr <= carr_integral;
     latch_code <= code_integral;
     latch_tx <= tx_integral;
@@ -273,6 +295,12 @@ module nco_integral_tb (
       assert ({meas_carr_cyc, meas_carr_phase} == latch_carr);
       assert (meas_chip * (1 << NCO_W) + meas_frac == latch_code);
       assert (meas_tx_tick == latch_tx);
+    end
+    if (rst_n && shadow_valid) begin
+      assert (lagged == lag_model);
+    end
+    if (rst_n && latch_lagged) begin
+      assert (!meas_valid);
     end
     if (rst_n && dump_check) begin
       assert (dump_pending);
