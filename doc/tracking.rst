@@ -633,14 +633,14 @@ and only ``rst_n`` clears the count. ``CTRL.RUN`` does not change the rule,
 so the first sample after ``CTRL.RUN``, when it is ignored, is a missed sample
 although it is no cadence error.
 
-At a missed sample in clock s, every channel that is running in clock s, has
-its ``ch_enable`` bit high and has no accepted start taking effect in clock s
-sets its lagged flag at the end of clock s. ``ch_lagged`` bit c is then high
-from clock s + 1. A channel that is idle, waiting or in its start sample is
+At a missed sample in clock s, every channel whose ``ch_running`` and
+``ch_enable`` bits are high in clock s, and which has no accepted start taking
+effect in clock s, sets its lagged flag at the end of clock s. ``ch_lagged``
+bit c is then high from clock s + 1. A channel that is idle, waiting or in its start sample is
 not marked, so a channel whose start sample is the first used sample after a
-gap runs unmarked from the record's state. A channel that ran at the used
-sample of clock s - 1 is running in clock s and is marked by an ignored sample
-in clock s.
+gap runs unmarked from the record's state. A channel whose start sample is
+the used sample of clock s - 1 is running in clock s and is marked by an
+ignored sample in clock s.
 
 The flag clears at the end of every clock in which G advances, that is clock
 c + 2 of an accepted start (``ch_lagged`` low from clock c + 3, with the new
