@@ -293,7 +293,7 @@ Global
    * - 0x0008
      - ``STATUS``
      - RO
-     - 0
+     - 0x0003_E800
      - bit 0 running, bit 1 holdover, bit 2 DAC high limit, bit 3 DAC low limit, bit 4 FIFO not empty (``FIFO_LEVEL`` nonzero), bit 5 SPI busy (a word pending, or a frame or the gap after it in progress), bits 17:8 ``ACTIVE_PERIOD`` in ms
    * - 0x000C
      - ``IRQ_STATUS``
@@ -455,7 +455,7 @@ Time base and PPS
    * - 0x0134
      - ``TB_STATUS``
      - RO
-     - 0
+     - 0x0000_03E8
      - bits 9:0 active period in ms, bit 16 offset clamped at the last target (set with ``PPS_CLAMP``, cleared when a later target is formed without a clamp), bit 17 the last epoch strobe was a no-sample epoch
 
 Disciplining loop
@@ -568,7 +568,7 @@ Disciplining loop
      - ``RATE_LO``, ``RATE_HI``
      - RO
      - 0
-     - bias rate r, ticks per ms, 48 fractional bits
+     - bias rate used for the pulses (``disc_rate``), r or 0 while in holdover, ticks per ms, 48 fractional bits
    * - 0x0260
      - ``CARR_AID``
      - RO
@@ -987,9 +987,24 @@ whose frequency reading stays beyond a quarter cycle for eight dumps returns
 to the wide mode. Neither raises ``LOCK_LOST``. ``LOCK_LOST`` is raised when a
 running channel leaves the locked mode, by the lock detector or by the same
 frequency rule. A restart or an enable clear of a locked channel clears bit 1
-without the event. Both bits read 0 from a start until the loop engine has
-served the first dump of the new generation, and from reset until the
-channel's first dump.
+without the event.
+
+Bits 1, 2 and 3 and ``CH_CN0`` read 0 from the clock in which bits 7:4 first
+show a new generation until the loop engine has committed the update of the
+first dump of that generation, however many starts and enable clears went by,
+and from reset until the channel's first update is committed. Bits 1 to 3 of a
+read therefore always belong to the generation in bits 7:4 of the same read.
+The new generation shows from the third clock after the clock where a
+``CH_CMD.START`` write completes (when the start is accepted) and from the
+second clock after the clock where a ``CH_CTRL`` write that clears ``ENABLE``
+completes. A start or an enable clear also drops a dump of the channel that is
+pending, and one in service at the loop engine whose commit has not come by
+the clock in which the new generation shows, so no loop state or update of the
+earlier generation survives it. A service that committed before that clock
+still places its record, tagged with the earlier generation, in the dump FIFO
+in the clocks after the commit, and may raise ``LOCK_LOST`` in its commit
+clock. A channel so restarted is measured by the time solution only once it
+has declared phase lock again.
 
 Code RAM window
 ~~~~~~~~~~~~~~~
@@ -1069,7 +1084,7 @@ holds until the next strobe of the same kind unless stated otherwise.
      - registered mux, values of the channel selected in the previous clock
    * - ``dump_pending``
      - tracking bank, loop engine
-     - bit c set at channel c's dump, cleared by ``s_dump_ack`` with ``s_dump_sel`` = c
+     - bit c set at channel c's dump, cleared by ``s_dump_ack`` with ``s_dump_sel`` = c and by a start or an enable clear of c
    * - ``s_dump_sel``, ``s_dump_*`` values
      - loop engine reads the tracking bank
      - registered mux, values of the channel selected in the previous clock; stable while pending
@@ -1210,8 +1225,10 @@ Where requests meet
      - the new record replaces the waiting one
    * - ``CH_CTRL.ENABLE`` cleared in the clock of a start
      - the channel stops; the start is dropped
+   * - Start or enable clear of a channel while its dump is pending, being acknowledged, being served by the loop engine, or in the clock of a new dump
+     - the dump is dropped with no loop update, record or ``LOCK_LOST``, unless the loop engine committed it before the new generation showed, in which case only its record and ``LOCK_LOST`` of the earlier generation remain; a dump in the clock where the start is accepted or the enable is cleared raises no ``OVERRUN``
    * - ``START`` and ``TXCORR`` in one ``CH_CMD`` write
-     - the start wins and the correction is discarded
+     - the start wins and the correction is discarded. A ``GEN`` other than the channel's generation still sets ``CH_STATUS`` bit 13, in the clock after the start clears the sticky bits
    * - ``START`` and ``COMMIT`` in one ``CH_CMD`` write
      - both happen; the set is copied at an epoch strobe two clocks or more after the write, when the new generation shows, so it belongs to the new start
    * - ``CH_CMD.TXCORR`` completing in the ``smp_valid`` clock of a sample that ends the channel's code period

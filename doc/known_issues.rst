@@ -10,7 +10,26 @@ Failing tests
 - ``loop_modes_blank_5s``: after 5 s without signal in an FLL mode every channel came back outside the pull-in range, two more than 400 Hz off (443 and 756 Hz) and three more than a chip off (1.45 to 1.64 chip), so the relock after the return could not be checked. Channel 6 (443 Hz and 0.05 chip off) locked on the signal anyway, and the other three never locked. No channel locked off the signal. The wander is the one the loop engine chapter states (section Pull-in range).
 - ``loop_modes_blank_10s``: after 10 s without signal in an FLL mode every channel came back outside the pull-in range. Two came back 736 and 1,495 Hz off and never locked, and two came back within 400 Hz but 0.15 chip off, beyond the 0.13 chip of the chapter's pull-in statement, and locked on the signal anyway. The relock after the return was therefore not checked. No channel locked off the signal.
 - ``loop_modes_lost``: after a lock loss without signal the carrier of three of four channels left the 400 Hz pull-in range within 3 s (worst 433 to 696 Hz), although every channel came back within 400 Hz and locked again. The test asks that a lost channel stay within the range it can pull in from, and the loop engine chapter now states instead that a channel without signal wanders in the wide FLL (section Pull-in range).
-- ``loop_modes_lost_seed2``: as ``loop_modes_lost``, channel 1 reached 657 Hz off without signal, came back 563 Hz and 0.79 chip off and never locked again. The other three came back within the range and locked again.
+- ``loop_modes_lost_seed2``: as ``loop_modes_lost``, every channel left the 400 Hz pull-in range without signal (channels 4, 7 and 10 by 407 to 511 Hz). Channel 1 reached 657 Hz off, came back 563 Hz and 0.79 chip off and never locked again. The other three came back within the range and locked again.
+
+Each of these tests may fail only as the table below gives. A row names the test, a number of failing checks and a pattern (a Python regular expression) that the log line reporting each of those checks matches in full. Every row was compared with the log of a present run of its test.
+
+========================= ====== ===================================================================================
+Test                      Checks Log line of each failing check
+========================= ====== ===================================================================================
+``multi_twelve``          1      ``ERROR: cycle \d+: channels 0xbbd of 0xfff locked within 250 ms``
+``loop_modes_blank_5s``   1      ``ERROR: no channel came back inside the pull-in range, so no relock was checked``
+``loop_modes_blank_10s``  1      ``ERROR: no channel came back inside the pull-in range, so no relock was checked``
+``loop_modes_lost``       1      ``ERROR: channel 4: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
+``loop_modes_lost``       1      ``ERROR: channel 7: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
+``loop_modes_lost``       1      ``ERROR: channel 10: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
+``loop_modes_lost_seed2`` 1      ``ERROR: channel 1: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
+``loop_modes_lost_seed2`` 1      ``ERROR: channel 4: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
+``loop_modes_lost_seed2`` 1      ``ERROR: channel 7: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
+``loop_modes_lost_seed2`` 1      ``ERROR: channel 10: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
+``loop_modes_lost_seed2`` 1      ``ERROR: channel 1 unlocked at dump \d+, \d+ dumps after the signal returned``
+``loop_modes_lost_seed2`` 1      ``ERROR: channel 1 carrier -?\d+\.\d\d Hz off after the return, bound 2\.00 Hz``
+========================= ====== ===================================================================================
 
 Targets not met
 ---------------
@@ -58,10 +77,10 @@ Other weaknesses
 - The second-order trial still loses locks below 35 dB-Hz. At a prompt amplitude of 1.8 times the noise deviation of IP (about 33.5 dB-Hz), 20 of 200 starts 10 to 150 Hz off in the dump-level loop model lost their first lock within 2,000 dumps, most of them within 80 dumps of the declaration with ``f`` 2 to 4 Hz off, where the configured third-order loop takes over. These runs were made outside the test suite (Design review, section Carrier replica and carrier mode fixes).
 - The loop engine chapter takes the prompt amplitude at 35 dB-Hz as 1.8 to 2.0 times the noise deviation of IP, but four locked channels closed around the C channel model showed 2.1 to 2.2 times, so the lock-loss rates that the chapter computes at 35 dB-Hz are pessimistic.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
+- The Interface specification (Where requests meet) says that ``START`` and ``TXCORR`` in one ``CH_CMD`` write discard the correction. From a reading of the tracking bank, not a simulation, the pending correction is cleared only when the start is accepted, two clocks after the write, so a refused start leaves the correction to apply to the running channel, and a code epoch of the old run within those two clocks takes it before the start. No test places a combined write in either case.
 - Synthesized alone with twelve channels (``make pnr-track_bank track_bank_DEFINES=``, which stops at the cell limit after synthesis), the tracking bank misses the clock by 0.75 ns at the slow corner on every channel's NCO path, from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``chip_step_reg``. The whole design meets the clock (``make synth``), and so does the bank with two channels after layout (``make pnr``). The path was already 0.62 ns short behind the time-step path, which now has its register stage, and it has not been given one. With the carrier table offset, synthesis of the bank alone (``make synth TOP=mw_track_bank``) gives 88,255 cells and a worst slack of -0.73 ns (-0.75 ns and 85,055 cells on the RTL before it), on the same NCO paths and on the transmit-epoch tick path from ``txc_valid_reg``, so the offset lookup, which has its own register, adds no failing path. The channel and the two-channel bank have not been laid out again with the offset (``make pnr``).
 - The reduced layout units are checked only by lint, by the layout and by the proof of each routed netlist against its own reduced RTL. No test runs the bank with two channels or the search with 32 correlators, and the tracking testbench only compiles with ``MW_NCH=2``. ``MW_ACQ_TAP_W`` must be set with ``MW_ACQ_TAPS``, and the decision's tap constants assume 128 correlators, so the whole acquisition cannot be built with fewer.
 - A channel whose start tick falls in a gap of the samples starts at the first used sample after the gap, from the record's state, and is not marked lagged, because the rule marks only channels that ran before the missed sample (Tracking bank, section Missed samples). It then lags the signal by the part of the gap after its start tick, and only ``CADENCE`` reports it. No test covers this case.
-- The loop engine keeps each channel's loop state with the 4-bit generation it was stored with, and shows the lock of that state while the tag equals ``ch_gen``. After a multiple of 16 starts and enable clears with no dump served in between, the old satellite's lock shows again on ``ch_lock`` and the first dump of the new satellite continues the old loop state. A pending dump and a loop update in flight carry the generation in the same way, across one service (239 clocks) or while the dump waits. The time solution clears its tags at a wrap, the loop engine and the tracking bank do not.
 - The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
 - Two satellites within a few hertz of each other keep their code lag and carrier phase difference, and where that lag meets a large cross-correlation of their codes (-24 dB) the stronger one disturbs the weaker one for as long as it lasts. In an earlier noise run whose placement missed such lags, a 38 dB-Hz channel beside a 50 dB-Hz signal at the same Doppler showed 7.4 degrees of jitter against 3.1 from the formula. The block has no cross-correlation detection, and the noise figure places its channels away from these lags.
 - The carrier table offset raises the correlation loss of the replica from 0.471 to 0.505 dB where the phase sweeps the cycle within a dump (a Doppler well above the loop bandwidth), because it gives more of the cycle to the indices near the boundary between two table step pairs, where the mean table vector is shortest. A loop at rest keeps its loss of 0.505 dB. The figures are computed by the table generator and have not been measured in the closed loop.
