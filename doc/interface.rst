@@ -106,15 +106,22 @@ arrives in the clock right after a sample it used. The first sample after
 reset or after ``CTRL.RUN`` is never a cadence error, even when the tracking
 bank ignores it.
 
-The channels advance once per sample that the tracking bank uses, so they fall
-behind the signal whenever the bank misses a sample: when it ignores one, or
-when ten clocks or more pass between two samples that it uses. Every channel
-running at that sample is then marked lagged. The mark shows as ``CH_STATUS``
-bit 14 from the second clock after the ``s_sample_valid`` clock of the sample,
-and from that sample on the time solution does not measure the channel. An
-accepted start of the channel, or clearing its ``CH_CTRL.ENABLE``, removes the
-mark. The first sample after reset never marks a channel, and ``CTRL.RUN``
-does not change the rule (Tracking bank, section Missed samples).
+The channels advance once per sample that the tracking bank uses, so they
+follow the signal only while it uses exactly one sample in every five-clock
+slot. Every running channel is marked lagged at a sample that the bank ignores
+and at a used sample that does not come exactly five clocks after the
+previous used sample. The first used sample after reset is not checked, and
+``CTRL.RUN`` does not change the rule, so the first sample after ``CTRL.RUN``
+can mark channels although it is no cadence error. A channel whose start
+sample, the first sample it processes after a start, comes five clocks or
+more after its start tick has missed a slot before it began and is marked at
+that sample. The mark shows as ``CH_STATUS`` bit 14 from the second clock
+after the ``s_sample_valid`` clock of the sample, and no epoch latch of the
+channel taken at or after that sample is valid, so the time solution no
+longer measures the channel. A solve already under way may still read the
+valid latch taken before that sample. An accepted start of the channel, or
+clearing its ``CH_CTRL.ENABLE``, removes the mark. The mark raises no
+interrupt of its own (Tracking bank, section Missed samples).
 
 APB
 ~~~
@@ -1096,7 +1103,7 @@ holds until the next strobe of the same kind unless stated otherwise.
      - 4-bit generation per channel, advanced at every start and every enable clear; it wraps from 15 to 0
    * - ``ch_lagged``
      - tracking bank, registers
-     - one bit per channel, set in the clock after the bank misses a sample while the channel runs and cleared when the generation advances; read live as ``CH_STATUS`` bit 14
+     - one bit per channel, high from the clock after the sample that marks the channel lagged (see Samples) until the generation advances; read live as ``CH_STATUS`` bit 14
    * - ``aid_valid`` and the aid words
      - disciplining loop, tracking bank and acquisition
      - in the clock of ``spi_frame_done``; the words apply from the first sample after that clock
@@ -1243,11 +1250,13 @@ Errors
    * - Case
      - Behaviour
    * - Sample not five clocks after the previous one
-     - sample used, ``CADENCE`` set
+     - ``CADENCE`` set, except at the first sample after reset or ``CTRL.RUN``
    * - Sample in the clock right after a sample that the tracking bank used
-     - ``CADENCE`` set; the tracking bank ignores the sample, and an epoch strobed with it has no valid latch; every running channel is marked lagged (``CH_STATUS`` bit 14) and left out of the solution until it is restarted
-   * - Ten clocks or more between two samples that the tracking bank uses
-     - ``CADENCE`` set; every running channel is marked lagged (``CH_STATUS`` bit 14) and left out of the solution until it is restarted, from the epoch latched at the sample after the gap
+     - the tracking bank ignores the sample, and an epoch strobed with it has no valid latch; every running channel is marked lagged (``CH_STATUS`` bit 14, see Samples)
+   * - Sample used by the tracking bank not five clocks after the previous one it used, other than the first after reset
+     - sample used; every running channel is marked lagged (``CH_STATUS`` bit 14, see Samples)
+   * - Start sample of a channel five clocks or more after its start tick
+     - the channel starts and is marked lagged (``CH_STATUS`` bit 14, see Samples)
    * - ``CH_CMD.TXCORR`` with a ``GEN`` other than the channel's generation
      - command refused, ``CH_STATUS`` bit 13
    * - Loop update misses its load epoch
@@ -1263,7 +1272,7 @@ Errors
    * - PPS offset outside a quarter period
      - clamped, ``PPS_CLAMP``
    * - Samples stop
-     - epochs go on from T as no-sample epochs without usable measurements, so pulses continue and holdover follows after ``HOLD_N`` of them; when the samples return after ten clocks or more, every running channel is marked lagged
+     - epochs go on from T as no-sample epochs without usable measurements, so pulses continue and holdover follows after ``HOLD_N`` of them; when the samples return, the first used sample marks every running channel lagged, and a waiting channel whose start tick lies five clocks or more before its start sample is marked at that sample
    * - Disciplining result too late for its edge
      - target dropped, no pulse for that boundary, ``PPS_LATE``; the next pulse follows at the next boundary
    * - Target closer than 1 ms to its edge when formed

@@ -80,7 +80,7 @@ Other weaknesses
 - The Interface specification (Where requests meet) says that ``START`` and ``TXCORR`` in one ``CH_CMD`` write discard the correction. From a reading of the tracking bank, not a simulation, the pending correction is cleared only when the start is accepted, two clocks after the write, so a refused start leaves the correction to apply to the running channel, and a code epoch of the old run within those two clocks takes it before the start. No test places a combined write in either case.
 - Synthesized alone with twelve channels (``make pnr-track_bank track_bank_DEFINES=``, which stops at the cell limit after synthesis), the tracking bank misses the clock by 0.75 ns at the slow corner on every channel's NCO path, from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``chip_step_reg``. The whole design meets the clock (``make synth``), and so does the bank with two channels after layout (``make pnr``). The path was already 0.62 ns short behind the time-step path, which now has its register stage, and it has not been given one. With the carrier table offset, synthesis of the bank alone (``make synth TOP=mw_track_bank``) gives 88,255 cells and a worst slack of -0.73 ns (-0.75 ns and 85,055 cells on the RTL before it), on the same NCO paths and on the transmit-epoch tick path from ``txc_valid_reg``, so the offset lookup, which has its own register, adds no failing path. The channel and the two-channel bank have not been laid out again with the offset (``make pnr``).
 - The reduced layout units are checked only by lint, by the layout and by the proof of each routed netlist against its own reduced RTL. No test runs the bank with two channels or the search with 32 correlators, and the tracking testbench only compiles with ``MW_NCH=2``. ``MW_ACQ_TAP_W`` must be set with ``MW_ACQ_TAPS``, and the decision's tap constants assume 128 correlators, so the whole acquisition cannot be built with fewer.
-- A channel whose start tick falls in a gap of the samples starts at the first used sample after the gap, from the record's state, and is not marked lagged, because the rule marks only channels that ran before the missed sample (Tracking bank, section Missed samples). It then lags the signal by the part of the gap after its start tick, and only ``CADENCE`` reports it. No test covers this case.
+- A waiting channel compares its start tick with the tick three clocks back plus three, so it takes a used sample as due when the sample's tick lies 0 to 2^47 + 2 ticks after the start tick, where the Tracking bank chapter (section Starts) allows 0 to 2^47 - 1. The three extra values need 2^47 clocks (about 19.9 days) without a used sample after the start tick, and no test reaches them.
 - The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
 - Two satellites within a few hertz of each other keep their code lag and carrier phase difference, and where that lag meets a large cross-correlation of their codes (-24 dB) the stronger one disturbs the weaker one for as long as it lasts. In an earlier noise run whose placement missed such lags, a 38 dB-Hz channel beside a 50 dB-Hz signal at the same Doppler showed 7.4 degrees of jitter against 3.1 from the formula. The block has no cross-correlation detection, and the noise figure places its channels away from these lags.
 - The carrier table offset raises the correlation loss of the replica from 0.471 to 0.505 dB where the phase sweeps the cycle within a dump (a Doppler well above the loop bandwidth), because it gives more of the cycle to the indices near the boundary between two table step pairs, where the mean table vector is shortest. A loop at rest keeps its loss of 0.505 dB. The figures are computed by the table generator and have not been measured in the closed loop.

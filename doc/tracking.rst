@@ -5,15 +5,14 @@ The tracking bank (``mw_track_bank``) holds twelve channels
 (``mw_track_channel``), the code RAM with its read arbiter, the global code
 aid remainder accumulator, the dump and measurement read muxes and the start
 logic. Each channel keeps its whole state in its own flops and processes a
-sample in two clocks, the clock of its ``smp_valid`` and the next. The NCOs
-advance once per used sample, so a channel follows the signal only while the
-bank uses every sample of the five-clock cadence. Spacings of two to nine
-clocks change no result. A sample that arrives in the clock right after a used
-sample is not used at all, by any channel or by the global accumulator, and a
-spacing of ten clocks or more between used samples means that at least one
-sample never came. Either way the bank has missed a sample, and every running
-channel is marked lagged and kept out of the time solution until it is
-restarted (see Missed samples).
+sample in two clocks, the clock of its ``smp_valid`` and the next. A sample
+that arrives in the clock right after a used sample is not used at all, by
+any channel or by the global accumulator. Every used sample is processed
+alike whatever its spacing, but the NCOs advance once per used sample, so a
+channel follows the signal only while the bank uses exactly one sample in
+every five-clock slot. Any other spacing of the used samples, and any ignored
+sample, marks every running channel lagged, and a lagged channel is kept out
+of the time solution until it is restarted (see Missed samples).
 
 Numbers below are unsigned unless stated otherwise. Additions on the NCOs are
 modulo the width of their result. "Clock s" is the clock in which
@@ -72,7 +71,7 @@ Channel state
      - idle, waiting for the start tick, or running
    * - lagged flag
      - 1
-     - set when the bank misses a sample while the channel runs (see Missed samples)
+     - set when the samples leave the five-clock cadence while the channel runs, or at a late start sample (see Missed samples)
 
 A channel processes a used sample when ``ch_enable`` is high for it in clock s
 and it is running, or it is waiting and the start condition of Starts holds
@@ -94,8 +93,8 @@ otherwise.
    including this sample are dumped with the X of the period just ended, the
    sums clear, X advances, pending words are loaded and the deadline is
    checked.
-6. If the sample comes after a gap and the channel was running before it, the
-   lagged flag is set (see Missed samples).
+6. If the sample is off the cadence and the channel was running before it, or
+   it is a late start sample, the lagged flag is set (see Missed samples).
 
 The replica of a sample therefore uses the phases before that sample's
 advance. The global accumulator advances once for every used sample, whether
@@ -629,41 +628,53 @@ at that epoch still carries the old X.
 Missed samples
 --------------
 
-The bank misses a sample in clock s when either of these holds:
+The bank relies on one used sample in every five-clock slot. It misses or
+gains a sample in clock s when either of these holds:
 
-* a used sample in clock s comes ten clocks or more after the previous used
-  sample, so at least one five-clock slot passed without a sample,
+* a used sample in clock s does not come exactly five clocks after the
+  previous used sample (a gap, or an early or late sample),
 * ``smp_valid`` is high in clock s and the sample is ignored because clock
   s - 1 held a used sample.
 
-The first used sample after reset has no previous used sample and is never a
-gap. The bank counts the clocks since its last used sample, saturating at 15,
-and only ``rst_n`` clears the count. ``CTRL.RUN`` does not change the rule,
-so the first sample after ``CTRL.RUN``, when it is ignored, is a missed sample
-although it is no cadence error.
+The first used sample after reset has no previous used sample and is never
+counted. The bank counts the clocks since its last used sample, saturating at
+7, and only ``rst_n`` clears the count. ``CTRL.RUN`` does not change the rule,
+so the first sample after ``CTRL.RUN`` can mark channels although it is no
+cadence error.
 
-At a missed sample in clock s, every channel whose ``ch_running`` and
+At such a sample in clock s, every channel whose ``ch_running`` and
 ``ch_enable`` bits are high in clock s, and which has no accepted start taking
-effect in clock s, sets its lagged flag at the end of clock s. ``ch_lagged``
-bit c is then high from clock s + 1. A channel that is idle, waiting or in its start sample is
-not marked, so a channel whose start sample is the first used sample after a
-gap runs unmarked from the record's state. A channel whose start sample is
-the used sample of clock s - 1 is running in clock s and is marked by an
-ignored sample in clock s.
+effect in clock s, sets its lagged flag at the end of clock s. A channel that
+is idle or waiting in clock s is not marked by it, and neither is a channel
+whose start sample is in clock s. A channel whose start sample is the used
+sample of clock s - 1 is running in clock s and is marked by an ignored
+sample in clock s. Used samples in clocks 0, 2, 5 and 10, for example, mark
+the running channels in clocks 2 and 5, and samples in clocks 0, 1 and 5, of
+which the one in clock 1 is ignored, mark them in clock 1 only.
 
-The flag clears at the end of every clock in which G advances, that is clock
-c + 2 of an accepted start (``ch_lagged`` low from clock c + 3, with the new
-generation) and the clock of an enable clear (low from the next clock). A
-missed sample in that same clock leaves the flag clear. Nothing else clears
-it, so a rejected start leaves it set.
+A waiting channel can also miss a slot before it starts. When the sample of
+the first slot at or after its start tick is missing, ignored or early, the
+channel starts at a later sample from the record's state. Its start sample in
+clock s is late when the value (T_c + (s - c) - start tick) mod 2^48 of the
+start condition (see Starts) is 5 or more, that is, when the sample comes five
+clocks or more after the start tick, and a late start sample sets the
+channel's lagged flag at the end of clock s. On the five-clock cadence every
+start sample comes zero to four clocks after its start tick.
+
+``ch_lagged`` bit c is high from the clock after the sample that sets the
+flag. The flag clears at the end of every clock in which G advances, that is
+clock c + 2 of an accepted start (``ch_lagged`` low from clock c + 3, with the
+new generation) and the clock of an enable clear (low from the next clock).
+No sample marks the channel in those clocks. Nothing else clears the flag, so
+a rejected start leaves it set.
 
 While the flag is set, and at the sample that sets it, the channel's epoch
-latch has ``s_meas_valid`` low (see Epoch latch), so the time solution never
-measures the channel. A latch taken before clock s keeps its values until the
-next epoch strobe. The NCOs, correlators, dumps, loop words, corrections and
-the deadline go on as for any running channel. A missed sample raises no
-event in the bank. It is a cadence error at the time base, except when it is
-the first sample after ``CTRL.RUN``. The host restarts the channel to bring
+latch has ``s_meas_valid`` low (see Epoch latch), so no latch of the channel
+taken at or after that sample is valid. A latch taken before it keeps its
+values until the next epoch strobe, and a solve already under way may still
+read it (Time solution, section Measurement read). The NCOs, correlators,
+dumps, loop words, corrections and the deadline go on as for any running
+channel. The mark raises no event, and the host restarts the channel to bring
 it back into the solution.
 
 Epoch latch
@@ -674,8 +685,8 @@ they stand before any advance in that clock, and ``meas_tick`` takes ``tick``
 of that clock. ``s_meas_valid`` of a channel is high when the channel
 processes that sample, which includes a channel whose start sample it is (it
 then latches the record's state), and its lagged flag is neither set before
-that sample nor set by it (see Missed samples). A code epoch, a word load or a correction at
-the same sample does not reach the latch. ``latch_done`` is high in the clock
+that sample nor set by it (see Missed samples). A code epoch, a word load or a
+correction at the same sample does not reach the latch. ``latch_done`` is high in the clock
 after ``epoch_stb``, and the latched values and ``meas_tick`` hold until the
 next epoch strobe. The latch also holds a correction flag (``s_meas_txc``),
 high when a transmit-epoch correction was taken at a code epoch after the
@@ -783,7 +794,7 @@ Port timing
      - Effect
    * - ``smp_valid`` (used sample, clock s)
      - sample processed in clocks s and s + 1; ``dump_pending``, ``overrun_evt`` and ``deadline_evt`` in clock s + 2
-   * - ``smp_valid`` of a missed sample (clock s)
+   * - ``smp_valid`` of a sample off the cadence, or of a late start sample (clock s)
      - ``ch_lagged`` of every marked channel high in clock s + 1
    * - ``epoch_stb``
      - ``latch_done`` and the latch readable in clock c + 1
@@ -821,31 +832,33 @@ keeps its own integrals in wide arithmetic: the carrier phase as one
 cycles-and-fraction sum of the increments, the code phase as chips times
 2^12 plus fraction reduced modulo one code period, and the transmit-epoch
 tick. It keeps its own words in force, pending words and pending correction
-by the rules above, and its own lagged flag by the rules of Missed samples,
-with the bank's missed-sample strobe free. It asserts in every clock after a
-start and between samples that the channel's phases, transmit-epoch tick and
-words equal its own, in every clock that the pending words, correction and
-lagged flag do, and at every epoch latch and dump that the values at the ports
-equal the harness's values at that sample, with ``s_meas_valid`` low at a
-latch that the lagged flag keeps out. It also asserts that a start or an
+by the rules above, its own start tick moved by every time step, and its own
+lagged flag by the rules of Missed samples, with the bank's missed-sample
+strobe free and a start sample late when the tick inputs put it five ticks or
+more after that start tick. It asserts in every clock after a start and
+between samples that the channel's phases, transmit-epoch tick and words
+equal its own, in every clock that the pending words, correction, start tick
+and lagged flag do, and at every epoch latch and dump that the values at the
+ports equal the harness's values at that sample, with ``s_meas_valid`` low at
+a latch that the lagged flag keeps out. It also asserts that a start or an
 enable clear leaves no dump pending and raises no ``overrun_evt``. The aids,
-the remainder carry, loop
-updates, corrections, starts and enable clears arrive at any clock. The proof
-is unbounded, by k-induction with a base case and an induction step of 16
-clocks each (``make formal``).
+the remainder carry, loop updates, corrections, time steps, starts and enable
+clears arrive at any clock. The proof is unbounded, by k-induction with a base
+case and an induction step of 16 clocks each (``make formal``).
 
 The bound checker of the channel states the same integrals as concurrent
 assertions, and adds the dump handshake (the pending flag holds until an
 acknowledge, a start or an enable clear, is low after a start or an enable
 clear, which raise no overrun, and the dump register is stable while
-pending), word loads only at
-code epochs, and that the next code word has always arrived when the window
-needs it. The bound checker of the bank asserts that the read grant is
+pending), word loads only at code epochs, and that the next code word has
+always arrived when the window needs it. The bound checker of the bank asserts that the read grant is
 one-hot or empty, goes only to a requester, is never withheld while a
 request waits, and reaches every requester within 13 clocks of waiting, and
 that host and acquisition reads are answered within 15 clocks. It also
-keeps its own count of the clocks since the last used sample and asserts
-that a missed sample marks exactly the channels given in Missed samples, that
-the flag falls only where the generation advances and is never set on a
-channel that is not running, and the channel's checker asserts that a latch
-taken while the flag is set, or at the sample that sets it, is not valid.
+keeps its own count of the clocks since the last used sample and its own
+start tick of each waiting channel, and asserts that a sample off the cadence
+and a late start sample mark exactly the channels given in Missed samples,
+that the flag falls only where the generation advances and is never set on a
+channel that is not running, and that no latch taken while the flag is set,
+or at the sample that sets it, is valid. The channel's checker asserts the
+last of these against the channel's own flag.
