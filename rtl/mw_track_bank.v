@@ -113,18 +113,20 @@ module mw_track_bank (
   localparam [`MW_AID_REM_W:0] AID_DIV = `MW_AID_DIV;
   localparam integer SEED_BASE = 32'h4d57_0000;
   localparam integer SEED_STEP = 32'h0000_1111;
-  localparam GAP_W = 4;
-  localparam [GAP_W-1:0] GAP_MIN = 10;
+  localparam GAP_W = 3;
+  localparam [GAP_W-1:0] GAP_SLOT = 5;
   localparam [GAP_W-1:0] GAP_ONE = 1;
 
   // samples less than two clocks apart are not used
   reg sample_used_d_reg;
   wire sample_used = smp_valid && !sample_used_d_reg;
 
-  // clocks since the last used sample, zero before the first one; a sample
-  // not used, or used ten clocks or more after it, leaves a slot missing
+  // Clocks since the last used sample, zero until the first one and
+  // saturating at seven. A sample at any spacing other than five, an ignored
+  // one included, leaves the channels off the slots of the cadence.
   reg [GAP_W-1:0] since_used_reg;
-  wire sample_missed = smp_valid && (sample_used_d_reg || (since_used_reg >= GAP_MIN));
+  wire sample_missed = smp_valid && (since_used_reg != {GAP_W{1'b0}}) &&
+      (since_used_reg != GAP_SLOT);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -92,6 +92,7 @@ module mw_track_channel #(
   localparam [WORD_AW-1:0] WORD_ONE = {{(WORD_AW - 1) {1'b0}}, 1'b1};
   localparam [CHIP_W-1:0] CHIP_ONE = {{(CHIP_W - 1) {1'b0}}, 1'b1};
   localparam [GEN_W-1:0] GEN_ONE = {{(GEN_W - 1) {1'b0}}, 1'b1};
+  localparam [TICK_W-1:0] LATE_SINCE = 2;
 
   localparam [1:0] MODE_IDLE = 2'd0;
   localparam [1:0] MODE_WAIT = 2'd1;
@@ -145,6 +146,7 @@ module mw_track_channel #(
   // start tick comparison pipeline
   reg [CMP_W-1:0] tick_lo_d2_reg;
   reg start_due_reg;
+  reg start_late_reg;
 
   // correlators
   reg [ACC_W-1:0] acc_reg[0:5];
@@ -179,6 +181,10 @@ module mw_track_channel #(
   // start condition: the tick three clocks back, plus three, against the start tick
   wire [TICK_W-1:0] since = {tick_hi_d2, tick_lo_d2_reg} - start_tick_reg;
   wire start_due = !since[TICK_W-1] || ((&since[TICK_W-1:2]) && (since[1:0] != 2'b00));
+
+  // A start sample five clocks or more after the start tick comes after a
+  // missed slot. The comparison tick is three clocks back, so five is two here.
+  wire start_late = !since[TICK_W-1] && (since >= LATE_SINCE);
 
   wire enable_clear = enable_reg && !enable;
   wire gen_advance = enable_clear || (start_load && enable);
@@ -404,6 +410,7 @@ module mw_track_channel #(
   always @(posedge clk) begin
     tick_lo_d2_reg <= tick_lo_d1;
     start_due_reg  <= start_due;
+    start_late_reg <= start_late;
   end
 
   // The low half of a time step is added a clock ahead, to the start tick that
@@ -486,13 +493,16 @@ module mw_track_channel #(
     end
   end
 
-  // lagged after a missed sample until the generation advances
-  wire lag_mark = smp_missed && enable && !start_load && (mode_reg == MODE_RUN);
+  // lagged after a missed sample, or from a late start sample, until the
+  // generation advances
+  wire lag_missed = smp_missed && enable && !start_load && (mode_reg == MODE_RUN);
+  wire lag_start = advance && (mode_reg == MODE_WAIT) && start_late_reg;
+  wire lag_mark = lag_missed || lag_start;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       lagged_reg <= 1'b0;
-    end else if (enable_clear || (start_load && enable)) begin
+    end else if (gen_advance) begin
       lagged_reg <= 1'b0;
     end else if (lag_mark) begin
       lagged_reg <= 1'b1;
