@@ -30,6 +30,7 @@ module mw_track_bank_chk #(
     input logic                  smp_valid,
     input logic                  sample_used,
     input logic [   `MW_NCH-1:0] ch_lagged,
+    input logic [   `MW_NCH-1:0] ch_meas_valid,
     input logic [   `MW_NCH-1:0] ch_enable,
     input logic [   `MW_NCH-1:0] ch_running,
     input logic [   `MW_NCH-1:0] load_host,
@@ -131,6 +132,7 @@ module mw_track_bank_chk #(
   // start sample: the first used sample at or after the start tick on the
   // time scale of the record's clock, whatever time steps come between
   localparam TICK_W = `MW_TICK_W;
+  localparam int SlotClocks = 5;
   logic [TICK_W-1:0] tick_p1;
   logic [TICK_W-1:0] tick_p2;
   logic [TICK_W-1:0] host_tick_p1;
@@ -147,11 +149,12 @@ module mw_track_bank_chk #(
     ho_tick_p2 <= ho_tick_p1;
   end
 
-  // waiting and due are kept outside the generate block because Verilator
+  // waiting, due and late are kept outside the generate block because Verilator
   // shares the delayed copy behind |=> and $past of a block-local signal among
   // all iterations, so every channel would be checked against channel 0
   logic [`MW_NCH-1:0] waiting;
   logic [`MW_NCH-1:0] due;
+  logic [`MW_NCH-1:0] late;
 
   generate
     for (genvar c = 0; c < `MW_NCH; c++) begin : g_start
@@ -159,8 +162,9 @@ module mw_track_bank_chk #(
       logic [TICK_W-1:0] start_at;
       logic [TICK_W-1:0] since;
 
-      assign since  = scale_now - start_at;
-      assign due[c] = !since[TICK_W-1];
+      assign since   = scale_now - start_at;
+      assign due[c]  = !since[TICK_W-1];
+      assign late[c] = due[c] && since >= TICK_W'(SlotClocks);
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
@@ -188,9 +192,8 @@ module mw_track_bank_chk #(
   endgenerate
 
   // missed samples: the checker keeps its own clocks since the last used
-  // sample, from reset, and its own enable history
-  localparam int GapMin = 10;
-
+  // sample, from reset, and its own enable history; a start sample a whole
+  // slot or more after its start tick is late
   logic               used_d;
   logic               used_seen;
   logic [        4:0] used_since;
@@ -201,7 +204,7 @@ module mw_track_bank_chk #(
   logic [`MW_NCH-1:0] gen_moved;
 
   assign used_now = smp_valid && !used_d;
-  assign missed   = (smp_valid && used_d) || (used_now && used_seen && used_since >= GapMin);
+  assign missed   = (smp_valid && used_d) || (used_now && used_seen && used_since != SlotClocks);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -223,8 +226,8 @@ module mw_track_bank_chk #(
 
   always_comb begin
     for (int channel = 0; channel < `MW_NCH; channel++) begin
-      lag_mark[channel] = missed && ch_running[channel] && ch_enable[channel] &&
-          !load_host[channel] && !load_ho[channel];
+      lag_mark[channel] = ch_enable[channel] && !load_host[channel] && !load_ho[channel] &&
+          ((missed && ch_running[channel]) || (sample_used && waiting[channel] && late[channel]));
       gen_moved[channel] = (enable_d[channel] && !ch_enable[channel]) || load_host[channel] ||
           load_ho[channel];
     end
@@ -247,6 +250,9 @@ module mw_track_bank_chk #(
       a_lag_only_marked :
       assert property (@(posedge clk) disable iff (!rst_n)
           !ch_lagged[c] && !lag_mark[c] |=> !ch_lagged[c]);
+      a_lag_not_measured :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          epoch_stb && (ch_lagged[c] || lag_mark[c]) |=> !ch_meas_valid[c]);
     end
   endgenerate
 
@@ -311,6 +317,7 @@ bind mw_track_bank mw_track_bank_chk u_mw_track_bank_chk (
     .smp_valid    (smp_valid),
     .sample_used  (sample_used),
     .ch_lagged    (ch_lagged),
+    .ch_meas_valid(ch_meas_valid),
     .ch_enable    (ch_enable),
     .ch_running   (ch_running),
     .load_host    (load_host),

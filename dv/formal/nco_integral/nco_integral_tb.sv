@@ -243,9 +243,37 @@ module nco_integral_tb (
     end
   end
 
-  // lagged from a missed sample while running until a start or an enable clear
+  // start tick moved by every time step, the low part of a step a clock ahead
+  reg [TICK_W-1:0] start_at;
+  reg [TICK_W/2-1:0] shift_lo_prev;
+  reg [3:0] tick_lo_prev;
+
+  always @(posedge clk) begin
+    shift_lo_prev <= shift_lo_next;
+    tick_lo_prev  <= tick_lo_d1;
+    if (start_load) begin
+      start_at <= start_tick;
+    end else if (shift_valid) begin
+      start_at <= start_at + {shift_hi, shift_lo_prev};
+    end
+  end
+
+  // The tick inputs lag the tick by one and two clocks, so the tick of the
+  // next clock is three on from the one they give together. A start sample
+  // five clocks or more after the start tick is late.
+  wire [TICK_W-1:0] tick_next = {tick_hi_d2, tick_lo_prev} + 3;
+  wire [TICK_W-1:0] start_lead = tick_next - start_at;
+  reg start_late = 1'b0;
+
+  always @(posedge clk) begin
+    start_late <= start_lead >= 5;
+  end
+
+  // lagged from a missed sample while running, or from a late start sample,
+  // until a start or an enable clear
   reg  lag_model = 1'b0;
-  wire lag_set = smp_missed && running && enable && !start_load;
+  wire start_sample = advance && !running;
+  wire lag_set = (smp_missed && running && enable && !start_load) || (start_sample && start_late);
 
   always @(posedge clk) begin
     if (!rst_n || gen_step) begin
@@ -308,6 +336,7 @@ module nco_integral_tb (
     end
     if (rst_n && shadow_valid) begin
       assert (lagged == lag_model);
+      assert (dut.start_tick_reg == start_at);
     end
     if (rst_n && latch_lagged) begin
       assert (!meas_valid);
