@@ -102,12 +102,26 @@ A sample is taken in every clock where ``s_sample_valid`` is high. Samples
 are expected exactly five clocks apart. A sample that arrives any other number
 of clocks after the previous one sets the sticky ``CADENCE`` interrupt status
 bit. It is still used, except that the tracking bank ignores a sample that
-arrives in the clock right after a sample it used. No channel correlates or
-advances on such a sample, so every running channel's phases fall one sample
-behind the signal, and an epoch strobed with it latches no channel, so the
-time solution finds that epoch without a usable measurement. The first sample
-after reset or after ``CTRL.RUN`` is never a cadence error, even when the
-tracking bank ignores it.
+arrives in the clock right after a sample it used. The first sample after
+reset or after ``CTRL.RUN`` is never a cadence error, even when the tracking
+bank ignores it.
+
+The channels advance once per sample that the tracking bank uses, so they
+follow the signal only while it uses exactly one sample in every five-clock
+slot. Every running channel is marked lagged at a sample that the bank ignores
+and at a used sample that does not come exactly five clocks after the
+previous used sample. The first used sample after reset is not checked, and
+``CTRL.RUN`` does not change the rule, so the first sample after ``CTRL.RUN``
+can mark channels although it is no cadence error. A channel whose start
+sample, the first sample it processes after a start, comes five clocks or
+more after its start tick has missed a slot before it began and is marked at
+that sample. The mark shows as ``CH_STATUS`` bit 14 from the second clock
+after the ``s_sample_valid`` clock of the sample, and no epoch latch of the
+channel taken at or after that sample is valid, so the time solution no
+longer measures the channel. A solve already under way may still read the
+valid latch taken before that sample. An accepted start of the channel, or
+clearing its ``CH_CTRL.ENABLE``, removes the mark. The mark raises no
+interrupt of its own (Tracking bank, section Missed samples).
 
 APB
 ~~~
@@ -899,7 +913,7 @@ Channel c (0 to 11) has a window at 0x1000 + 0x100 c. Offsets:
      - ``CH_STATUS``
      - RO
      - 0
-     - bit 0 running, bit 1 phase lock and bit 2 FLL active (see Channel loop status), bit 3 bit sync, bits 7:4 generation, bit 8 start rejected, bit 9 deadline missed, bit 10 dump overrun, bit 11 handover dropped, bit 12 prediction committed, bit 13 correction refused; bits 11:8 and 13 are sticky and clear in the clock where a ``CH_CMD.START`` write completes, and an event in that clock leaves its bit set
+     - bit 0 running, bit 1 phase lock and bit 2 FLL active (see Channel loop status), bit 3 bit sync, bits 7:4 generation, bit 8 start rejected, bit 9 deadline missed, bit 10 dump overrun, bit 11 handover dropped, bit 12 prediction committed, bit 13 correction refused, bit 14 lagged (read live, see Samples); bits 11:8 and 13 are sticky and clear in the clock where a ``CH_CMD.START`` write completes, and an event in that clock leaves its bit set
    * - 0x2C
      - ``CH_CN0``
      - RO
@@ -1087,6 +1101,9 @@ holds until the next strobe of the same kind unless stated otherwise.
    * - ``ch_gen``
      - tracking bank, all
      - 4-bit generation per channel, advanced at every start and every enable clear; it wraps from 15 to 0
+   * - ``ch_lagged``
+     - tracking bank, registers
+     - one bit per channel, high from the clock after the sample that marks the channel lagged (see Samples) until the generation advances; read live as ``CH_STATUS`` bit 14
    * - ``aid_valid`` and the aid words
      - disciplining loop, tracking bank and acquisition
      - in the clock of ``spi_frame_done``; the words apply from the first sample after that clock
@@ -1233,9 +1250,13 @@ Errors
    * - Case
      - Behaviour
    * - Sample not five clocks after the previous one
-     - sample used, ``CADENCE`` set
+     - ``CADENCE`` set, except at the first sample after reset or ``CTRL.RUN``
    * - Sample in the clock right after a sample that the tracking bank used
-     - ``CADENCE`` set; the tracking bank ignores the sample, and an epoch strobed with it has no valid latch
+     - the tracking bank ignores the sample, and an epoch strobed with it has no valid latch; every running channel is marked lagged (``CH_STATUS`` bit 14, see Samples)
+   * - Sample used by the tracking bank not five clocks after the previous one it used, other than the first after reset
+     - sample used; every running channel is marked lagged (``CH_STATUS`` bit 14, see Samples)
+   * - Start sample of a channel five clocks or more after its start tick
+     - the channel starts and is marked lagged (``CH_STATUS`` bit 14, see Samples)
    * - ``CH_CMD.TXCORR`` with a ``GEN`` other than the channel's generation
      - command refused, ``CH_STATUS`` bit 13
    * - Loop update misses its load epoch
@@ -1251,7 +1272,7 @@ Errors
    * - PPS offset outside a quarter period
      - clamped, ``PPS_CLAMP``
    * - Samples stop
-     - epochs go on from T as no-sample epochs without usable measurements, so pulses continue and holdover follows after ``HOLD_N`` of them
+     - epochs go on from T as no-sample epochs without usable measurements, so pulses continue and holdover follows after ``HOLD_N`` of them; when the samples return, the first used sample marks every running channel lagged, and a waiting channel whose start tick lies five clocks or more before its start sample is marked at that sample
    * - Disciplining result too late for its edge
      - target dropped, no pulse for that boundary, ``PPS_LATE``; the next pulse follows at the next boundary
    * - Target closer than 1 ms to its edge when formed

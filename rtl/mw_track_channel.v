@@ -18,6 +18,7 @@ module mw_track_channel #(
     input wire rst_n,
 
     input wire                  smp_valid,
+    input wire                  smp_missed,
     input wire [           1:0] smp_data,
     input wire [     CMP_W-1:0] tick_lo_d1,
     input wire [TICK_W-1:CMP_W] tick_hi_d2,
@@ -76,6 +77,7 @@ module mw_track_channel #(
     output wire              meas_txc,
 
     output wire             running,
+    output wire             lagged,
     output wire             waiting_host,
     output wire [GEN_W-1:0] gen,
     output wire             deadline_evt,
@@ -90,6 +92,7 @@ module mw_track_channel #(
   localparam [WORD_AW-1:0] WORD_ONE = {{(WORD_AW - 1) {1'b0}}, 1'b1};
   localparam [CHIP_W-1:0] CHIP_ONE = {{(CHIP_W - 1) {1'b0}}, 1'b1};
   localparam [GEN_W-1:0] GEN_ONE = {{(GEN_W - 1) {1'b0}}, 1'b1};
+  localparam [TICK_W-1:0] LATE_SINCE = 2;
 
   localparam [1:0] MODE_IDLE = 2'd0;
   localparam [1:0] MODE_WAIT = 2'd1;
@@ -112,6 +115,7 @@ module mw_track_channel #(
   reg deadline_evt_reg;
   reg overrun_evt_reg;
   reg meas_valid_reg;
+  reg lagged_reg;
   reg stage2_reg;
   reg carr_step_reg;
   reg chip_step_reg;
@@ -142,6 +146,7 @@ module mw_track_channel #(
   // start tick comparison pipeline
   reg [CMP_W-1:0] tick_lo_d2_reg;
   reg start_due_reg;
+  reg start_late_reg;
 
   // correlators
   reg [ACC_W-1:0] acc_reg[0:5];
@@ -176,6 +181,10 @@ module mw_track_channel #(
   // start condition: the tick three clocks back, plus three, against the start tick
   wire [TICK_W-1:0] since = {tick_hi_d2, tick_lo_d2_reg} - start_tick_reg;
   wire start_due = !since[TICK_W-1] || ((&since[TICK_W-1:2]) && (since[1:0] != 2'b00));
+
+  // A start sample five clocks or more after the start tick comes after a
+  // missed slot. The comparison tick is three clocks back, so five is two here.
+  wire start_late = !since[TICK_W-1] && (since >= LATE_SINCE);
 
   wire enable_clear = enable_reg && !enable;
   wire gen_advance = enable_clear || (start_load && enable);
@@ -401,6 +410,7 @@ module mw_track_channel #(
   always @(posedge clk) begin
     tick_lo_d2_reg <= tick_lo_d1;
     start_due_reg  <= start_due;
+    start_late_reg <= start_late;
   end
 
   // The low half of a time step is added a clock ahead, to the start tick that
@@ -483,6 +493,22 @@ module mw_track_channel #(
     end
   end
 
+  // lagged after a missed sample, or from a late start sample, until the
+  // generation advances
+  wire lag_missed = smp_missed && enable && !start_load && (mode_reg == MODE_RUN);
+  wire lag_start = advance && (mode_reg == MODE_WAIT) && start_late_reg;
+  wire lag_mark = lag_missed || lag_start;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lagged_reg <= 1'b0;
+    end else if (gen_advance) begin
+      lagged_reg <= 1'b0;
+    end else if (lag_mark) begin
+      lagged_reg <= 1'b1;
+    end
+  end
+
   // epoch latch; a correction taken at a code epoch in the latch clock
   // belongs to the next latch, as the tick it moves does
   wire txc_taken = code_epoch && txc_valid_reg;
@@ -494,7 +520,7 @@ module mw_track_channel #(
       txc_since_reg  <= 1'b0;
     end else begin
       if (epoch_stb) begin
-        meas_valid_reg <= advance;
+        meas_valid_reg <= advance && !lagged_reg && !lag_mark;
         meas_txc_reg   <= txc_since_reg;
       end
       if (!enable || start_load) begin
@@ -611,6 +637,7 @@ module mw_track_channel #(
   assign meas_txc = meas_txc_reg;
 
   assign running = mode_reg == MODE_RUN;
+  assign lagged = lagged_reg;
   assign waiting_host = (mode_reg == MODE_WAIT) && host_reg;
   assign gen = gen_reg;
   assign deadline_evt = deadline_evt_reg;

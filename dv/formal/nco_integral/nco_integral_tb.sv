@@ -3,6 +3,7 @@ module nco_integral_tb (
     input wire rst_n,
 
     input wire        smp_valid,
+    input wire        smp_missed,
     input wire [ 1:0] smp_data,
     input wire [ 3:0] tick_lo_d1,
     input wire [15:4] tick_hi_d2,
@@ -51,6 +52,8 @@ module nco_integral_tb (
   wire overrun_evt;
   wire [TICK_W-1:0] dump_tx_tick;
   wire meas_valid;
+  wire running;
+  wire lagged;
   wire [CHIP_W-1:0] meas_chip;
   wire [NCO_W-1:0] meas_frac;
   wire [TICK_W-1:0] meas_tx_tick;
@@ -72,6 +75,7 @@ module nco_integral_tb (
       .clk            (clk),
       .rst_n          (rst_n),
       .smp_valid      (smp_valid),
+      .smp_missed     (smp_missed),
       .smp_data       (smp_data),
       .tick_lo_d1     (tick_lo_d1),
       .tick_hi_d2     (tick_hi_d2),
@@ -120,7 +124,8 @@ module nco_integral_tb (
       .meas_tx_tick   (meas_tx_tick),
       .meas_carr_cyc  (meas_carr_cyc),
       .meas_carr_phase(meas_carr_phase),
-      .running        (),
+      .running        (running),
+      .lagged         (lagged),
       .waiting_host   (),
       .gen            (),
       .deadline_evt   (),
@@ -238,8 +243,49 @@ module nco_integral_tb (
     end
   end
 
+  // start tick moved by every time step, the low part of a step a clock ahead
+  reg [TICK_W-1:0] start_at;
+  reg [TICK_W/2-1:0] shift_lo_prev;
+  reg [3:0] tick_lo_prev;
+
+  always @(posedge clk) begin
+    shift_lo_prev <= shift_lo_next;
+    tick_lo_prev  <= tick_lo_d1;
+    if (start_load) begin
+      start_at <= start_tick;
+    end else if (shift_valid) begin
+      start_at <= start_at + {shift_hi, shift_lo_prev};
+    end
+  end
+
+  // The tick inputs lag the tick by one and two clocks, so the tick of the
+  // next clock is three on from the one they give together. A start sample
+  // five clocks or more after the start tick is late.
+  wire [TICK_W-1:0] tick_next = {tick_hi_d2, tick_lo_prev} + 3;
+  wire [TICK_W-1:0] start_lead = tick_next - start_at;
+  reg start_late = 1'b0;
+
+  always @(posedge clk) begin
+    start_late <= start_lead >= 5;
+  end
+
+  // lagged from a missed sample while running, or from a late start sample,
+  // until a start or an enable clear
+  reg  lag_model = 1'b0;
+  wire start_sample = advance && !running;
+  wire lag_set = (smp_missed && running && enable && !start_load) || (start_sample && start_late);
+
+  always @(posedge clk) begin
+    if (!rst_n || gen_step) begin
+      lag_model <= 1'b0;
+    end else if (lag_set) begin
+      lag_model <= 1'b1;
+    end
+  end
+
   // measurements taken at the epoch sample and the last dump
   reg latch_check = 1'b0;
+  reg latch_lagged = 1'b0;
   reg [CYC_W+NCO_W-1:0] latch_carr;
   reg [31:0] latch_code;
   reg [TICK_W-1:0] latch_tx;
@@ -247,7 +293,9 @@ module nco_integral_tb (
   reg drop_check = 1'b0;
 
   always @(posedge clk) begin
-    latch_check <= rst_n && epoch_stb && advance && shadow_valid && !start_load;
+    latch_check <= rst_n && epoch_stb && advance && shadow_valid && !start_load && !lag_model &&
+        !lag_set;
+    latch_lagged <= rst_n && epoch_stb && shadow_valid && (lag_model || lag_set);
     latch_carr <= carr_integral;
     latch_code <= code_integral;
     latch_tx <= tx_integral;
@@ -285,6 +333,13 @@ module nco_integral_tb (
       assert ({meas_carr_cyc, meas_carr_phase} == latch_carr);
       assert (meas_chip * (1 << NCO_W) + meas_frac == latch_code);
       assert (meas_tx_tick == latch_tx);
+    end
+    if (rst_n && shadow_valid) begin
+      assert (lagged == lag_model);
+      assert (dut.start_tick_reg == start_at);
+    end
+    if (rst_n && latch_lagged) begin
+      assert (!meas_valid);
     end
     if (rst_n && dump_check) begin
       assert (dump_pending);
