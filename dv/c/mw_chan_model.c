@@ -16,7 +16,8 @@ extern "C" {
 #define MAX_EVENTS 64
 
 enum { IDLE, WAITING, RUNNING };
-enum { OUT_DUMP, OUT_START_ERR, OUT_DEADLINE, OUT_OVERRUN, OUT_HO_DROP, OUT_LATCH, OUT_GEN, OUT_RUNNING, OUT_TXC_REFUSE };
+enum { OUT_DUMP, OUT_START_ERR, OUT_DEADLINE, OUT_OVERRUN, OUT_HO_DROP, OUT_LATCH, OUT_GEN, OUT_RUNNING, OUT_TXC_REFUSE,
+       OUT_LAGGED };
 
 static const int carrier_cos[8] = {2, 1, -1, -2, -2, -1, 1, 2};
 static const int carrier_sin[8] = {1, 2, 2, 1, -1, -2, -2, -1};
@@ -48,6 +49,7 @@ typedef struct {
   uint64_t dump_values[9];
   int latch_valid;
   uint64_t latch_values[7];
+  int lagged;
 } channel_t;
 
 typedef struct {
@@ -72,13 +74,14 @@ static int64_t clock_count;
 static uint64_t tick_history[4];
 static uint64_t step_history[8];
 static int64_t last_used;
+static int used_since_reset;
 static record_t deferred[4][2];
 static uint32_t accumulator, carr_aid, code_aid, aid_rem;
 static int enable_mask, prev_enable;
 static uint64_t meas_tick;
 static event_t events[MAX_EVENTS];
 static int event_count;
-static int shown_gen[NCH], shown_running[NCH];
+static int shown_gen[NCH], shown_running[NCH], shown_lagged[NCH];
 
 /* staged inputs of the clock */
 static int staged_enable = -1;
@@ -160,14 +163,15 @@ void mw_bank_reset(void) {
   memset(code_written, 0, sizeof(code_written));
   memset(deferred, 0, sizeof(deferred));
   clock_count = 0;
-  last_used = -10;
+  last_used = 0;
+  used_since_reset = 0;
   accumulator = carr_aid = code_aid = aid_rem = 0;
   enable_mask = prev_enable = 0;
   meas_tick = 0;
   event_count = 0;
   memset(step_history, 0, sizeof(step_history));
   staged_step = 0;
-  for (int ch = 0; ch < NCH; ch++) shown_gen[ch] = shown_running[ch] = 0;
+  for (int ch = 0; ch < NCH; ch++) shown_gen[ch] = shown_running[ch] = shown_lagged[ch] = 0;
   staged_enable = -1;
   staged_start_valid = staged_ho_valid = staged_upd_valid = staged_txc_valid = 0;
   staged_aid_valid = staged_wr_valid = 0;
@@ -239,6 +243,12 @@ void mw_bank_ack(int ch) {
 
 int mw_bank_pending(int ch) { return channels[ch].pending; }
 
+/* the lagged flag as ch_lagged shows it from the next clock */
+int mw_bank_lagged(int ch) { return channels[ch].lagged; }
+
+/* s_meas_valid of a channel's latch at the last epoch strobe */
+int mw_bank_latch_valid(int ch) { return channels[ch].latch_valid; }
+
 /* dump register of a channel: gen, first, six sums, transmit-epoch tick, init words */
 void mw_bank_dump(int ch, long long *gen, long long *first, long long *ie, long long *qe,
                   long long *ip, long long *qp, long long *il, long long *ql, long long *tx,
@@ -290,7 +300,11 @@ static void code_epoch(int ch) {
   if (c->epochs < 2) c->epochs++;
 }
 
-static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch) {
+/* a channel running before the sample, not waiting and not in its start sample */
+static int running_before(int ch) { return ((enable_mask >> ch) & 1) && channels[ch].mode == RUNNING; }
+
+/* gap: the sample came ten clocks or more after the previous used sample */
+static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch, int gap) {
   int magnitude = (data & 1) ? 3 : 1;
   int x = (data & 2) ? -magnitude : magnitude;
   uint32_t total = accumulator + aid_rem;
@@ -302,8 +316,9 @@ static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch) {
     int process = ((enable_mask >> ch) & 1) &&
                   (c->mode == RUNNING ||
                    (c->mode == WAITING && ((lead - c->start_tick) & M48) < (1ull << 47)));
+    int lags = gap && running_before(ch);
     if (epoch) {
-      c->latch_valid = process;
+      c->latch_valid = process && !c->lagged && !lags;
       c->latch_values[0] = (uint64_t)c->G;
       c->latch_values[1] = (uint64_t)c->K;
       c->latch_values[2] = c->F;
@@ -313,6 +328,7 @@ static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch) {
       c->latch_values[6] = (uint64_t)c->txc_taken;
       c->txc_taken = 0;
     }
+    if (lags) c->lagged = 1;
     if (!process) continue;
     if (c->mode == WAITING) c->mode = RUNNING;
 
@@ -384,6 +400,7 @@ static int start_channel(int ch, const uint32_t *words, uint64_t tx, uint64_t st
   c->txc_taken = 0;
   c->epochs = 0;
   c->first = 1;
+  c->lagged = 0;
   c->start_tick = start_tick;
   c->start_clock = clock_count - 2;
   c->waiting_host = host;
@@ -474,6 +491,7 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
       c->corr_valid = 0;
       c->txc_taken = 0;
       c->waiting_host = 0;
+      c->lagged = 0;
     }
   }
 
@@ -492,8 +510,10 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
 
   /* the start condition takes the tick of three clocks before, plus 3 */
   tick_history[clock_count & 3] = tick;
-  if (valid && clock_count == last_used + 1) {
-    /* a sample right after a used sample is not used at all */
+  if (valid && used_since_reset && clock_count == last_used + 1) {
+    /* a sample right after a used sample is not used at all, and every running channel lags */
+    for (int ch = 0; ch < NCH; ch++)
+      if (running_before(ch)) channels[ch].lagged = 1;
     if (epoch) {
       meas_tick = tick;
       for (int ch = 0; ch < NCH; ch++) {
@@ -503,8 +523,9 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
     }
   } else if (valid) {
     uint64_t lead = clock_count >= 3 ? (tick_history[(clock_count - 3) & 3] + 3) & M48 : tick;
-    process_sample(data, tick, lead, epoch);
+    process_sample(data, tick, lead, epoch, used_since_reset && clock_count - last_used >= 10);
     last_used = clock_count;
+    used_since_reset = 1;
   }
   if (valid && epoch) {
     for (int ch = 0; ch < NCH; ch++) {
@@ -549,6 +570,11 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
       shown_running[ch] = running;
       value[0] = (uint64_t)running;
       emit(OUT_RUNNING, ch, value, 1);
+    }
+    if (channels[ch].lagged != shown_lagged[ch]) {
+      shown_lagged[ch] = channels[ch].lagged;
+      value[0] = (uint64_t)channels[ch].lagged;
+      emit(OUT_LAGGED, ch, value, 1);
     }
   }
   clock_count++;

@@ -19,9 +19,10 @@ EV_START, EV_HO, EV_TXC, EV_AID, EV_ENABLE, EV_EPOCH = 1, 2, 3, 4, 5, 6
 EV_CODE_WR, EV_CODE_RD, EV_UPD, EV_RESET, EV_HOLD, EV_ACQ_RD, EV_TICK_STEP = 7, 8, 9, 10, 11, 12, 13
 EV_EXTRA = 14
 EV_FORCE_ACK = 15
+EV_SKIP = 16
 
 OUT_KIND = dict(dump=0, start_err=1, deadline=2, overrun=3, ho_drop=4, latch=5, gen=6, running=7,
-                txc_refuse=8)
+                txc_refuse=8, lagged=9)
 M32 = (1 << 32) - 1
 M48 = (1 << 48) - 1
 
@@ -105,13 +106,14 @@ class Run:
         out = []
         gens = [0] * bank_model.NCH
         running = [False] * bank_model.NCH
+        lagged = [False] * bank_model.NCH
         reset_left = 0
         after_reset = False
         dump_counts = {}
         hold = 0
         held = {}
         deferred = {}
-        last_used = -10
+        last_used = None
         dumped_at = {}
         for n in range(self.count):
             if self.code_plan and n % 1500 == 700:
@@ -136,6 +138,7 @@ class Run:
                 if after_reset:
                     gens = [ch.G for ch in bank.channels]
                     running = [ch.mode == bank_model.RUNNING for ch in bank.channels]
+                    lagged = [ch.lagged for ch in bank.channels]
                     after_reset = False
                 cleared = 0
                 for kind, args in events:
@@ -143,9 +146,12 @@ class Run:
                         cleared |= bank.set_enable(args[0], out, position)
                 epoch = any(kind == EV_EPOCH for kind, _ in events)
                 extra = [args[0] for kind, args in events if kind == EV_EXTRA]
+                skip = any(kind == EV_SKIP for kind, _ in events)
                 if extra and offset == 0:
                     sys.exit("extra sample in a sample clock")
-                if epoch and offset != 0 and not extra:
+                if skip and offset != 0:
+                    sys.exit("sample left out outside a sample clock")
+                if epoch and ((offset != 0 and not extra) or skip):
                     sys.exit("epoch strobe outside a sample clock")
                 tick = self.tick_of(n, offset)
 
@@ -184,18 +190,18 @@ class Run:
                 bank.enable_clear(cleared)
 
                 clock = self.clock_of(n, offset)
-                if offset == 0 or extra:
+                if (offset == 0 and not skip) or extra:
                     data = int(self.samples[n]) if offset == 0 else extra[0]
                     produced = []
-                    if clock == last_used + 1:
+                    if last_used is not None and clock == last_used + 1:
                         # a sample right after a used sample is not used at all
-                        if epoch:
-                            bank.unused_epoch(tick)
+                        bank.unused_sample(tick, epoch)
                     else:
                         # an acknowledge in the next clock meets a new dump of its channel
                         following_events = self.events.get(following, [])
                         acked = {args[0] for kind, args in following_events if kind == EV_FORCE_ACK}
-                        bank.sample(data, tick, epoch, produced, second, acked)
+                        gap = last_used is not None and clock - last_used >= 10
+                        bank.sample(data, tick, epoch, produced, second, acked, gap)
                         last_used = clock
                     for item in produced:
                         if item[0] != "dump":
@@ -249,7 +255,7 @@ class Run:
                         bank.reset()
                         held = {}
                         deferred = {}
-                        last_used = -10
+                        last_used = None
                         reset_left = args[0] - 1
                         if reset_left == 0:
                             after_reset = True
@@ -264,6 +270,9 @@ class Run:
                     if state != running[ch.index]:
                         running[ch.index] = state
                         out.append(("running", ch.index, following, (int(state),)))
+                    if ch.lagged != lagged[ch.index]:
+                        lagged[ch.index] = ch.lagged
+                        out.append(("lagged", ch.index, following, (int(ch.lagged),)))
         return out
 
     def answer(self, n, ch, gen, dump_counts):
@@ -333,7 +342,7 @@ class Run:
                         values[:7] = list(latch[:7])
                         values[8] = latch[7]
                     values[7] = latch[-1]
-                elif name in ("gen", "running"):
+                elif name in ("gen", "running", "lagged"):
                     values[0] = item[3][0]
                 handle.write(f"{position[0]} {position[1]} {OUT_KIND[name]} {ch} " +
                              " ".join(f"{v:x}" for v in values) + "\n")
@@ -891,22 +900,101 @@ def scenario_cadence(run):
         run.code_write(3 + 7 * ch, 0, ch, spec["code_bits"])
         launch(run, spec, 200 + 2 * ch, 1)
     run.synthesize(list(run.trajectories.values()))
+    # a sample one clock after a used one marks every running channel lagged, so the first half
+    # has used off-cadence samples only, while the latches are valid
+    middle = run.count // 2
     for n in range(600, run.count - 20, 97):
-        choice = int(run.rng.integers(0, 4))
+        offsets = (2, 3) if n < middle else (1, 2, 3, 4)
+        offset = offsets[int(run.rng.integers(0, len(offsets)))]
         data = int(run.rng.integers(0, 4))
-        if choice == 0:
-            run.add(n, 1, EV_EXTRA, data)
-        elif choice == 1:
-            run.add(n, 2, EV_EXTRA, data)
-        elif choice == 2:
-            run.add(n, 3, EV_EXTRA, data)
-        else:
-            run.add(n, 4, EV_EXTRA, data)
+        run.add(n, offset, EV_EXTRA, data)
     # epoch strobes on some unused and some extra used samples
     for key, items in list(run.events.items()):
         if any(kind == EV_EXTRA for kind, _ in items) and key[0] % 5 == 0:
             run.add(key[0], key[1], EV_EPOCH)
     epochs(run, 700, 1999)
+    return run
+
+
+def scenario_lagged(run):
+    """Missed samples: a gap of nine clocks, gaps of ten clocks and more, close samples, starts and
+    an enable clear around them, with epoch strobes on and after the samples that mark channels."""
+    run.add(0, 1, EV_ENABLE, 0x3F)
+    specs = []
+    for ch in range(6):
+        spec = truth_start(run, ch, 4 + 5 * ch, 400 + 13 * ch, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-3000, 3000)))
+        run.code_write(2 + 7 * ch, 0, ch, spec["code_bits"])
+        specs.append(spec)
+    for ch in range(4):
+        launch(run, specs[ch], 200 + 2 * ch, ch)
+
+    def restart(n_record, offset, ch, n_start):
+        spec = dict(specs[ch], start_tick=run.tick_of(n_start))
+        launch(run, spec, n_record, offset)
+
+    def skip(first, count):
+        for n in range(first, first + count):
+            run.add(n, 0, EV_SKIP)
+
+    # nine clocks between used samples is no gap; the next sample comes six clocks later
+    skip(2000, 2)
+    run.add(2000, 4, EV_EXTRA, 1)
+    run.add(2002, 0, EV_EPOCH)
+    run.add(2100, 0, EV_EPOCH)
+
+    # ten clocks: every running channel lags, also at the epoch of that sample; a rejected start
+    # leaves the flag set
+    skip(3000, 1)
+    run.add(3001, 0, EV_EPOCH)
+    run.start(3100, 0, 0, specs[0]["carr"], specs[0]["code"], 5, 0, 1000, run.tick_of(3099, 0))
+    run.add(3200, 0, EV_EPOCH)
+
+    # a longer gap: a channel whose start tick falls in it starts at the first sample after it, a
+    # restart accepted in it, and a record that waits past it
+    launch(run, dict(specs[4], start_tick=run.tick_of(5005)), 4990, 2)
+    skip(5000, 20)
+    restart(5003, 1, 1, 5020)
+    restart(5004, 3, 5, 5040)
+    run.add(5020, 0, EV_EPOCH)
+    run.add(5100, 0, EV_EPOCH)
+
+    # an enable clear and a restart bring channels back
+    run.add(6000, 2, EV_ENABLE, 0x3F & ~(1 << 2))
+    run.add(6010, 0, EV_ENABLE, 0x3F)
+    restart(6020, 1, 2, 6300)
+    restart(6030, 4, 3, 6200)
+    run.add(6400, 0, EV_EPOCH)
+
+    # a close sample marks every running channel but one whose start takes effect in its clock;
+    # a close sample with an epoch strobe latches none
+    restart(6999, 4, 0, 7300)
+    run.add(7000, 1, EV_EXTRA, 2)
+    run.add(7100, 0, EV_EPOCH)
+    for ch in range(6):
+        restart(7200 + 3 * ch, ch % 5, ch, 7400 + ch)
+    run.add(7500, 0, EV_EPOCH)
+    run.add(7600, 4, EV_EXTRA, 3)
+    run.add(7601, 0, EV_EPOCH)
+
+    # a channel whose start sample is the used sample before a close sample is marked by it
+    for ch in range(6):
+        restart(8000 + 3 * ch, ch % 5, ch, 8200 + ch)
+    run.add(8205, 1, EV_EXTRA, 1)
+    run.add(8300, 0, EV_EPOCH)
+
+    # past the first dumps: a gap in whose sample clock a start takes effect on one channel and
+    # the enable of another is cleared
+    for ch in range(6):
+        restart(9000 + 3 * ch, ch % 5, ch, 9200 + ch)
+    run.add(9300, 0, EV_EPOCH)
+    skip(20000, 3)
+    restart(20002, 3, 3, 20200)
+    run.add(20003, 0, EV_ENABLE, 0x3F & ~(1 << 4))
+    run.add(20003, 0, EV_EPOCH)
+    run.add(20010, 0, EV_ENABLE, 0x3F)
+    run.add(20300, 0, EV_EPOCH)
+    run.synthesize(list(run.trajectories.values()))
     return run
 
 
@@ -951,6 +1039,7 @@ def scenario_long(run):
 
 
 SCENARIOS = dict(long=(scenario_long, 12 * 16368 + 600),
+                 lagged=(scenario_lagged, 2 * 16368),
                  ackmeet=(scenario_ackmeet, 4 * 16368),
                  cadence=(scenario_cadence, 2 * 16368 + 500),
                  step=(scenario_step, 2 * 16368),

@@ -77,6 +77,7 @@ class Channel:
         self.latch = None
         self.dump_reg = None
         self.pending = False
+        self.lagged = False
 
     # code window: current word, following word, last chip of the preceding word
     def fetch_window(self, ram, clock):
@@ -134,8 +135,17 @@ class TrackBank:
         self.clock = 0
         self.positions = {}
 
-    # an epoch strobe with a sample that is not used latches nothing valid
-    def unused_epoch(self, tick):
+    def running(self, channel):
+        return (self.enable >> channel.index) & 1 and channel.mode == RUNNING
+
+    # a sample right after a used sample is not used; every running channel lags, and an epoch
+    # strobe with it latches nothing valid
+    def unused_sample(self, tick, epoch):
+        for channel in self.channels:
+            if self.running(channel):
+                channel.lagged = True
+        if not epoch:
+            return
         self.meas_tick = tick
         for channel in self.channels:
             channel.latch = (0,)
@@ -152,8 +162,10 @@ class TrackBank:
         self.ram[address] = value
         self.written.add(address)
 
-    # one sample in its clock; events of the clock are applied by the caller afterwards
-    def sample(self, data, tick, epoch, out, position, acked=()):
+    # one sample in its clock; events of the clock are applied by the caller afterwards. A gap
+    # sample (ten clocks or more after the previous used one) makes every channel running
+    # before it lag, and its epoch latch is then not valid.
+    def sample(self, data, tick, epoch, out, position, acked=(), gap=False):
         self.acked_next = acked
         magnitude = 3 if data & 1 else 1
         x = -magnitude if data & 2 else magnitude
@@ -169,13 +181,16 @@ class TrackBank:
             scale_now = (channel.start_base + self.clock - channel.start_clock) & M48
             process = enabled and (channel.mode == RUNNING or
                                    (channel.mode == WAITING and after_or_at(scale_now, channel.start_tick)))
+            lags = gap and self.running(channel)
             if epoch:
-                if process:
+                if process and not channel.lagged and not lags:
                     channel.latch = (1, channel.G, channel.K, channel.F, channel.X, channel.C, channel.P,
                                      int(channel.txc_taken))
                 else:
                     channel.latch = (0,)
                 channel.txc_taken = False
+            if lags:
+                channel.lagged = True
             if not process:
                 continue
             if channel.mode == WAITING:
@@ -288,6 +303,7 @@ class TrackBank:
         channel.txc_taken = False
         channel.epochs = 0
         channel.first = True
+        channel.lagged = False
         channel.start_tick = record["start_tick"] & M48
         channel.start_base = tick & M48
         channel.start_clock = self.clock - 2
@@ -309,6 +325,7 @@ class TrackBank:
                 channel.pend_corr = None
                 channel.txc_taken = False
                 channel.waiting_source = None
+                channel.lagged = False
 
     def ack(self, ch):
         self.channels[ch].pending = False

@@ -158,7 +158,7 @@ CHANNEL_OFFSETS = [
     ("INIT_TX_HI", 0x1C, RW, 0, 0xFFFF),
     ("INIT_START_LO", 0x20, RW, 0, 0xFFFF_FFFF),
     ("INIT_START_HI", 0x24, RW, 0, 0xFFFF),
-    ("CH_STATUS", 0x28, RO, 0, 0x3FFF),
+    ("CH_STATUS", 0x28, RO, 0, 0x7FFF),
     ("CH_CN0", 0x2C, RO, 0, 0xFFFF),
     ("PRED_C0_LO", 0x30, RW, 0, 0xFFFF_FFFF),
     ("PRED_C0_HI", 0x34, RW, 0, 0xFFFF_FFFF),

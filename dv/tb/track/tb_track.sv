@@ -21,6 +21,7 @@ module tb_track;
   localparam EV_TICK_STEP = 13;
   localparam EV_EXTRA = 14;
   localparam EV_FORCE_ACK = 15;
+  localparam EV_SKIP = 16;
 
   localparam OUT_DUMP = 0;
   localparam OUT_START_ERR = 1;
@@ -31,6 +32,7 @@ module tb_track;
   localparam OUT_GEN = 6;
   localparam OUT_RUNNING = 7;
   localparam OUT_TXC_REFUSE = 8;
+  localparam OUT_LAGGED = 9;
 
   logic clk = 0;
   always #5 clk = ~clk;
@@ -236,6 +238,7 @@ module tb_track;
   wire [`MW_NCO_W-1:0] s_meas_carr_phase;
   wire s_meas_txc;
   wire [NCH-1:0] ch_running;
+  wire [NCH-1:0] ch_lagged;
   wire [NCH*`MW_GEN_W-1:0] ch_gen;
   wire [NCH-1:0] start_err_evt;
   wire [NCH-1:0] deadline_evt;
@@ -318,6 +321,7 @@ module tb_track;
       .s_meas_carr_phase(s_meas_carr_phase),
       .s_meas_txc       (s_meas_txc),
       .ch_running       (ch_running),
+      .ch_lagged        (ch_lagged),
       .ch_gen           (ch_gen),
       .start_err_evt    (start_err_evt),
       .deadline_evt     (deadline_evt),
@@ -445,6 +449,7 @@ module tb_track;
   bit in_reset;
   longint unsigned tick_offset = 0;
   bit extra_now;
+  bit skip_now;
   bit code_rd_hold = 0;
   logic [1:0] extra_data;
 
@@ -546,6 +551,7 @@ module tb_track;
         extra_now  = 1;
         extra_data = a[0];
       end
+      EV_SKIP: skip_now = 1;
       EV_ACQ_RD: begin
         s_acq_rd   <= 1;
         s_acq_addr <= a[0];
@@ -610,6 +616,7 @@ module tb_track;
     clear_strobes();
     epoch_now = 0;
     extra_now = 0;
+    skip_now = 0;
 
     // a host read held high as an APB access would, up to its data clock
     if (code_rd_hold) begin
@@ -644,7 +651,7 @@ module tb_track;
         rst_n <= 0;
         reset_left--;
       end else rst_n <= 1;
-      if (frame_phase == 0 && sample_index < sample_count) begin
+      if (frame_phase == 0 && sample_index < sample_count && !skip_now) begin
         if (use_c_signal) samples[sample_index] = mw_sig_sample(sample_index);
         smp_valid <= !in_reset;
         smp_data  <= samples[sample_index];
@@ -657,8 +664,8 @@ module tb_track;
         if (frame_phase != 0 && extra_now)
           c_step(1, extra_data, tick0 + cycle + 1 + tick_offset, epoch_now, cycle + 1);
         else
-          c_step(frame_phase == 0 && sample_index < sample_count, samples[sample_index],
-                 tick0 + cycle + 1 + tick_offset, epoch_now, cycle + 1);
+          c_step(frame_phase == 0 && sample_index < sample_count && !skip_now,
+                 samples[sample_index], tick0 + cycle + 1 + tick_offset, epoch_now, cycle + 1);
       end
       if (sample_index >= sample_count) stimulus_done = 1;
     end else smp_valid <= 0;
@@ -803,9 +810,10 @@ module tb_track;
     end
   end
 
-  // generation and running changes, outside reset and its first clock
+  // generation, running and lagged changes, outside reset and its first clock
   logic [NCH*`MW_GEN_W-1:0] gen_seen = 0;
   logic [NCH-1:0] running_seen = 0;
+  logic [NCH-1:0] lagged_seen = 0;
   logic rst_seen = 0;
 
   always @(posedge clk) begin
@@ -827,10 +835,16 @@ module tb_track;
           entry.value[0] = ch_running[c];
           observed.push_back(entry);
         end
+        if (ch_lagged[c] !== lagged_seen[c]) begin
+          entry.kind = OUT_LAGGED;
+          entry.value[0] = ch_lagged[c];
+          observed.push_back(entry);
+        end
       end
     end
     gen_seen <= ch_gen;
     running_seen <= ch_running;
+    lagged_seen <= ch_lagged;
     rst_seen <= rst_n;
   end
 
@@ -960,7 +974,7 @@ module tb_track;
   task automatic compare_all();
     record_t want_list[$];
     record_t got_list [$];
-    for (int kind = 0; kind <= OUT_TXC_REFUSE; kind++) begin
+    for (int kind = 0; kind <= OUT_LAGGED; kind++) begin
       for (int c = 0; c < NCH; c++) begin
         want_list = expected.find(x) with (x.kind == kind && x.ch == c);
         got_list  = observed.find(x) with (x.kind == kind && x.ch == c);
