@@ -46,6 +46,8 @@ module tb_multi;
     input int upd_carr, input int upd_code, input int ack_valid, input int ack_ch);
   import "DPI-C" function void multi_bank_idle(input longint first_tick, input int count);
   import "DPI-C" function int multi_dump_count(input int ch);
+  import "DPI-C" function int mw_bank_lagged(input int ch);
+  import "DPI-C" function int mw_bank_latch_valid(input int ch);
   import "DPI-C" function void multi_rates(
     input int sat, input longint tick, output real carrier_word, output real code_word);
 
@@ -62,6 +64,8 @@ module tb_multi;
   localparam int KIND_DAC_SAT = 6;
   localparam int KIND_SIGNAL_LOSS = 7;
   localparam int KIND_CN0 = 8;
+  localparam int KIND_GAP = 9;
+  localparam int KIND_CLOSE = 10;
   localparam real SAMPLE_HZ = 16.368e6;
   localparam real WORD_HZ = SAMPLE_HZ / 4294967296.0;
   localparam int EMPTY_WAIT = 8184;
@@ -162,6 +166,19 @@ module tb_multi;
   real outage_err_max = 0.0;
   real relock_ms = 0.0;
 
+  // missed samples: a gap in the stream or one sample a clock after a used one
+  longint close_tick = NEVER;
+  longint missed_tick = NEVER;
+  int missed_first = -1;
+  bit lag_truth[NCH];
+  int lagged_epochs = 0;
+  int lagged_seen[NCH];
+  longint last_word_before = -1;
+  int first_word_after = -1;
+  int words_lagged = 0;
+  bit rejoin_checked = 0;
+  real rejoin_bias_step = 0.0;
+
   // gains of the disciplining model and the time-constant switch
   int model_kp;
   int model_ki;
@@ -221,7 +238,7 @@ module tb_multi;
     if (ticking) begin
       next_tick = cycle + 1 + tick_offset;
       silent = next_tick >= outage_from && next_tick < outage_to;
-      if (next_tick % CLOCKS_PER_SAMPLE == 0 && !silent) begin
+      if ((next_tick % CLOCKS_PER_SAMPLE == 0 && !silent) || next_tick == close_tick) begin
         sample_valid = 1;
         sample_data  = multi_sample(next_tick)[1:0];
       end else begin
@@ -369,7 +386,9 @@ module tb_multi;
     int last;
     last = k - 1;
     while (last >= 0 && !(epoch_valid.exists(last) && epoch_valid[last])) last--;
-    if ((last != k - 1 && !(kind == KIND_OUTAGE || kind == KIND_SIGNAL_LOSS)) || last < 0 ||
+    if ((last != k - 1 &&
+         !(kind == KIND_OUTAGE || kind == KIND_SIGNAL_LOSS || kind == KIND_GAP || kind == KIND_CLOSE)) ||
+        last < 0 ||
         noise_epoch.exists(last)) begin
       pulses_skipped++;
       return;
@@ -432,7 +451,8 @@ module tb_multi;
     width_expected = width == 0 ? 1 : width;
     hold_n = int'(multi_param("hold_n"));
     drift_rest = 1 << ((int'(multi_param("filter")) >> 16) & 31);
-    full_model = kind == KIND_DAC_SAT || kind == KIND_SIGNAL_LOSS || kind == KIND_CN0;
+    full_model = kind == KIND_DAC_SAT || kind == KIND_SIGNAL_LOSS || kind == KIND_CN0 ||
+        kind == KIND_GAP || kind == KIND_CLOSE;
     own_loop_model = full_model;
     dac_min = int'(multi_param("dac_min"));
     dac_max = int'(multi_param("dac_max"));
@@ -449,6 +469,8 @@ module tb_multi;
       rejected_seen[c] = 0;
       lock_cycle[c] = -1;
       cn0_taken[c] = 0;
+      lag_truth[c] = 0;
+      lagged_seen[c] = 0;
     end
     for (int s = 0; s < sat_count; s++) begin
       sat_prn[s] = int'(multi_sat_param(s, "prn"));
@@ -718,6 +740,8 @@ module tb_multi;
     real tolerance;
     real variance;
     bit resumed;
+    bit model_valid;
+    bit any_lagged;
 
     reg_read(`MW_REG_SOL_COUNT, count);
     k = int'(count) - 1;
@@ -737,9 +761,19 @@ module tb_multi;
       measured[c] = resid_status[c][1];
       if (kind == KIND_CN0) cn0_track(c, value[1]);
       weights[c] = channel_sat[c] >= 0 ? sat_weight[channel_sat[c]] : 1;
+
+      // a channel that missed a sample is never measured; its latch is not valid in the bank model
+      expect_that(value[`MW_CHS_LAGGED] == lag_truth[c] && mw_bank_lagged(c) == int'(lag_truth[c]),
+                  $sformatf("epoch %0d channel %0d: CH_STATUS 0x%08h, bank model lagged %0d, expected lagged %0d",
+                            k, c, value, mw_bank_lagged(c), lag_truth[c]));
+      if (value[`MW_CHS_LAGGED]) lagged_seen[c]++;
       measured_expected[c] = channel_live[c] && commit_tick[c] >= 0 && commit_tick[c] < sol_tick &&
-          locked_now[c] && first_sample(bound[k]) <= bound[k] + EMPTY_WAIT;
+          locked_now[c] && first_sample(bound[k]) <= bound[k] + EMPTY_WAIT && !lag_truth[c] &&
+          mw_bank_latch_valid(c) != 0;
     end
+    any_lagged = 0;
+    for (int c = 0; c < NCH; c++) if (lag_truth[c]) any_lagged = 1;
+    if (any_lagged) lagged_epochs++;
     expected_tick = epoch_tick(k);
     expect_that(sol_tick == expected_tick,
                 $sformatf("epoch %0d tick %0d, expected %0d", k, sol_tick, expected_tick));
@@ -800,7 +834,11 @@ module tb_multi;
     expect_that(used == used_truth, $sformatf("epoch %0d used set 0x%03h, truth 0x%03h", k, used,
                                               used_truth));
     epoch_valid[k] = used != 0;
-    track_holdover(k, used != 0, resumed);
+
+    // the loop model counts only channels that should be measured, so a lagged channel that is
+    // measured cannot steer the expected DAC words
+    model_valid = (used & measured_expected) != 0;
+    track_holdover(k, model_valid, resumed);
     if (used == 0) begin
       $display("epoch %0d: tick %0d not valid, measured 0x%03h eligible 0x%03h%s", k, sol_tick,
                measured, eligible, hold_state[k] ? ", holdover" : "");
@@ -899,9 +937,22 @@ module tb_multi;
     kept_truth = truth;
     any_valid = 1;
 
+    // back in the solution after a restart: the bias moves by at most SLEW_LIMIT from the last
+    // valid epoch before the missed samples
+    if ((kind == KIND_GAP || kind == KIND_CLOSE) && restart_tick >= 0 && !rejoin_checked &&
+        model_valid) begin
+      rejoin_bias_step = real'(bias - model_bias) / 4294967296.0;
+      rejoin_checked = 1;
+      expect_that(abs_real(rejoin_bias_step) <= real'(slew_limit) / 65536.0,
+                  $sformatf("epoch %0d: bias steps by %.6f ticks on rejoining, SLEW_LIMIT %.6f", k,
+                            rejoin_bias_step, real'(slew_limit) / 65536.0));
+      $display("epoch %0d: restarted channels back in the solution, bias step %.6f ticks (SLEW_LIMIT %.6f)",
+               k, rejoin_bias_step, real'(slew_limit) / 65536.0);
+    end
+
     // DAC word of this epoch from the read-back bias and the reference integrator; gains copied
     // at an edge take effect at the next processing, with the proportional change folded into I
-    if (full_model) model_epoch(k, 1, bias, toffs, resumed);
+    if (full_model) model_epoch(k, model_valid, bias, toffs, resumed && model_valid);
     else if (mode == 0) begin
       if (resumed) chain_disc_resume(last_valid_bias, model_kp, 'h80000, 0, 'hFFFFF);
       if (edge_index >= 0 && (edge_kp[edge_index] != model_kp || edge_ki[edge_index] != model_ki))
@@ -1109,6 +1160,22 @@ module tb_multi;
       allowed = 32'd1 << `MW_IRQ_LOCK_LOST;
       if (irq_status[`MW_IRQ_LOCK_LOST]) lock_lost_irqs++;
     end
+
+    // a channel whose code fell behind the signal by the gap may lose lock before its restart
+    if (kind == KIND_GAP || kind == KIND_CLOSE) begin
+      allowed = (32'd1 << `MW_IRQ_HOLDOVER) | (32'd1 << `MW_IRQ_CADENCE);
+      if (kind == KIND_GAP) allowed |= 32'd1 << `MW_IRQ_LOCK_LOST;
+      if (irq_status[`MW_IRQ_HOLDOVER]) begin
+        holdover_irqs++;
+        holdover_irq_epoch = last_epoch_k;
+      end
+      if (irq_status[`MW_IRQ_LOCK_LOST]) lock_lost_irqs++;
+      if (irq_status[`MW_IRQ_CADENCE]) begin
+        cadence_irqs++;
+        expect_that(missed_tick != NEVER && tick_now() > missed_tick,
+                    $sformatf("CADENCE at tick %0d, missed sample at %0d", tick_now(), missed_tick));
+      end
+    end
   endtask
 
   // the sample stream stops after a valid epoch, for more than HOLD_N boundaries
@@ -1136,6 +1203,72 @@ module tb_multi;
                   $sformatf("last start written at tick %0d, start tick %0d", write_done_tick,
                             restart_tick));
       $display("samples return at tick %0d, after epoch %0d", restart_tick, last_epoch_k);
+      fork
+        restart_lock(channels);
+      join_none
+    end
+  endtask
+
+  // samples missed while every channel runs, about 1 ms after the results of an epoch: a gap in
+  // the stream, after which the samples resume on the five-clock cadence from the signal as it
+  // stands then, or one sample a clock after a used sample. Once the epochs without a
+  // measurement have run, every channel is restarted from the truth.
+  task automatic missed_step();
+    bit [NCH-1:0] channels = 0;
+    logic [31:0] status;
+    if (missed_first < 0 && epochs_checked >= int'(multi_param("missed_after"))) begin
+      if (kind == KIND_GAP) begin
+        outage_from = first_sample(tick_now() + TICKS_PER_MS);
+        outage_to = outage_from + multi_param("gap_ticks");
+        missed_tick = first_sample(outage_to);
+        $display("samples stop at tick %0d for %0d ticks, the next at tick %0d, before epoch %0d",
+                 outage_from, outage_to - outage_from, missed_tick, last_epoch_k + 1);
+      end else begin
+        close_tick = first_sample(tick_now() + TICKS_PER_MS) + 1;
+        missed_tick = close_tick;
+        $display("one sample at tick %0d, a clock after the sample at tick %0d, before epoch %0d",
+                 close_tick, close_tick - 1, last_epoch_k + 1);
+      end
+      missed_first = last_epoch_k + 1;
+      last_word_before = frame_word.size() > 0 ? frame_word[$] : -1;
+      switch_done = 1;
+      for (int c = 0; c < NCH; c++) begin
+        if (channel_sat[c] < 0) continue;
+        reg_read(window(c) + `MW_CH_STATUS, status);
+        expect_that(status[0] && !status[`MW_CHS_LAGGED],
+                    $sformatf("channel %0d status 0x%08h before the missed sample", c, status));
+      end
+      fork
+        begin
+          while (tick_now() <= missed_tick) wait_clocks(1);
+          for (int c = 0; c < NCH; c++) if (channel_sat[c] >= 0) lag_truth[c] = 1;
+        end
+      join_none
+    end else if (missed_first >= 0 && restart_tick < 0 &&
+                 last_epoch_k >= missed_first + int'(multi_param("restart_epochs")) - 1) begin
+      restart_tick = ((tick_now() + 3000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+      for (int s = 0; s < sat_count; s++) begin
+        if (multi_sat_param(s, "start") != 0) begin
+          channel_live[sat_channel[s]] = 0;
+          channels[sat_channel[s]] = 1;
+          warm_start_at(s, restart_tick);
+        end
+      end
+
+      // the flag clears with the start, before the start tick
+      wait_clocks(8);
+      for (int c = 0; c < NCH; c++) begin
+        if (!channels[c]) continue;
+        lag_truth[c] = 0;
+        reg_read(window(c) + `MW_CH_STATUS, status);
+        expect_that(!status[`MW_CHS_LAGGED],
+                    $sformatf("channel %0d status 0x%08h after its restart", c, status));
+      end
+      expect_that(restart_tick - write_done_tick >= 64,
+                  $sformatf("last start written at tick %0d, start tick %0d", write_done_tick,
+                            restart_tick));
+      $display("channels restarted from the truth at tick %0d, after epoch %0d", restart_tick,
+               last_epoch_k);
       fork
         restart_lock(channels);
       join_none
@@ -1358,10 +1491,56 @@ module tb_multi;
              residual_bound_min * 1e3, residual_checks);
   endtask
 
+  task automatic missed_report();
+    int step_max = 0;
+    int step;
+    for (int i = 0; i < frame_word.size(); i++) begin
+      if (frame_tick[i] <= missed_tick || last_word_before < 0) continue;
+      if (restart_tick >= 0 && frame_tick[i] > restart_tick) break;
+      step = frame_word[i] - int'(last_word_before);
+      if (step < 0) step = -step;
+      if (step > step_max) step_max = step;
+      words_lagged++;
+    end
+    expect_that(missed_first >= 0 && restart_tick >= 0 && rejoin_checked,
+                $sformatf("missed sample before epoch %0d, restart at tick %0d, rejoined %0d",
+                          missed_first, restart_tick, rejoin_checked));
+    expect_that(lagged_epochs >= int'(multi_param("restart_epochs")),
+                $sformatf("%0d epochs with lagged channels, %0d expected before the restart",
+                          lagged_epochs, multi_param("restart_epochs")));
+    for (int c = 0; c < NCH; c++)
+      if (channel_sat[c] >= 0)
+        expect_that(lagged_seen[c] == lagged_epochs,
+                    $sformatf("channel %0d lagged at %0d of %0d epochs", c, lagged_seen[c],
+                              lagged_epochs));
+    expect_that(pulses_outage >= int'(multi_param("restart_epochs")),
+                $sformatf("%0d pulses checked after epochs without a measurement", pulses_outage));
+    if (kind == KIND_GAP) begin
+      expect_that(cadence_irqs == 1, $sformatf("%0d CADENCE interrupts", cadence_irqs));
+      expect_that(hold_entries == 1 && hold_entry_epoch == missed_first + hold_n - 1 &&
+                  holdover_irqs == 1 && holdover_irq_epoch == hold_entry_epoch,
+                  $sformatf("%0d holdover entries at epoch %0d, %0d HOLDOVER interrupts after epoch %0d, gap before epoch %0d",
+                            hold_entries, hold_entry_epoch, holdover_irqs, holdover_irq_epoch,
+                            missed_first));
+      expect_that(resume_checked && !auto_hold, $sformatf("holdover left %0d, holdover at the end %0d",
+                                                          resume_checked, auto_hold));
+    end else begin
+      // the sample a clock after the used one and the next sample four clocks later
+      expect_that(cadence_irqs == 1 || cadence_irqs == 2,
+                  $sformatf("%0d CADENCE interrupts", cadence_irqs));
+      expect_that(hold_entries == 0, $sformatf("%0d holdover entries", hold_entries));
+    end
+    $display("scenario %s: missed sample at tick %0d, %0d epochs with every channel lagged and none measured, restart at tick %0d, lock again after %.1f ms, bias step %.6f ticks on rejoining; %0d DAC words from the missed sample to the restart, at most %0d LSB from the word before it; holdover from epoch %0d with %0d words; %0d LOCK_LOST, %0d CADENCE interrupts; pulses after epochs without a measurement within %.3f ns of truth",
+             scenario_name, missed_tick, lagged_epochs, restart_tick, relock_ms, rejoin_bias_step,
+             words_lagged, step_max, hold_entry_epoch, hold_words, lock_lost_irqs, cadence_irqs,
+             outage_err_max);
+  endtask
+
   // holdover state of the disciplining loop at every posting of the outage
   task automatic check_posting_holdover();
     int k = postings;
-    if ((kind == KIND_OUTAGE || kind == KIND_SIGNAL_LOSS) && hold_state.exists(k - 1))
+    if ((kind == KIND_OUTAGE || kind == KIND_SIGNAL_LOSS || kind == KIND_GAP ||
+         kind == KIND_CLOSE) && hold_state.exists(k - 1))
       expect_that(posting_disc_status[0] == hold_state[k-1] &&
                   posting_disc_status[3] == hold_state[k-1] && posting_disc_status[4] == 0 &&
                   posting_status[1] == hold_state[k-1],
@@ -1433,6 +1612,7 @@ module tb_multi;
         handle_epoch();
         if (kind == KIND_OUTAGE) outage_step();
         if (kind == KIND_SIGNAL_LOSS) loss_step();
+        if (kind == KIND_GAP || kind == KIND_CLOSE) missed_step();
         if (last_epoch_k == 0)
           for (int c = 0; c < NCH; c++)
             if (channel_sat[c] >= 0) commit_prediction(c, bound[1]);
@@ -1453,7 +1633,8 @@ module tb_multi;
       end
       if (epochs_checked >= valid_epochs && postings >= last_epoch_k + 1 &&
           (!switch_done || epochs_after_switch >= int'(multi_param("after_epochs"))) &&
-          (!(kind == KIND_DAC_SAT || kind == KIND_SIGNAL_LOSS) || switch_done) &&
+          (!(kind == KIND_DAC_SAT || kind == KIND_SIGNAL_LOSS || kind == KIND_GAP ||
+             kind == KIND_CLOSE) || switch_done) &&
           (kind != KIND_CN0 || cn0_done()))
         break;
     end
@@ -1531,6 +1712,7 @@ module tb_multi;
       $display("scenario %s: %0d channels checked for C/N0, %0d lock losses before the window, %0d LOCK_LOST interrupts",
                scenario_name, cn0_checked, cn0_relocks, lock_lost_irqs);
     end
+    if (kind == KIND_GAP || kind == KIND_CLOSE) missed_report();
     if (kind == KIND_STEER) steer_report();
     $display("scenario %s: lock %.1f ms, %0d valid epochs, bias error max %.3f ns rms %.3f ns (largest tolerance %.3f ns)",
              scenario_name, lock_ms, epochs_checked, bias_err_max,
