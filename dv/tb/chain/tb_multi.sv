@@ -174,7 +174,6 @@ module tb_multi;
   int lagged_epochs = 0;
   int lagged_seen[NCH];
   longint last_word_before = -1;
-  int first_word_after = -1;
   int words_lagged = 0;
   bit rejoin_checked = 0;
   real rejoin_bias_step = 0.0;
@@ -1046,6 +1045,7 @@ module tb_multi;
       expected_word.push_back(word);
       compare_frames();
     end
+    if (kind == KIND_GAP || kind == KIND_CLOSE) check_word_count(k);
   endtask
 
   // C/N0 of a channel read once the first window after its latest phase lock has completed
@@ -1491,15 +1491,19 @@ module tb_multi;
              residual_bound_min * 1e3, residual_checks);
   endtask
 
+  // no more DAC words than the loop model has sent, the word of this epoch possibly in flight
+  task automatic check_word_count(input int k);
+    expect_that(frame_word.size() - frame_skip <= expected_word.size() + 1,
+                $sformatf("epoch %0d: %0d DAC frames, the loop model has sent %0d words", k,
+                          frame_word.size() - frame_skip, expected_word.size()));
+  endtask
+
   task automatic missed_report();
-    int step_max = 0;
-    int step;
+    int first_step = 0;
     for (int i = 0; i < frame_word.size(); i++) begin
       if (frame_tick[i] <= missed_tick || last_word_before < 0) continue;
       if (restart_tick >= 0 && frame_tick[i] > restart_tick) break;
-      step = frame_word[i] - int'(last_word_before);
-      if (step < 0) step = -step;
-      if (step > step_max) step_max = step;
+      if (words_lagged == 0) first_step = frame_word[i] - int'(last_word_before);
       words_lagged++;
     end
     expect_that(missed_first >= 0 && restart_tick >= 0 && rejoin_checked,
@@ -1530,9 +1534,9 @@ module tb_multi;
                   $sformatf("%0d CADENCE interrupts", cadence_irqs));
       expect_that(hold_entries == 0, $sformatf("%0d holdover entries", hold_entries));
     end
-    $display("scenario %s: missed sample at tick %0d, %0d epochs with every channel lagged and none measured, restart at tick %0d, lock again after %.1f ms, bias step %.6f ticks on rejoining; %0d DAC words from the missed sample to the restart, at most %0d LSB from the word before it; holdover from epoch %0d with %0d words; %0d LOCK_LOST, %0d CADENCE interrupts; pulses after epochs without a measurement within %.3f ns of truth",
+    $display("scenario %s: missed sample at tick %0d, %0d epochs with lagged channels, restart at tick %0d, lock again after %.1f ms, bias step %.6f ticks on rejoining; %0d DAC words from the missed sample to the restart, the first %0d LSB from the last word before it; holdover from epoch %0d with %0d words; %0d LOCK_LOST, %0d CADENCE interrupts; pulses after epochs without a measurement within %.3f ns of truth",
              scenario_name, missed_tick, lagged_epochs, restart_tick, relock_ms, rejoin_bias_step,
-             words_lagged, step_max, hold_entry_epoch, hold_words, lock_lost_irqs, cadence_irqs,
+             words_lagged, first_step, hold_entry_epoch, hold_words, lock_lost_irqs, cadence_irqs,
              outage_err_max);
   endtask
 
