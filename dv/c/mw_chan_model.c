@@ -303,8 +303,8 @@ static void code_epoch(int ch) {
 /* a channel running before the sample, not waiting and not in its start sample */
 static int running_before(int ch) { return ((enable_mask >> ch) & 1) && channels[ch].mode == RUNNING; }
 
-/* gap: the sample came ten clocks or more after the previous used sample */
-static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch, int gap) {
+/* off: the sample did not come exactly five clocks after the previous used sample */
+static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch, int off) {
   int magnitude = (data & 1) ? 3 : 1;
   int x = (data & 2) ? -magnitude : magnitude;
   uint32_t total = accumulator + aid_rem;
@@ -316,7 +316,9 @@ static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch, in
     int process = ((enable_mask >> ch) & 1) &&
                   (c->mode == RUNNING ||
                    (c->mode == WAITING && ((lead - c->start_tick) & M48) < (1ull << 47)));
-    int lags = gap && running_before(ch);
+    /* a start sample five clocks or more after the start tick missed a slot before it */
+    int late = c->mode == WAITING && process && ((lead - c->start_tick) & M48) >= 5;
+    int lags = (off && running_before(ch)) || late;
     if (epoch) {
       c->latch_valid = process && !c->lagged && !lags;
       c->latch_values[0] = (uint64_t)c->G;
@@ -523,7 +525,7 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
     }
   } else if (valid) {
     uint64_t lead = clock_count >= 3 ? (tick_history[(clock_count - 3) & 3] + 3) & M48 : tick;
-    process_sample(data, tick, lead, epoch, used_since_reset && clock_count - last_used >= 10);
+    process_sample(data, tick, lead, epoch, used_since_reset && clock_count - last_used != 5);
     last_used = clock_count;
     used_since_reset = 1;
   }

@@ -200,8 +200,8 @@ class Run:
                         # an acknowledge in the next clock meets a new dump of its channel
                         following_events = self.events.get(following, [])
                         acked = {args[0] for kind, args in following_events if kind == EV_FORCE_ACK}
-                        gap = last_used is not None and clock - last_used >= 10
-                        bank.sample(data, tick, epoch, produced, second, acked, gap)
+                        off_cadence = last_used is not None and clock - last_used != 5
+                        bank.sample(data, tick, epoch, produced, second, acked, off_cadence)
                         last_used = clock
                     for item in produced:
                         if item[0] != "dump":
@@ -900,14 +900,17 @@ def scenario_cadence(run):
         run.code_write(3 + 7 * ch, 0, ch, spec["code_bits"])
         launch(run, spec, 200 + 2 * ch, 1)
     run.synthesize(list(run.trajectories.values()))
-    # a sample one clock after a used one marks every running channel lagged, so the first half
-    # has used off-cadence samples only, while the latches are valid
-    middle = run.count // 2
     for n in range(600, run.count - 20, 97):
-        offsets = (2, 3) if n < middle else (1, 2, 3, 4)
-        offset = offsets[int(run.rng.integers(0, len(offsets)))]
+        choice = int(run.rng.integers(0, 4))
         data = int(run.rng.integers(0, 4))
-        run.add(n, offset, EV_EXTRA, data)
+        if choice == 0:
+            run.add(n, 1, EV_EXTRA, data)
+        elif choice == 1:
+            run.add(n, 2, EV_EXTRA, data)
+        elif choice == 2:
+            run.add(n, 3, EV_EXTRA, data)
+        else:
+            run.add(n, 4, EV_EXTRA, data)
     # epoch strobes on some unused and some extra used samples
     for key, items in list(run.events.items()):
         if any(kind == EV_EXTRA for kind, _ in items) and key[0] % 5 == 0:
@@ -917,8 +920,8 @@ def scenario_cadence(run):
 
 
 def scenario_lagged(run):
-    """Missed samples: a gap of nine clocks, gaps of ten clocks and more, close samples, starts and
-    an enable clear around them, with epoch strobes on and after the samples that mark channels."""
+    """Samples off the five-clock cadence: early, late and missing used samples, close samples and
+    late start samples, with starts, enable clears and epoch strobes around them."""
     run.add(0, 1, EV_ENABLE, 0x3F)
     specs = []
     for ch in range(6):
@@ -928,68 +931,84 @@ def scenario_lagged(run):
         specs.append(spec)
     for ch in range(4):
         launch(run, specs[ch], 200 + 2 * ch, ch)
+    run.add(700, 0, EV_EPOCH)
 
-    def restart(n_record, offset, ch, n_start):
-        spec = dict(specs[ch], start_tick=run.tick_of(n_start))
-        launch(run, spec, n_record, offset)
+    def restart(n_record, offset, ch, start_tick):
+        launch(run, dict(specs[ch], start_tick=start_tick), n_record, offset)
+
+    def restart_all(n, channels=range(6)):
+        for ch in channels:
+            restart(n + 3 * ch, ch % 5, ch, run.tick_of(n + 200 + ch))
+        run.add(n + 300, 0, EV_EPOCH)
 
     def skip(first, count):
         for n in range(first, first + count):
             run.add(n, 0, EV_SKIP)
 
-    # nine clocks between used samples is no gap; the next sample comes six clocks later
+    # an early used sample marks every running channel, also at its own epoch strobe; a rejected
+    # start leaves the flag set
+    run.add(1000, 2, EV_EXTRA, 1)
+    run.add(1000, 2, EV_EPOCH)
+    run.add(1100, 0, EV_EPOCH)
+    run.start(1150, 0, 0, specs[0]["carr"], specs[0]["code"], 5, 0, 1000, run.tick_of(1149, 0))
+    restart_all(1200)
+
+    # nine clocks, then six
     skip(2000, 2)
     run.add(2000, 4, EV_EXTRA, 1)
     run.add(2002, 0, EV_EPOCH)
-    run.add(2100, 0, EV_EPOCH)
+    restart_all(2100)
 
-    # ten clocks: every running channel lags, also at the epoch of that sample; a rejected start
-    # leaves the flag set
+    # ten clocks, with the epoch strobe on the sample after the gap
     skip(3000, 1)
     run.add(3001, 0, EV_EPOCH)
-    run.start(3100, 0, 0, specs[0]["carr"], specs[0]["code"], 5, 0, 1000, run.tick_of(3099, 0))
-    run.add(3200, 0, EV_EPOCH)
+    run.add(3100, 0, EV_EPOCH)
+    restart_all(3200)
 
-    # a longer gap: a channel whose start tick falls in it starts at the first sample after it, a
-    # restart accepted in it, and a record that waits past it
-    launch(run, dict(specs[4], start_tick=run.tick_of(5005)), 4990, 2)
+    # a longer gap: a start tick inside it makes a late start sample, a restart accepted in it
+    # starts on time at the sample after it, and a record waits past it
+    restart(4990, 2, 4, run.tick_of(5005))
     skip(5000, 20)
-    restart(5003, 1, 1, 5020)
-    restart(5004, 3, 5, 5040)
+    restart(5003, 1, 1, run.tick_of(5020))
+    restart(5004, 3, 5, run.tick_of(5040))
     run.add(5020, 0, EV_EPOCH)
     run.add(5100, 0, EV_EPOCH)
 
     # an enable clear and a restart bring channels back
     run.add(6000, 2, EV_ENABLE, 0x3F & ~(1 << 2))
     run.add(6010, 0, EV_ENABLE, 0x3F)
-    restart(6020, 1, 2, 6300)
-    restart(6030, 4, 3, 6200)
+    restart(6020, 1, 2, run.tick_of(6300))
+    restart(6030, 4, 3, run.tick_of(6200))
     run.add(6400, 0, EV_EPOCH)
 
-    # a close sample marks every running channel but one whose start takes effect in its clock;
-    # a close sample with an epoch strobe latches none
-    restart(6999, 4, 0, 7300)
+    # a close sample marks every running channel but one whose start takes effect in its clock,
+    # which also clears that channel's flag; a close sample with an epoch strobe latches none
+    restart(6999, 4, 0, run.tick_of(7300))
     run.add(7000, 1, EV_EXTRA, 2)
     run.add(7100, 0, EV_EPOCH)
-    for ch in range(6):
-        restart(7200 + 3 * ch, ch % 5, ch, 7400 + ch)
-    run.add(7500, 0, EV_EPOCH)
+    restart_all(7200)
     run.add(7600, 4, EV_EXTRA, 3)
     run.add(7601, 0, EV_EPOCH)
 
     # a channel whose start sample is the used sample before a close sample is marked by it
     for ch in range(6):
-        restart(8000 + 3 * ch, ch % 5, ch, 8200 + ch)
+        restart(8000 + 3 * ch, ch % 5, ch, run.tick_of(8200 + ch))
     run.add(8205, 1, EV_EXTRA, 1)
     run.add(8300, 0, EV_EPOCH)
 
+    # start samples five and four clocks after their start ticks, after a missing slot
+    restart_all(9000)
+    restart(9900, 1, 2, run.tick_of(10000))
+    restart(9903, 2, 3, run.tick_of(10000) + 1)
+    skip(10000, 1)
+    run.add(10001, 0, EV_EPOCH)
+    run.add(10100, 0, EV_EPOCH)
+
     # past the first dumps: a gap in whose sample clock a start takes effect on one channel and
     # the enable of another is cleared
-    for ch in range(6):
-        restart(9000 + 3 * ch, ch % 5, ch, 9200 + ch)
-    run.add(9300, 0, EV_EPOCH)
+    restart_all(11000)
     skip(20000, 3)
-    restart(20002, 3, 3, 20200)
+    restart(20002, 3, 3, run.tick_of(20200))
     run.add(20003, 0, EV_ENABLE, 0x3F & ~(1 << 4))
     run.add(20003, 0, EV_EPOCH)
     run.add(20010, 0, EV_ENABLE, 0x3F)

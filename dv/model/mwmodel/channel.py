@@ -162,10 +162,11 @@ class TrackBank:
         self.ram[address] = value
         self.written.add(address)
 
-    # one sample in its clock; events of the clock are applied by the caller afterwards. A gap
-    # sample (ten clocks or more after the previous used one) makes every channel running
-    # before it lag, and its epoch latch is then not valid.
-    def sample(self, data, tick, epoch, out, position, acked=(), gap=False):
+    # one sample in its clock; events of the clock are applied by the caller afterwards. A sample
+    # off the cadence (not five clocks after the previous used one) makes every channel running
+    # before it lag, and so does a start sample five clocks or more after its start tick for its
+    # own channel; the epoch latch of a lagging channel is not valid.
+    def sample(self, data, tick, epoch, out, position, acked=(), off_cadence=False):
         self.acked_next = acked
         magnitude = 3 if data & 1 else 1
         x = -magnitude if data & 2 else magnitude
@@ -181,7 +182,9 @@ class TrackBank:
             scale_now = (channel.start_base + self.clock - channel.start_clock) & M48
             process = enabled and (channel.mode == RUNNING or
                                    (channel.mode == WAITING and after_or_at(scale_now, channel.start_tick)))
-            lags = gap and self.running(channel)
+            late = (channel.mode == WAITING and process and
+                    (scale_now - channel.start_tick) & M48 >= 5)
+            lags = (off_cadence and self.running(channel)) or late
             if epoch:
                 if process and not channel.lagged and not lags:
                     channel.latch = (1, channel.G, channel.K, channel.F, channel.X, channel.C, channel.P,
