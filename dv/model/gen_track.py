@@ -19,9 +19,10 @@ EV_START, EV_HO, EV_TXC, EV_AID, EV_ENABLE, EV_EPOCH = 1, 2, 3, 4, 5, 6
 EV_CODE_WR, EV_CODE_RD, EV_UPD, EV_RESET, EV_HOLD, EV_ACQ_RD, EV_TICK_STEP = 7, 8, 9, 10, 11, 12, 13
 EV_EXTRA = 14
 EV_FORCE_ACK = 15
+EV_SKIP = 16
 
 OUT_KIND = dict(dump=0, start_err=1, deadline=2, overrun=3, ho_drop=4, latch=5, gen=6, running=7,
-                txc_refuse=8)
+                txc_refuse=8, lagged=9)
 M32 = (1 << 32) - 1
 M48 = (1 << 48) - 1
 
@@ -105,13 +106,14 @@ class Run:
         out = []
         gens = [0] * bank_model.NCH
         running = [False] * bank_model.NCH
+        lagged = [False] * bank_model.NCH
         reset_left = 0
         after_reset = False
         dump_counts = {}
         hold = 0
         held = {}
         deferred = {}
-        last_used = -10
+        last_used = None
         dumped_at = {}
         for n in range(self.count):
             if self.code_plan and n % 1500 == 700:
@@ -136,6 +138,7 @@ class Run:
                 if after_reset:
                     gens = [ch.G for ch in bank.channels]
                     running = [ch.mode == bank_model.RUNNING for ch in bank.channels]
+                    lagged = [ch.lagged for ch in bank.channels]
                     after_reset = False
                 cleared = 0
                 for kind, args in events:
@@ -143,9 +146,12 @@ class Run:
                         cleared |= bank.set_enable(args[0], out, position)
                 epoch = any(kind == EV_EPOCH for kind, _ in events)
                 extra = [args[0] for kind, args in events if kind == EV_EXTRA]
+                skip = any(kind == EV_SKIP for kind, _ in events)
                 if extra and offset == 0:
                     sys.exit("extra sample in a sample clock")
-                if epoch and offset != 0 and not extra:
+                if skip and offset != 0:
+                    sys.exit("sample left out outside a sample clock")
+                if epoch and ((offset != 0 and not extra) or skip):
                     sys.exit("epoch strobe outside a sample clock")
                 tick = self.tick_of(n, offset)
 
@@ -193,18 +199,18 @@ class Run:
                                                                item[1] == ch and item[2] == following)]
 
                 clock = self.clock_of(n, offset)
-                if offset == 0 or extra:
+                if (offset == 0 and not skip) or extra:
                     data = int(self.samples[n]) if offset == 0 else extra[0]
                     produced = []
-                    if clock == last_used + 1:
+                    if last_used is not None and clock == last_used + 1:
                         # a sample right after a used sample is not used at all
-                        if epoch:
-                            bank.unused_epoch(tick)
+                        bank.unused_sample(tick, epoch)
                     else:
                         # an acknowledge in the next clock meets a new dump of its channel
                         following_events = self.events.get(following, [])
                         acked = {args[0] for kind, args in following_events if kind == EV_FORCE_ACK}
-                        bank.sample(data, tick, epoch, produced, second, acked)
+                        off_cadence = last_used is not None and clock - last_used != 5
+                        bank.sample(data, tick, epoch, produced, second, acked, off_cadence)
                         last_used = clock
                     for item in produced:
                         if item[0] != "dump":
@@ -258,7 +264,7 @@ class Run:
                         bank.reset()
                         held = {}
                         deferred = {}
-                        last_used = -10
+                        last_used = None
                         reset_left = args[0] - 1
                         if reset_left == 0:
                             after_reset = True
@@ -273,6 +279,9 @@ class Run:
                     if state != running[ch.index]:
                         running[ch.index] = state
                         out.append(("running", ch.index, following, (int(state),)))
+                    if ch.lagged != lagged[ch.index]:
+                        lagged[ch.index] = ch.lagged
+                        out.append(("lagged", ch.index, following, (int(ch.lagged),)))
         return out
 
     def answer(self, n, ch, gen, dump_counts):
@@ -342,7 +351,7 @@ class Run:
                         values[:7] = list(latch[:7])
                         values[8] = latch[7]
                     values[7] = latch[-1]
-                elif name in ("gen", "running"):
+                elif name in ("gen", "running", "lagged"):
                     values[0] = item[3][0]
                 handle.write(f"{position[0]} {position[1]} {OUT_KIND[name]} {ch} " +
                              " ".join(f"{v:x}" for v in values) + "\n")
@@ -919,6 +928,104 @@ def scenario_cadence(run):
     return run
 
 
+def scenario_lagged(run):
+    """Samples off the five-clock cadence: early, late and missing used samples, close samples and
+    late start samples, with starts, enable clears and epoch strobes around them."""
+    run.add(0, 1, EV_ENABLE, 0x3F)
+    specs = []
+    for ch in range(6):
+        spec = truth_start(run, ch, 4 + 5 * ch, 400 + 13 * ch, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-3000, 3000)))
+        run.code_write(2 + 7 * ch, 0, ch, spec["code_bits"])
+        specs.append(spec)
+    for ch in range(4):
+        launch(run, specs[ch], 200 + 2 * ch, ch)
+    run.add(700, 0, EV_EPOCH)
+
+    def restart(n_record, offset, ch, start_tick):
+        launch(run, dict(specs[ch], start_tick=start_tick), n_record, offset)
+
+    def restart_all(n, channels=range(6)):
+        for ch in channels:
+            restart(n + 3 * ch, ch % 5, ch, run.tick_of(n + 200 + ch))
+        run.add(n + 300, 0, EV_EPOCH)
+
+    def skip(first, count):
+        for n in range(first, first + count):
+            run.add(n, 0, EV_SKIP)
+
+    # an early used sample marks every running channel, also at its own epoch strobe; a rejected
+    # start leaves the flag set
+    run.add(1000, 2, EV_EXTRA, 1)
+    run.add(1000, 2, EV_EPOCH)
+    run.add(1100, 0, EV_EPOCH)
+    run.start(1150, 0, 0, specs[0]["carr"], specs[0]["code"], 5, 0, 1000, run.tick_of(1149, 0))
+    restart_all(1200)
+
+    # nine clocks, then six
+    skip(2000, 2)
+    run.add(2000, 4, EV_EXTRA, 1)
+    run.add(2002, 0, EV_EPOCH)
+    restart_all(2100)
+
+    # ten clocks, with the epoch strobe on the sample after the gap
+    skip(3000, 1)
+    run.add(3001, 0, EV_EPOCH)
+    run.add(3100, 0, EV_EPOCH)
+    restart_all(3200)
+
+    # a longer gap: a start tick inside it makes a late start sample, a restart accepted in it
+    # starts on time at the sample after it, and a record waits past it
+    restart(4990, 2, 4, run.tick_of(5005))
+    skip(5000, 20)
+    restart(5003, 1, 1, run.tick_of(5020))
+    restart(5004, 3, 5, run.tick_of(5040))
+    run.add(5020, 0, EV_EPOCH)
+    run.add(5100, 0, EV_EPOCH)
+
+    # an enable clear and a restart bring channels back
+    run.add(6000, 2, EV_ENABLE, 0x3F & ~(1 << 2))
+    run.add(6010, 0, EV_ENABLE, 0x3F)
+    restart(6020, 1, 2, run.tick_of(6300))
+    restart(6030, 4, 3, run.tick_of(6200))
+    run.add(6400, 0, EV_EPOCH)
+
+    # a close sample marks every running channel but one whose start takes effect in its clock,
+    # which also clears that channel's flag; a close sample with an epoch strobe latches none
+    restart(6999, 4, 0, run.tick_of(7300))
+    run.add(7000, 1, EV_EXTRA, 2)
+    run.add(7100, 0, EV_EPOCH)
+    restart_all(7200)
+    run.add(7600, 4, EV_EXTRA, 3)
+    run.add(7601, 0, EV_EPOCH)
+
+    # a channel whose start sample is the used sample before a close sample is marked by it
+    for ch in range(6):
+        restart(8000 + 3 * ch, ch % 5, ch, run.tick_of(8200 + ch))
+    run.add(8205, 1, EV_EXTRA, 1)
+    run.add(8300, 0, EV_EPOCH)
+
+    # start samples five and four clocks after their start ticks, after a missing slot
+    restart_all(9000)
+    restart(9900, 1, 2, run.tick_of(10000))
+    restart(9903, 2, 3, run.tick_of(10000) + 1)
+    skip(10000, 1)
+    run.add(10001, 0, EV_EPOCH)
+    run.add(10100, 0, EV_EPOCH)
+
+    # past the first dumps: a gap in whose sample clock a start takes effect on one channel and
+    # the enable of another is cleared
+    restart_all(11000)
+    skip(20000, 3)
+    restart(20002, 3, 3, run.tick_of(20200))
+    run.add(20003, 0, EV_ENABLE, 0x3F & ~(1 << 4))
+    run.add(20003, 0, EV_EPOCH)
+    run.add(20010, 0, EV_ENABLE, 0x3F)
+    run.add(20300, 0, EV_EPOCH)
+    run.synthesize(list(run.trajectories.values()))
+    return run
+
+
 def scenario_ackmeet(run):
     """An acknowledge in the clock after a new dump's sample keeps the bit set with no overrun;
     one at another time clears a held dump unread."""
@@ -960,6 +1067,7 @@ def scenario_long(run):
 
 
 SCENARIOS = dict(long=(scenario_long, 12 * 16368 + 600),
+                 lagged=(scenario_lagged, 2 * 16368),
                  ackmeet=(scenario_ackmeet, 4 * 16368),
                  cadence=(scenario_cadence, 2 * 16368 + 500),
                  step=(scenario_step, 2 * 16368),

@@ -77,6 +77,7 @@ class Channel:
         self.latch = None
         self.dump_reg = None
         self.pending = False
+        self.lagged = False
 
     # code window: current word, following word, last chip of the preceding word
     def fetch_window(self, ram, clock):
@@ -134,8 +135,17 @@ class TrackBank:
         self.clock = 0
         self.positions = {}
 
-    # an epoch strobe with a sample that is not used latches nothing valid
-    def unused_epoch(self, tick):
+    def running(self, channel):
+        return (self.enable >> channel.index) & 1 and channel.mode == RUNNING
+
+    # a sample right after a used sample is not used; every running channel lags, and an epoch
+    # strobe with it latches nothing valid
+    def unused_sample(self, tick, epoch):
+        for channel in self.channels:
+            if self.running(channel):
+                channel.lagged = True
+        if not epoch:
+            return
         self.meas_tick = tick
         for channel in self.channels:
             channel.latch = (0,)
@@ -152,8 +162,11 @@ class TrackBank:
         self.ram[address] = value
         self.written.add(address)
 
-    # one sample in its clock; events of the clock are applied by the caller afterwards
-    def sample(self, data, tick, epoch, out, position, acked=()):
+    # one sample in its clock; events of the clock are applied by the caller afterwards. A sample
+    # off the cadence (not five clocks after the previous used one) makes every channel running
+    # before it lag, and so does a start sample five clocks or more after its start tick for its
+    # own channel; the epoch latch of a lagging channel is not valid.
+    def sample(self, data, tick, epoch, out, position, acked=(), off_cadence=False):
         self.acked_next = acked
         magnitude = 3 if data & 1 else 1
         x = -magnitude if data & 2 else magnitude
@@ -169,13 +182,18 @@ class TrackBank:
             scale_now = (channel.start_base + self.clock - channel.start_clock) & M48
             process = enabled and (channel.mode == RUNNING or
                                    (channel.mode == WAITING and after_or_at(scale_now, channel.start_tick)))
+            late = (channel.mode == WAITING and process and
+                    (scale_now - channel.start_tick) & M48 >= 5)
+            lags = (off_cadence and self.running(channel)) or late
             if epoch:
-                if process:
+                if process and not channel.lagged and not lags:
                     channel.latch = (1, channel.G, channel.K, channel.F, channel.X, channel.C, channel.P,
                                      int(channel.txc_taken))
                 else:
                     channel.latch = (0,)
                 channel.txc_taken = False
+            if lags:
+                channel.lagged = True
             if not process:
                 continue
             if channel.mode == WAITING:
@@ -289,6 +307,7 @@ class TrackBank:
         channel.txc_taken = False
         channel.epochs = 0
         channel.first = True
+        channel.lagged = False
         channel.start_tick = record["start_tick"] & M48
         channel.start_base = tick & M48
         channel.start_clock = self.clock - 2
@@ -311,6 +330,7 @@ class TrackBank:
                 channel.pend_corr = None
                 channel.txc_taken = False
                 channel.waiting_source = None
+                channel.lagged = False
 
     def ack(self, ch):
         self.channels[ch].pending = False
