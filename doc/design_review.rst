@@ -438,3 +438,83 @@ has not been reviewed by anyone who had no part in it.
      - medium
      - The code dither spans two samples (4 DK - 510 instead of 2 DK - 255) in the RTL and in both channel models (Tracking bank, section Replica and dither). The mean replica is then the code smoothed by a two-sample box, whose null at half the sample rate gives early and late equal image terms. The prompt correlation falls by 0.028 dB through the front end and by 0.139 dB with sharp chips. The same closed-loop run with the two-sample dither gave 0.69 m, 0.97 times the formula, with the jitter unchanged.
      - ``track_code_dither`` (mean replica over the dither at 270 fixed code phases against the box computed from the code), every ``track_*`` test (the RTL against both channel models), ``loop_bias_band_1``, ``loop_bias_band_5``, ``make code-bias-figure`` and ``make noise-figure`` (pseudorange noise at 0.5 Hz through the front end 0.77 to 1.03 times the formula)
+
+Faults found at the ports
+-------------------------
+
+Three faults were found by tests at the top-level ports after the block was
+laid out (P1, P2 and P4), and P3 has the cause of P2 in the acquisition. Their
+fixes were reviewed as specification text, against the
+requirements and the rest of the specification, by a reviewer who had no part
+in them, before the RTL was tested. Findings P1 to P4 are the faults, and Q1
+to Q8 the review's findings on the first fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A channel locks in generation g, has its enable cleared and set 15 times and is started on another satellite, which brings the 4-bit generation back to g. Its ``CH_STATUS`` shows the old lock at once and at the next epoch, and the time solution measures it, so a residual against a code phase it does not track goes into the bias, the pulse and the DAC.
+     - high
+     - Every change of ``ch_gen`` invalidates the loop engine's stored state of the channel, a start or an enable clear drops the channel's pending dump, and a service whose channel changes generation between its capture and its commit writes nothing (Loop engine and Tracking bank chapters).
+     - ``chain_gen_alias``, ``chain_gen_alias_small``; the loop engine and channel checkers in every loop and track test; ``loop_update`` and ``nco_integral`` proofs
+   * - P2
+     - Four locked satellites, and the samples stop for 7,187 clocks. The channels resume 87.8 us behind the signal, stay locked and measured, and the bias, the pulses (110 us off) and the DAC jump by the gap. A sample one clock after a used sample leaves every channel one sample behind in the same way.
+     - high
+     - A running channel is marked lagged at a sample off the five-clock slots and kept out of the solution until it is restarted, shown in ``CH_STATUS`` bit 14 (Tracking bank, section Missed samples).
+     - ``multi_gap``, ``multi_close``, ``track_lagged``, ``track_cmodel_lagged``, ``track_cadence``; ``nco_integral`` proof
+   * - P3
+     - The acquisition propagates the code phase from the capture counter to the start tick at five clocks a sample, so a sample missed or added between the main capture and the handover sample hands over a wrong code phase.
+     - high
+     - An attempt with a sample off the five-clock cadence in that span fails at its next decision, the handover sample counting as its last (Acquisition, section Sample cadence).
+     - ``acq_slip_capture``, ``acq_slip_search``, ``acq_slip_dwell``, ``acq_slip_decision``, ``acq_slip_handover``, ``acq_slip_close``, ``acq_slip_cadence``, ``acq_reset_samples``
+   * - P4
+     - ``MODE`` written 2 and the schedule started by ``CTRL.RUN``: ``DISC_STATUS`` reads 0x00 until the first edge instead of 0x10 (0x09 instead of 0x01 with ``MODE`` 1), because its copy of ``MODE.STEER`` was taken at edges only.
+     - low
+     - The copy is taken at the shadow strobe, as the disciplining loop and the time solution take ``MODE``.
+     - ``top_regs_disc_status``
+   * - Q1
+     - The first fix of P2 marked channels only after a spacing of ten clocks or more or an ignored sample. Used samples in clocks 0, 2, 5 and 10 add a sample, so every channel runs 61 ns ahead, unmarked and measured, and the median test cannot reject a step that all channels share.
+     - high
+     - Every used sample off the five-clock slots marks the running channels, as in the acquisition.
+     - ``track_lagged``, ``track_cmodel_lagged`` (early, late and missing samples)
+   * - Q2
+     - Under the same first fix, samples in clocks 0, 1, 5 and 10 and in clocks 0, 4, 5 and 10 both keep the five-clock grid, and the two halves of the rule took opposite samples as the signal's.
+     - medium
+     - The same rule trusts the five-clock slots alone, so both cases mark the channels and the host restarts them.
+     - ``track_lagged``
+   * - Q3
+     - A channel whose start tick falls on a missing sample is waiting, so it was not marked. It starts one or more samples late from its record, by 81,840 ticks after a gap of 1 ms, and can be the only channel measured.
+     - high
+     - A start sample five clocks or more after its start tick marks the channel.
+     - ``track_lagged`` (late start inside a gap, start samples five and four clocks after their ticks)
+   * - Q4
+     - The Errors table gave ``CADENCE`` for every marking sample, which is false at the first sample after ``CTRL.RUN``, and said the solution stops measuring at the marking sample, which a solve already under way contradicts.
+     - low
+     - The rows and the Missed samples section say which latches are invalid and when ``CADENCE`` is set.
+     - specification text
+   * - Q5
+     - A start accepted in the commit clock of its channel's service leaves that service's record and ``LOCK_LOST`` of the earlier generation, while the interface said the dump was dropped.
+     - medium
+     - The Interface specification states that a service committed before the new generation shows keeps its record and ``LOCK_LOST``, and that no loop state or update survives.
+     - specification text
+   * - Q6
+     - With P1's fix the loop engine acknowledges a dump whose pending bit a start cleared after the idle clock, which the checker's rule "an acknowledge goes only to a pending channel" refused.
+     - medium
+     - The checker allows that acknowledge only after a generation change and then requires the dump to be dropped.
+     - the loop engine checker in every loop test
+   * - Q7
+     - Finding V11 named a known issue that P1 removes, and the Channel loop status section said the status bits read 0 until the first dump is served, where the loop engine clears them until its commit.
+     - low
+     - Both texts follow the fix.
+     - specification text
+   * - Q8
+     - The acquisition chapter did not state ``stat_detected`` after an abort in the clock of a failing handover sample, and it said every marking spacing sets ``CADENCE``.
+     - low
+     - Both are stated.
+     - specification text
