@@ -81,6 +81,8 @@ Other weaknesses
 - Synthesized alone with twelve channels (``make pnr-track_bank track_bank_DEFINES=``, which stops at the cell limit after synthesis), the tracking bank misses the clock by 0.75 ns at the slow corner on every channel's NCO path, from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``chip_step_reg``. The whole design meets the clock (``make synth``), and so does the bank with two channels after layout (``make pnr``). The path was already 0.62 ns short behind the time-step path, which now has its register stage, and it has not been given one. With the carrier table offset, synthesis of the bank alone (``make synth TOP=mw_track_bank``) gives 88,255 cells and a worst slack of -0.73 ns (-0.75 ns and 85,055 cells on the RTL before it), on the same NCO paths and on the transmit-epoch tick path from ``txc_valid_reg``, so the offset lookup, which has its own register, adds no failing path. The channel and the two-channel bank have not been laid out again with the offset (``make pnr``).
 - The reduced layout units are checked only by lint, by the layout and by the proof of each routed netlist against its own reduced RTL. No test runs the bank with two channels or the search with 32 correlators, and the tracking testbench only compiles with ``MW_NCH=2``. ``MW_ACQ_TAP_W`` must be set with ``MW_ACQ_TAPS``, and the decision's tap constants assume 128 correlators, so the whole acquisition cannot be built with fewer.
 - A waiting channel compares its start tick with the tick three clocks back plus three, so it takes a used sample as due when the sample's tick lies 0 to 2^47 + 2 ticks after the start tick, where the Tracking bank chapter (section Starts) allows 0 to 2^47 - 1. The three extra values need 2^47 clocks (about 19.9 days) without a used sample after the start tick, and no test reaches them.
+- A strobe on an ignored sample now marks every running channel lagged, so ``track_txc_latch`` can no longer see such a strobe clear a channel's correction flag, and ``track_cadence`` compares no latch values taken at samples off the five-clock slots, because those latches are invalid. The dumps at such samples are still compared.
+- ``tb_loop`` checks that the status outputs read 0 after a restart by comparing generations, so the case of 16 generation changes without a served dump is checked only at the top level (``chain_gen_alias``). The C bank model still reports the dump and its overrun when a start or an enable clear comes in the clock after the dump's sample, and ``tb_track`` keeps its own pending flag without clearing it at a start. No test reaches either case.
 - The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
 - Two satellites within a few hertz of each other keep their code lag and carrier phase difference, and where that lag meets a large cross-correlation of their codes (-24 dB) the stronger one disturbs the weaker one for as long as it lasts. In an earlier noise run whose placement missed such lags, a 38 dB-Hz channel beside a 50 dB-Hz signal at the same Doppler showed 7.4 degrees of jitter against 3.1 from the formula. The block has no cross-correlation detection, and the noise figure places its channels away from these lags.
 - The carrier table offset raises the correlation loss of the replica from 0.471 to 0.505 dB where the phase sweeps the cycle within a dump (a Doppler well above the loop bandwidth), because it gives more of the cycle to the indices near the boundary between two table step pairs, where the mean table vector is shortest. A loop at rest keeps its loss of 0.505 dB. The figures are computed by the table generator and have not been measured in the closed loop.
