@@ -6,7 +6,7 @@ Tests that fail, targets not met and open findings are listed here, one line eac
 Failing tests
 -------------
 
-- ``multi_twelve``: channels 1 (35 dB-Hz), 6 (36 dB-Hz) and 10 (37 dB-Hz), warm-started about 19 Hz off, do not reach phase lock within the test's 250 ms (1 of 3,819 checks). The signals pass through the 2.0 MHz front end, whose correlation loss of about 1.0 dB falls whole on the C/N0 at the correlators, so these channels work at about 34 to 36 dB-Hz, and their lock time is spread by failed trials (Loop engine, section Hand-off at low C/N0). No ``LOCK_LOST`` is raised. With sharp chips and the third-order trial channel 1 lost its lock at 280.5 ms in the ring of the PLL after its hand-off, and with sharp chips and the second-order trial it locked at 114.6 ms and kept it, with only channel 6 late. With sharp chips on the present RTL, with the carrier table offset and the two-sample code dither (run outside the test list), channel 1 locked at 112.6 ms and channels 6 and 10 were late. Every other check passes: the range error is rejected at every epoch, the bias is within 0.6 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs, seed 11) was run with sharp chips and the second-order trial and failed on 1 of 18,508 checks, the 35 and 36 dB-Hz channels late, with no ``LOCK_LOST`` over the 100 epochs.
+- ``multi_twelve``: channels 1 (35 dB-Hz), 6 (36 dB-Hz) and 10 (37 dB-Hz), warm-started about 19 Hz off, do not reach phase lock within the test's 250 ms (1 of 3,879 checks). The signals pass through the 2.0 MHz front end, whose correlation loss of about 1.0 dB falls whole on the C/N0 at the correlators, so these channels work at about 34 to 36 dB-Hz, and their lock time is spread by failed trials (Loop engine, section Hand-off at low C/N0). No ``LOCK_LOST`` is raised. With sharp chips and the third-order trial channel 1 lost its lock at 280.5 ms in the ring of the PLL after its hand-off, and with sharp chips and the second-order trial it locked at 114.6 ms and kept it, with only channel 6 late. With sharp chips on the present RTL, with the carrier table offset and the two-sample code dither (run outside the test list), channel 1 locked at 112.6 ms and channels 6 and 10 were late. Every other check passes: the range error is rejected at every epoch, the bias is within 0.6 ns of truth and every dump of every channel equals the C bank model. ``make multi-long`` (the same scenario over 100 valid epochs, seed 11) was run with sharp chips and the second-order trial and failed on 1 of 18,508 checks, the 35 and 36 dB-Hz channels late, with no ``LOCK_LOST`` over the 100 epochs.
 - ``loop_modes_blank_5s``: after 5 s without signal in an FLL mode every channel came back outside the pull-in range, two more than 400 Hz off (443 and 756 Hz) and three more than a chip off (1.45 to 1.64 chip), so the relock after the return could not be checked. Channel 6 (443 Hz and 0.05 chip off) locked on the signal anyway, and the other three never locked. No channel locked off the signal. The wander is the one the loop engine chapter states (section Pull-in range).
 - ``loop_modes_blank_10s``: after 10 s without signal in an FLL mode every channel came back outside the pull-in range. Two came back 736 and 1,495 Hz off and never locked, and two came back within 400 Hz but 0.15 chip off, beyond the 0.13 chip of the chapter's pull-in statement, and locked on the signal anyway. The relock after the return was therefore not checked. No channel locked off the signal.
 - ``loop_modes_lost``: after a lock loss without signal the carrier of three of four channels left the 400 Hz pull-in range within 3 s (worst 433 to 696 Hz), although every channel came back within 400 Hz and locked again. The test asks that a lost channel stay within the range it can pull in from, and the loop engine chapter now states instead that a channel without signal wanders in the wide FLL (section Pull-in range).
