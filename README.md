@@ -28,6 +28,9 @@ on the nearest tick with a posted picosecond correction.
   late complex correlators, 1 ms dumps and a per-sample replica dither.
 - Steering fed forward to every NCO as global carrier and code aid words,
   the code aid carrying its division remainder.
+- A sample off the five-clock slots marks every running channel lagged and
+  keeps it out of the solution until it is restarted, and fails an
+  acquisition attempt in progress.
 - One loop engine for all channels: FLL-assisted third-order PLL with a
   four-quadrant FLL for a pull-in of 400 Hz and a trial of a wider
   second-order PLL before lock is declared, carrier-aided DLL, lock detector, C/N0 estimator, 20 ms
@@ -126,8 +129,16 @@ channels track, and compare every dump with the C channel model.
 `multi_dac_sat` and `multi_signal_loss` check every DAC word, the integrator
 and the drift against the fixed-point loop while the DAC is held at its limit
 and recovers, and through a holdover after every signal is lost. `multi_cn0`
-reads each channel's C/N0 after its first full window. `make multi-long` runs
-the twelve-channel scenario over 100 epochs, outside CI.
+reads each channel's C/N0 after its first full window. `multi_gap` stops the
+samples for 87.8 us while four channels track, and `multi_close` sends one
+sample a clock after another: every channel is marked lagged and left out of
+the solution, the pulses stay within 0.73 ns of truth through the holdover
+that follows, and the channels rejoin after the host restarts them.
+`chain_gen_alias`, on the default build and on the reduced acquisition build,
+brings a locked channel's generation back to the one it locked in after
+fifteen enable clears and a start, and checks that the old lock is neither
+shown nor measured. `make multi-long` runs the twelve-channel scenario over
+100 epochs, outside CI.
 `cold_wrap` hands over at chip 1,022, across the code wrap. The closed-loop
 pull-in tests (`loop_handover`, `loop_handover_edge`, `loop_pullin` on three
 seeds and `loop_false_lock`) start channels up to 400 Hz off at 38 and
