@@ -1190,18 +1190,8 @@ module tb_multi;
                  last_epoch_k >= outage_first + int'(multi_param("outage_epochs")) - 1) begin
 
       // every channel is warm-started from the truth at the first sample after the outage
-      restart_tick = ((tick_now() + 3000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+      restart_from_truth(channels);
       outage_to = restart_tick;
-      for (int s = 0; s < sat_count; s++) begin
-        if (multi_sat_param(s, "start") != 0) begin
-          channel_live[sat_channel[s]] = 0;
-          channels[sat_channel[s]] = 1;
-          warm_start_at(s, restart_tick);
-        end
-      end
-      expect_that(restart_tick - write_done_tick >= 64,
-                  $sformatf("last start written at tick %0d, start tick %0d", write_done_tick,
-                            restart_tick));
       $display("samples return at tick %0d, after epoch %0d", restart_tick, last_epoch_k);
       fork
         restart_lock(channels);
@@ -1246,14 +1236,7 @@ module tb_multi;
       join_none
     end else if (missed_first >= 0 && restart_tick < 0 &&
                  last_epoch_k >= missed_first + int'(multi_param("restart_epochs")) - 1) begin
-      restart_tick = ((tick_now() + 3000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
-      for (int s = 0; s < sat_count; s++) begin
-        if (multi_sat_param(s, "start") != 0) begin
-          channel_live[sat_channel[s]] = 0;
-          channels[sat_channel[s]] = 1;
-          warm_start_at(s, restart_tick);
-        end
-      end
+      restart_from_truth(channels);
 
       // the flag clears with the start, before the start tick
       wait_clocks(8);
@@ -1264,15 +1247,28 @@ module tb_multi;
         expect_that(!status[`MW_CHS_LAGGED],
                     $sformatf("channel %0d status 0x%08h after its restart", c, status));
       end
-      expect_that(restart_tick - write_done_tick >= 64,
-                  $sformatf("last start written at tick %0d, start tick %0d", write_done_tick,
-                            restart_tick));
       $display("channels restarted from the truth at tick %0d, after epoch %0d", restart_tick,
                last_epoch_k);
       fork
         restart_lock(channels);
       join_none
     end
+  endtask
+
+  // every started satellite's channel warm-started from the truth at a sample a little ahead
+  task automatic restart_from_truth(output bit [NCH-1:0] channels);
+    channels = 0;
+    restart_tick = ((tick_now() + 3000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+    for (int s = 0; s < sat_count; s++) begin
+      if (multi_sat_param(s, "start") != 0) begin
+        channel_live[sat_channel[s]] = 0;
+        channels[sat_channel[s]] = 1;
+        warm_start_at(s, restart_tick);
+      end
+    end
+    expect_that(restart_tick - write_done_tick >= 64,
+                $sformatf("last start written at tick %0d, start tick %0d", write_done_tick,
+                          restart_tick));
   endtask
 
   // lock again, then commit the predictions for the new generations
