@@ -78,7 +78,7 @@ Other weaknesses
 - The loop engine chapter takes the prompt amplitude at 35 dB-Hz as 1.8 to 2.0 times the noise deviation of IP, but four locked channels closed around the C channel model showed 2.1 to 2.2 times, so the lock-loss rates that the chapter computes at 35 dB-Hz are pessimistic.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
 - The Interface specification (Where requests meet) says that ``START`` and ``TXCORR`` in one ``CH_CMD`` write discard the correction. From a reading of the tracking bank, not a simulation, the pending correction is cleared only when the start is accepted, two clocks after the write, so a refused start leaves the correction to apply to the running channel, and a code epoch of the old run within those two clocks takes it before the start. No test places a combined write in either case.
-- Synthesized alone with twelve channels (``make pnr-track_bank track_bank_DEFINES=``, which stops at the cell limit after synthesis), the tracking bank misses the clock by 0.75 ns at the slow corner on every channel's NCO path, from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``chip_step_reg``. The whole design meets the clock (``make synth``), and so does the bank with two channels after layout (``make pnr``). The path was already 0.62 ns short behind the time-step path, which now has its register stage, and it has not been given one. With the carrier table offset, synthesis of the bank alone (``make synth TOP=mw_track_bank``) gives 88,255 cells and a worst slack of -0.73 ns (-0.75 ns and 85,055 cells on the RTL before it), on the same NCO paths and on the transmit-epoch tick path from ``txc_valid_reg``, so the offset lookup, which has its own register, adds no failing path. The channel and the two-channel bank have not been laid out again with the offset (``make pnr``).
+- Synthesized alone with twelve channels (``make synth TOP=mw_track_bank``), the tracking bank has 88,510 cells and misses the clock by 0.74 ns at the slow corner, on every channel's NCO path from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``carr_phase_reg`` (commit 558b47a). The whole design meets the clock (``make synth``, +2.14 ns), and so does the bank with two channels after layout (``make pnr``, +0.97 ns), although the synthesis of that unit alone, before layout, gives -0.06 ns on the same path. The path has not been given a register stage.
 - The reduced layout units are checked only by lint, by the layout and by the proof of each routed netlist against its own reduced RTL. No test runs the bank with two channels or the search with 32 correlators, and the tracking testbench only compiles with ``MW_NCH=2``. ``MW_ACQ_TAP_W`` must be set with ``MW_ACQ_TAPS``, and the decision's tap constants assume 128 correlators, so the whole acquisition cannot be built with fewer.
 - A waiting channel compares its start tick with the tick three clocks back plus three, so it takes a used sample as due when the sample's tick lies 0 to 2^47 + 2 ticks after the start tick, where the Tracking bank chapter (section Starts) allows 0 to 2^47 - 1. The three extra values need 2^47 clocks (about 19.9 days) without a used sample after the start tick, and no test reaches them.
 - A strobe on an ignored sample now marks every running channel lagged, so ``track_txc_latch`` can no longer see such a strobe clear a channel's correction flag, and ``track_cadence`` compares no latch values taken at samples off the five-clock slots, because those latches are invalid. The dumps at such samples are still compared.
@@ -91,7 +91,7 @@ Other weaknesses
 - Under Verilator some random initial states make ``a_frequency_integrator`` of ``mw_loop_filter_chk`` fail at the second clock edge of the run, while ``rst_n`` is still low. ``tb_top_regs`` with ``+verilator+seed+15`` (for example ``+test=reset``) stops there, and seed 16 does not. The test list runs no top-level test on seed 15, and the simulator's runs are not affected.
 - The front end's removal of the code bias at zero code Doppler is checked only in the loop engine's closed loop (``loop_bias_band_1``, ``loop_bias_band_5``). At the top level the satellite at 150 Hz in ``multi_twelve`` and ``multi_steer`` has a code Doppler of about 0.1 chip/s and moves about half a sample in a run, where sharp chips would have left it a bias of up to 30.5 ns, but no test checks the code phase of a single channel against truth, only the weighted bias.
 - The 250 ms lock bound of ``multi_cn0`` is marginal at 35 dB-Hz. Before the second-order trial the same scenario on seed 10, run outside the test list, left the 35 dB-Hz channel unlocked to the end of the run (2 of 3,070 checks failed), with sharp chips and through the front end alike. It has not been run on seed 10 since.
-- Through the 2.0 MHz front end the C/N0 estimate reads about 1 dB lower, because the estimator sees the C/N0 at the correlators. In one ``multi_cn0`` run the single readings lay 2.4 to 3.6 dB below the signal ahead of the front end, and the 38 dB-Hz reading was outside the Loop engine chapter's bound of 3 dB below, which that chapter states for the mean of the estimates. The chapter does not say whether its bound counts the front end's loss, and the mean through the front end has not been measured.
+- Through the 2.0 MHz front end the C/N0 estimate reads about 1 dB lower, because the estimator sees the C/N0 at the correlators. In one ``multi_cn0`` run the single readings lay 1.9 to 3.1 dB below the signal ahead of the front end, and the 38 dB-Hz reading was outside the Loop engine chapter's bound of 3 dB below, which that chapter states for the mean of the estimates. The chapter does not say whether its bound counts the front end's loss, and the mean through the front end has not been measured.
 - The chain, multi-satellite and cold tests take their tolerances from the thermal-noise formula at the scenario's C/N0 ahead of the front end, and ``multi_cn0`` compares each reading with that C/N0. Through the 2.0 MHz front end the correlators see about 1.0 dB less, so these bounds assume a signal about 1 dB stronger than the one tracked. The formula counts the quantization loss but not the front end's.
 - The code bias is measured with one signal at 65 dB-Hz, where its mean has about 0.2 ns of noise. At 50 dB-Hz the mean over 0.8 s has about 1 ns of noise, too much to resolve the bound. Four signals that all sat at zero code Doppler gave mean code errors of up to 14 ns at 65 dB-Hz in the loop model (from -7.4 to +14.4 ns over four offsets), and under 2.5 ns at 50 and 55 dB-Hz, where noise hides a bias of that size. This was not examined further. Satellites seldom share a code Doppler that small. CI checks the bound at two offsets, and the other six run only in ``make code-bias-figure``.
 - The front-end model is a Gaussian filter with zero phase. Group-delay ripple, asymmetry about the IF and the filtering of the noise are not modelled, and no bandwidth other than 2.0 MHz has been run in the closed loop. Because the noise stays white, the correlation loss of about 1.0 dB at 2.0 MHz falls whole on the C/N0 at the correlators. A front end that filtered the noise as well would lose about 0.27 dB at that bandwidth (computed from the C/A spectrum, not run).
