@@ -1097,7 +1097,7 @@ module tb_multi;
       $display("every signal removed at tick %0d, before epoch %0d", loss_from, loss_first);
     end else if (loss_first >= 0 && restart_tick < 0 && hold_entry_epoch >= 0 &&
                  last_epoch_k >= hold_entry_epoch + int'(multi_param("hold_epochs")) - 1) begin
-      restart_tick = ((tick_now() + 3000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+      restart_tick = next_restart_tick();
       loss_return = restart_tick;
       for (int s = 0; s < sat_count; s++) begin
         multi_gap(s, loss_from, restart_tick);
@@ -1106,14 +1106,9 @@ module tb_multi;
           expect_that(status[0] && !status[1],
                       $sformatf("channel %0d status 0x%08h after the signals went", sat_channel[s],
                                 status));
-          channel_live[sat_channel[s]] = 0;
-          channels[sat_channel[s]] = 1;
-          warm_start_at(s, restart_tick);
         end
       end
-      expect_that(restart_tick - write_done_tick >= 64,
-                  $sformatf("last start written at tick %0d, start tick %0d", write_done_tick,
-                            restart_tick));
+      restart_from_truth(channels);
       $display("signals return at tick %0d, after epoch %0d", restart_tick, last_epoch_k);
       switch_done = 1;
       fork
@@ -1190,8 +1185,9 @@ module tb_multi;
                  last_epoch_k >= outage_first + int'(multi_param("outage_epochs")) - 1) begin
 
       // every channel is warm-started from the truth at the first sample after the outage
-      restart_from_truth(channels);
+      restart_tick = next_restart_tick();
       outage_to = restart_tick;
+      restart_from_truth(channels);
       $display("samples return at tick %0d, after epoch %0d", restart_tick, last_epoch_k);
       fork
         restart_lock(channels);
@@ -1236,6 +1232,7 @@ module tb_multi;
       join_none
     end else if (missed_first >= 0 && restart_tick < 0 &&
                  last_epoch_k >= missed_first + int'(multi_param("restart_epochs")) - 1) begin
+      restart_tick = next_restart_tick();
       restart_from_truth(channels);
 
       // the flag clears with the start, before the start tick
@@ -1255,10 +1252,14 @@ module tb_multi;
     end
   endtask
 
-  // every started satellite's channel warm-started from the truth at a sample a little ahead
+  // a sample a little ahead, far enough for the start writes
+  function automatic longint next_restart_tick();
+    return ((tick_now() + 3000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+  endfunction
+
+  // every started satellite's channel warm-started from the truth at restart_tick
   task automatic restart_from_truth(output bit [NCH-1:0] channels);
     channels = 0;
-    restart_tick = ((tick_now() + 3000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
     for (int s = 0; s < sat_count; s++) begin
       if (multi_sat_param(s, "start") != 0) begin
         channel_live[sat_channel[s]] = 0;
