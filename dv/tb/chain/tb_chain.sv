@@ -237,9 +237,25 @@ module tb_chain;
     pred_committed = 1;
   endtask
 
+  // an epoch's index, solution status, tick against its boundary, bias and raw bias
+  task automatic read_epoch(output int k, output logic [31:0] sol_status, output longint sol_tick,
+                            output longint bias, output longint raw_bias);
+    logic [31:0] count;
+    longint expected_tick;
+    reg_read(`MW_REG_SOL_COUNT, count);
+    k = int'(count) - 1;
+    last_epoch_k = k;
+    reg_read(`MW_REG_SOL_STATUS, sol_status);
+    reg_read64(`MW_REG_SOL_TICK_LO, sol_tick);
+    reg_read64(`MW_REG_BIAS_LO, bias);
+    reg_read64(`MW_REG_RAW_BIAS_LO, raw_bias);
+    expected_tick = ((boundary(k) + CLOCKS_PER_SAMPLE - 1) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+    expect_that(sol_tick == expected_tick,
+                $sformatf("epoch %0d tick %0d, expected %0d", k, sol_tick, expected_tick));
+  endtask
+
   // one solved epoch: validity, epoch tick, and the bias against the oscillator's true bias
   task automatic handle_epoch();
-    logic [31:0] count;
     logic [31:0] status;
     logic [31:0] resid_status;
     longint sol_tick;
@@ -247,23 +263,13 @@ module tb_chain;
     longint raw_bias;
     longint toffs;
     longint resid;
-    longint expected_tick;
     int k;
     real truth;
     real error_ns;
-    reg_read(`MW_REG_SOL_COUNT, count);
-    k = int'(count) - 1;
-    last_epoch_k = k;
-    reg_read(`MW_REG_SOL_STATUS, status);
-    reg_read64(`MW_REG_SOL_TICK_LO, sol_tick);
-    reg_read64(`MW_REG_BIAS_LO, bias);
-    reg_read64(`MW_REG_RAW_BIAS_LO, raw_bias);
+    read_epoch(k, status, sol_tick, bias, raw_bias);
     reg_read64(`MW_REG_TOFFS_LO, toffs);
     reg_read64(window(channel) + `MW_CH_RESID_LO, resid);
     reg_read(window(channel) + `MW_CH_RESID_STATUS, resid_status);
-    expected_tick = ((boundary(k) + CLOCKS_PER_SAMPLE - 1) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
-    expect_that(sol_tick == expected_tick,
-                $sformatf("epoch %0d tick %0d, expected %0d", k, sol_tick, expected_tick));
     epoch_valid[k] = status[24];
     if (k < first_valid_k) begin
       expect_that(!status[24], $sformatf("epoch %0d valid without a committed prediction", k));
@@ -993,7 +999,6 @@ module tb_chain;
 
   // an epoch after the restart: the channel is not measured and no epoch is valid
   task automatic alias_epoch(input logic [3:0] generation, input bit first);
-    logic [31:0] count;
     logic [31:0] sol_status;
     logic [31:0] resid_status;
     logic [31:0] status;
@@ -1002,24 +1007,14 @@ module tb_chain;
     longint sol_tick;
     longint bias;
     longint raw_bias;
-    longint expected_tick;
     int k;
-    reg_read(`MW_REG_SOL_COUNT, count);
-    k = int'(count) - 1;
-    last_epoch_k = k;
-    reg_read(`MW_REG_SOL_STATUS, sol_status);
-    reg_read64(`MW_REG_SOL_TICK_LO, sol_tick);
-    reg_read64(`MW_REG_BIAS_LO, bias);
-    reg_read64(`MW_REG_RAW_BIAS_LO, raw_bias);
+    read_epoch(k, sol_status, sol_tick, bias, raw_bias);
     reg_read(window(channel) + `MW_CH_RESID_STATUS, resid_status);
     reg_read(window(channel) + `MW_CH_STATUS, status);
     reg_read(window(channel) + `MW_CH_CN0, cn0);
     epoch_valid[k] = sol_status[24];
     $display("epoch %0d: SOL_STATUS 0x%08h RESID_STATUS 0x%08h CH_STATUS 0x%08h CH_CN0 %0d bias 0x%016h raw 0x%016h",
              k, sol_status, resid_status, status, cn0, bias, raw_bias);
-    expected_tick = ((boundary(k) + CLOCKS_PER_SAMPLE - 1) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
-    expect_that(sol_tick == expected_tick,
-                $sformatf("epoch %0d tick %0d, expected %0d", k, sol_tick, expected_tick));
     expect_that(sol_status == 0,
                 $sformatf("epoch %0d: SOL_STATUS 0x%08h, expected 0 with the only channel unlocked",
                           k, sol_status));
