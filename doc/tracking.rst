@@ -71,7 +71,7 @@ Channel state
      - idle, waiting for the start tick, or running
    * - lagged flag
      - 1
-     - set when the samples leave the five-clock cadence while the channel runs, or at a late start sample (see Missed samples)
+     - set when the samples leave the five-clock cadence while the channel runs or waits, or at a late start sample (see Missed samples)
 
 A channel processes a used sample when ``ch_enable`` is high for it in clock s
 and it is running, or it is waiting and the start condition of Starts holds
@@ -642,24 +642,28 @@ counted. The bank counts the clocks since its last used sample, saturating at
 so the first sample after ``CTRL.RUN`` can mark channels although it is no
 cadence error.
 
-At such a sample in clock s, every channel whose ``ch_running`` and
-``ch_enable`` bits are high in clock s, and which has no accepted start taking
-effect in clock s, sets its lagged flag at the end of clock s. A channel that
-is idle or waiting in clock s is not marked by it, and neither is a channel
-whose start sample is in clock s. A channel whose start sample is the used
-sample of clock s - 1 is running in clock s and is marked by an ignored
-sample in clock s. Used samples in clocks 0, 2, 5 and 10, for example, mark
-the running channels in clocks 2 and 5, and samples in clocks 0, 1 and 5, of
-which the one in clock 1 is ignored, mark them in clock 1 only.
+At such a sample in clock s, every channel whose ``ch_enable`` bit is high in
+clock s, which is running or waiting in clock s, and which has no accepted
+start taking effect in clock s, sets its lagged flag at the end of clock s. A
+waiting channel is marked because its record was made for a sample of the
+slots as they stood when the start was accepted, and a sample off them moves
+its start sample. A waiting channel is marked even where a gap kept the slots
+in place. A channel that is idle in clock s is not marked by it, and neither
+is a channel whose start takes effect in clock s. A sample off the slots
+before that clock is seen by the host only through ``CADENCE``. A channel
+whose start sample is the used sample of clock s is marked by that sample
+when it is off the slots. Used samples in clocks 0, 2, 5 and 10, for example,
+mark the running and waiting channels in clocks 2 and 5, and samples in
+clocks 0, 1 and 5, of which the one in clock 1 is ignored, mark them in clock
+1 only.
 
-A waiting channel can also miss a slot before it starts. When the sample of
-the first slot at or after its start tick is missing, ignored or early, the
-channel starts at a later sample from the record's state. Its start sample in
-clock s is late when the value (T_c + (s - c) - start tick) mod 2^48 of the
-start condition (see Starts) is 5 or more, that is, when the sample comes five
-clocks or more after the start tick, and a late start sample sets the
-channel's lagged flag at the end of clock s. On the five-clock cadence every
-start sample comes zero to four clocks after its start tick.
+A start sample that comes five clocks or more after the start tick has missed
+a slot as well. The start sample in clock s is late when the value (T_c + (s -
+c) - start tick) mod 2^48 of the start condition (see Starts) is 5 or more,
+and a late start sample sets the channel's lagged flag at the end of clock s.
+On the five-clock cadence every start sample comes zero to four clocks after
+its start tick, so a late start sample follows a gap that has already marked
+the waiting channel.
 
 ``ch_lagged`` bit c is high from the clock after the sample that sets the
 flag. The flag clears at the end of every clock in which G advances, that is
