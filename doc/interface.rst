@@ -108,9 +108,12 @@ bank ignores it.
 
 The channels advance once per sample that the tracking bank uses, so they
 follow the signal only while it uses exactly one sample in every five-clock
-slot. Every running channel is marked lagged at a sample that the bank ignores
-and at a used sample that does not come exactly five clocks after the
-previous used sample. The first used sample after reset is not checked, and
+slot. Every running channel, and every channel waiting for its start tick,
+is marked lagged at a sample that the bank ignores and at a used sample that
+does not come exactly five clocks after the previous used sample, because the
+start record of a waiting channel was made for the slots as they stood. A
+sample off the slots before the start is accepted is seen only through
+``CADENCE``. The first used sample after reset is not checked, and
 ``CTRL.RUN`` does not change the rule, so the first sample after ``CTRL.RUN``
 can mark channels although it is no cadence error. A channel whose start
 sample, the first sample it processes after a start, comes five clocks or
@@ -1252,9 +1255,9 @@ Errors
    * - Sample not five clocks after the previous one
      - ``CADENCE`` set, except at the first sample after reset or ``CTRL.RUN``
    * - Sample in the clock right after a sample that the tracking bank used
-     - the tracking bank ignores the sample, and an epoch strobed with it has no valid latch; every running channel is marked lagged (``CH_STATUS`` bit 14, see Samples)
+     - the tracking bank ignores the sample, and an epoch strobed with it has no valid latch; every running or waiting channel is marked lagged (``CH_STATUS`` bit 14, see Samples)
    * - Sample used by the tracking bank not five clocks after the previous one it used, other than the first after reset
-     - sample used; every running channel is marked lagged (``CH_STATUS`` bit 14, see Samples)
+     - sample used; every running or waiting channel is marked lagged (``CH_STATUS`` bit 14, see Samples)
    * - Start sample of a channel five clocks or more after its start tick
      - the channel starts and is marked lagged (``CH_STATUS`` bit 14, see Samples)
    * - ``CH_CMD.TXCORR`` with a ``GEN`` other than the channel's generation
@@ -1272,7 +1275,7 @@ Errors
    * - PPS offset outside a quarter period
      - clamped, ``PPS_CLAMP``
    * - Samples stop
-     - epochs go on from T as no-sample epochs without usable measurements, so pulses continue and holdover follows after ``HOLD_N`` of them; when the samples return, the first used sample marks every running channel lagged, and a waiting channel whose start tick lies five clocks or more before its start sample is marked at that sample
+     - epochs go on from T as no-sample epochs without usable measurements, so pulses continue and holdover follows after ``HOLD_N`` of them; when the samples return, the first used sample marks every running or waiting channel lagged
    * - Disciplining result too late for its edge
      - target dropped, no pulse for that boundary, ``PPS_LATE``; the next pulse follows at the next boundary
    * - Target closer than 1 ms to its edge when formed
