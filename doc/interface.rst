@@ -1055,7 +1055,8 @@ epoch of a sample whose ``smp_valid`` clock is that clock or a later one. A
 sample that ends a code period therefore takes the correction when the write
 completes in its ``smp_valid`` clock, which is the clock after the sample at
 the port, or earlier. A later command that comes before that code epoch replaces the
-value. A start or an enable clear discards a correction not yet applied.
+value. An accepted start or an enable clear discards a correction not yet
+applied.
 When ``GEN`` differs, the command is refused: the channel is unchanged and
 ``CH_STATUS`` bit 13 is set. The host reads the generation from ``CH_STATUS``
 bits 7:4 when it computes the correction, so a correction computed for the
@@ -1238,7 +1239,7 @@ Where requests meet
    * - Start or enable clear of a channel while its dump is pending, being acknowledged, being served by the loop engine, or in the clock of a new dump
      - the dump is dropped with no loop update, record or ``LOCK_LOST``, unless the loop engine committed it before the new generation showed, in which case only its record and ``LOCK_LOST`` of the earlier generation remain; a dump in the clock where the start is accepted or the enable is cleared raises no ``OVERRUN``
    * - ``START`` and ``TXCORR`` in one ``CH_CMD`` write
-     - the start wins and the correction is discarded. A ``GEN`` other than the channel's generation still sets ``CH_STATUS`` bit 13, in the clock after the start clears the sticky bits
+     - the correction is checked and taken as by a ``TXCORR`` alone, and a ``GEN`` other than the channel's generation sets ``CH_STATUS`` bit 13 in the clock after the start clears the sticky bits. An accepted start discards the correction two clocks after the write unless a code epoch of the running channel in the clock of the write or the next one has taken it. After a refused start (``START_ERR``) the running channel applies it at its next code epoch
    * - ``START`` and ``COMMIT`` in one ``CH_CMD`` write
      - both happen; the set is copied at an epoch strobe two clocks or more after the write, when the new generation shows, so it belongs to the new start
    * - ``CH_CMD.TXCORR`` completing in the ``smp_valid`` clock of a sample that ends the channel's code period
