@@ -103,12 +103,13 @@ posting latency. On the first check the pending boundary is T(k) itself, which
 has passed unless a negative time step moved it ahead of T, so it is normally
 advanced. While the check fails the boundary is advanced by P, one boundary
 per clock. While the pending boundary is at least THR + P ahead, it is moved
-back by P instead, one boundary per clock, and this also applies to an armed
-epoch that has not been strobed yet. The boundary that is settled is
-therefore the first one at least THR ahead. A negative time step can put a
-boundary that far ahead, and so can a shorter period copied at an edge that
-fires THR + P or more before the boundary of its own epoch, which is then
-moved back and strobed early. A boundary that is advanced over without an epoch
+back by P instead, one boundary per clock. The boundary that is settled is
+therefore the first one at least THR ahead. Only a negative time step can put
+a boundary under check that far ahead. An armed epoch that has not been strobed yet is
+moved back in the same way only after a time step at its edge (see Time
+step). A shorter period copied at an edge that fires THR + P or more before
+the boundary of its own epoch leaves that epoch where it is, so the new period
+takes effect at the boundary after it. A boundary that is advanced over without an epoch
 strobe is skipped: it gives no epoch and no pulse. In normal operation the
 only advance is the one from T(k) to T(k+1). Skips follow a time step, a
 period change from a long to a short period, and a target dropped for
