@@ -382,9 +382,9 @@ failed test, so the next attempt requests its capture in the clock after it,
 or after the last attempt the search ends with ``done_evt`` in the clock after
 it. A slipped attempt therefore never issues or drops a handover.
 
-The tracking bank marks its running channels lagged by the same spacing rule
-(Tracking bank, section Missed samples), because the start tick is taken from
-the handover sample's own tick and a handover sample that comes late by a
+The tracking bank marks its running and waiting channels lagged by the same
+spacing rule (Tracking bank, section Missed samples), because the start tick
+is taken from the handover sample's own tick and a handover sample that comes late by a
 single clock would start the channel one sample late. A false alarm costs one
 attempt.
 

@@ -81,7 +81,7 @@ Other weaknesses
 - Synthesized alone with twelve channels (``make synth TOP=mw_track_bank``), the tracking bank has 88,510 cells and misses the clock by 0.74 ns at the slow corner, on every channel's NCO path from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``carr_phase_reg`` (commit 558b47a). The whole design meets the clock (``make synth``, +2.14 ns), and so does the bank with two channels after layout (``make pnr``, +0.97 ns), although the synthesis of that unit alone, before layout, gives -0.06 ns on the same path. The path has not been given a register stage.
 - The reduced layout units are checked only by lint, by the layout and by the proof of each routed netlist against its own reduced RTL. No test runs the bank with two channels or the search with 32 correlators, and the tracking testbench only compiles with ``MW_NCH=2``. ``MW_ACQ_TAP_W`` must be set with ``MW_ACQ_TAPS``, and the decision's tap constants assume 128 correlators, so the whole acquisition cannot be built with fewer.
 - A waiting channel compares its start tick with the tick three clocks back plus three, so it takes a used sample as due when the sample's tick lies 0 to 2^47 + 2 ticks after the start tick, where the Tracking bank chapter (section Starts) allows 0 to 2^47 - 1. The three extra values need 2^47 clocks (about 19.9 days) without a used sample after the start tick, and no test reaches them.
-- A strobe on an ignored sample marks every running channel lagged, so ``track_txc_latch`` can no longer see such a strobe clear a channel's correction flag, and ``track_cadence`` compares no latch values taken at samples off the five-clock slots, because those latches are invalid. The dumps at such samples are still compared.
+- A strobe on an ignored sample marks every running or waiting channel lagged, so ``track_txc_latch`` can no longer see such a strobe clear a channel's correction flag, and ``track_cadence`` compares no latch values taken at samples off the five-clock slots, because those latches are invalid. The dumps at such samples are still compared.
 - ``tb_loop`` checks that the status outputs read 0 after a restart by comparing generations, so the case of 16 generation changes without a served dump is checked only at the top level (``chain_gen_alias``). The C bank model still reports the dump and its overrun when a start or an enable clear comes in the clock after the dump's sample, and ``tb_track`` keeps its own pending flag without clearing it at a start. No test reaches either case.
 - The solution testbench changes ``ch_gen`` only between solves, in the ``latch_done`` clock or in the clock after it, so a wrap later in a solve is not exercised.
 - Two satellites within a few hertz of each other keep their code lag and carrier phase difference, and where that lag meets a large cross-correlation of their codes (-24 dB) the stronger one disturbs the weaker one for as long as it lasts. In an earlier noise run whose placement missed such lags, a 38 dB-Hz channel beside a 50 dB-Hz signal at the same Doppler showed 7.4 degrees of jitter against 3.1 from the formula. The block has no cross-correlation detection, and the noise figure places its channels away from these lags.

@@ -11,7 +11,7 @@ any channel or by the global accumulator. Every used sample is processed
 alike whatever its spacing, but the NCOs advance once per used sample, so a
 channel follows the signal only while the bank uses exactly one sample in
 every five-clock slot. Any other spacing of the used samples, and any ignored
-sample, marks every running channel lagged, and a lagged channel is kept out
+sample, marks every running or waiting channel lagged, and a lagged channel is kept out
 of the time solution until it is restarted (see Missed samples).
 
 Numbers below are unsigned unless stated otherwise. Additions on the NCOs are

@@ -28,7 +28,7 @@ on the nearest tick with a posted picosecond correction.
   late complex correlators, 1 ms dumps and a per-sample replica dither.
 - Steering fed forward to every NCO as global carrier and code aid words,
   the code aid carrying its division remainder.
-- A sample off the five-clock slots marks every running channel lagged and
+- A sample off the five-clock slots marks every running or waiting channel lagged and
   keeps it out of the solution until it is restarted, and fails an
   acquisition attempt in progress.
 - One loop engine for all channels: FLL-assisted third-order PLL with a
