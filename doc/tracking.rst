@@ -93,8 +93,8 @@ otherwise.
    including this sample are dumped with the X of the period just ended, the
    sums clear, X advances, pending words are loaded and the deadline is
    checked.
-6. If the sample is off the cadence and the channel was running before it, or
-   it is a late start sample, the lagged flag is set (see Missed samples).
+6. If the sample is off the cadence, or it is a late start sample, the lagged
+   flag is set (see Missed samples).
 
 The replica of a sample therefore uses the phases before that sample's
 advance. The global accumulator advances once for every used sample, whether
