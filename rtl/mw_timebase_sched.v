@@ -58,6 +58,7 @@ module mw_timebase_sched #(
   reg settled_reg;
   reg solved_reg;
   reg recheck_reg;
+  reg stepped_reg;
   reg [`MW_TICK_W-1:0] bnd_reg;
   reg [DIST_W-1:0] dist_reg;
 
@@ -157,8 +158,8 @@ module mw_timebase_sched #(
   wire epoch_fire = epoch_due && smp_valid && bnd_reached;
   wire empty_fire = epoch_due && !smp_valid && wait_over;
   wire adv_active = running_reg && !due_reg && edge_seen_reg && !settled_reg && !recheck_reg;
-  wire retreat_do = running_reg && !init_wait_reg && !recheck_reg && (due_reg || adv_active) &&
-      dist_long;
+  wire retreat_do = running_reg && !init_wait_reg && !recheck_reg &&
+      ((due_reg && stepped_reg) || adv_active) && dist_long;
   wire advance_do = adv_active && dist_short;
   wire settle_do = adv_active && !dist_short && !dist_long;
   wire recheck_skip = recheck_reg && due_reg && dist_short;
@@ -216,6 +217,7 @@ module mw_timebase_sched #(
       settled_reg     <= 1'b0;
       solved_reg      <= 1'b0;
       recheck_reg     <= 1'b0;
+      stepped_reg     <= 1'b0;
       epoch_count_reg <= 32'd0;
     end else begin
       recheck_reg <= step_now;
@@ -231,6 +233,14 @@ module mw_timebase_sched #(
         due_reg <= 1'b1;
       end else if (epoch_fire || empty_fire || recheck_skip) begin
         due_reg <= 1'b0;
+      end
+
+      // only a step at its edge may move an armed epoch back, because a
+      // shorter period copied at that edge lowers the threshold as well
+      if (run_start || epoch_fire || empty_fire || recheck_skip) begin
+        stepped_reg <= 1'b0;
+      end else if (step_now && due_reg) begin
+        stepped_reg <= 1'b1;
       end
 
       if (run_start || edge_stb || drop_done) begin

@@ -41,6 +41,7 @@ module mw_timebase_chk #(
 );
 
   logic              target_open_reg;
+  logic              armed_step_reg;
   logic [DIST_W-1:0] dist_expected;
   logic [      47:0] target_ahead;
   logic [      47:0] step_ext;
@@ -59,6 +60,15 @@ module mw_timebase_chk #(
       target_open_reg <= 1'b1;
     end else if (edge_stb) begin
       target_open_reg <= 1'b0;
+    end
+  end
+
+  // time step seen since the pending epoch was armed
+  always_ff @(posedge clk) begin
+    if (!rst_n || !due_reg) begin
+      armed_step_reg <= 1'b0;
+    end else if (tstep_stb) begin
+      armed_step_reg <= 1'b1;
     end
   end
 
@@ -115,6 +125,8 @@ module mw_timebase_chk #(
   ));
   a_retreat_alone :
   assert property (@(posedge clk) disable iff (!rst_n) retreat_do |-> !settle_do && !advance_do && !epoch_stb);
+  a_armed_retreat_after_step :
+  assert property (@(posedge clk) disable iff (!rst_n) retreat_do && due_reg |-> armed_step_reg);
   a_skip_no_epoch :
   assert property (@(posedge clk) disable iff (!rst_n) advance_do |-> !epoch_stb && !due_reg);
   a_period_copy :
