@@ -14,7 +14,7 @@ COVERAGE_JOBS ?= 2
 # tests left out of coverage, all run by make test (COVERAGE_SKIP= runs them all): the chain
 # tests, which take many minutes each under Verilator, the known failing loop_handover_edge,
 # and unit tests of 20 s or more that hit no line, branch or cover point the other tests miss
-COVERAGE_SKIP ?= chain_steer chain_measure chain_steer_seed5 chain_long chain_fifo_full \
+COVERAGE_SKIP ?= chain_steer chain_measure chain_steer_seed5 chain_long chain_fifo_full chain_period_cut \
   chain_gen_alias chain_gen_alias_small multi_gap multi_close \
   multi_twelve multi_late_write multi_measure multi_single_move multi_single_reuse multi_outage multi_steer \
   multi_dac_sat multi_signal_loss multi_cn0 \

@@ -50,9 +50,10 @@ long long chain_rho(long long c0, int c1, int c2, long long t_ref, long long ts)
   return (long long)(uint64_t)((uint64_t)c0 + (uint64_t)(int64_t)round_shift(m1, 16));
 }
 
-/* true residual at the epoch tick, ticks: true pseudorange minus the quantized prediction */
-double chain_true_residual(long long c0, int c1, int c2, long long t_ref, long long ts) {
-  long long rho = chain_rho(c0, c1, c2, t_ref, ts);
+/* true residual at the epoch tick ts, ticks: true pseudorange minus the quantized prediction,
+   evaluated at tp as the time solution does */
+double chain_true_residual(long long c0, int c1, int c2, long long t_ref, long long ts, long long tp) {
+  long long rho = chain_rho(c0, c1, c2, t_ref, tp);
   double whole = (double)(rho >> 32);
   double part = (double)(rho & 0xffffffffll) / 4294967296.0;
   return chain_delay(ts) - (whole + part);

@@ -107,6 +107,7 @@ def scenario(case, seed):
     values.update(LOOP_REGISTERS)
     values.update(case.get("registers", {}))
     values.update({"restart_" + key: value for key, value in case.get("restart", {}).items()})
+    values.update({"cut_" + key: value for key, value in case.get("period_cut", {}).items()})
     return values
 
 

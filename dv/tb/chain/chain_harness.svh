@@ -111,6 +111,8 @@
   bit pulse_tracking = 1;
   real pulse_err_max = 0.0;
   real corr_err_max = 0.0;
+  bit clamp_allowed = 0;
+  bit posted_clamp[int];
 
   // DAC frames and the words expected of them
   int frames = 0;
@@ -440,6 +442,7 @@
                  clamped);
     posted_edge[k] = edge_read;
     posted_corr_ps[k] = int'($signed(corr));
+    posted_clamp[k] = clamped != 0;
     difference = real'(posted_corr_ps[k]) - exact_ps;
     if (abs_real(difference) > corr_err_max) corr_err_max = abs_real(difference);
     $display("posting %0d: edge %0d corr %0d ps (exact %.4f ps), boundary %0d, bias 0x%016h rate 0x%016h",
@@ -452,7 +455,7 @@
     expect_that(abs_real(difference) < 1.0,
                 $sformatf("posting %0d correction %0d ps against the exact %.4f ps", k,
                           posted_corr_ps[k], exact_ps));
-    expect_that(clamped == 0, $sformatf("posting %0d target clamped", k));
+    expect_that(clamped == 0 || clamp_allowed, $sformatf("posting %0d target clamped", k));
     expect_that(edge_read - tick_now() > 0,
                 $sformatf("posting %0d read after its edge %0d", k, edge_read));
   endtask

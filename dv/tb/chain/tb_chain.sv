@@ -14,7 +14,8 @@ module tb_chain;
   import "DPI-C" function void chain_prediction(
     input longint t_ref, output longint c0, output int c1, output int c2);
   import "DPI-C" function real chain_true_residual(
-    input longint c0, input int c1, input int c2, input longint t_ref, input longint ts);
+    input longint c0, input int c1, input int c2, input longint t_ref, input longint ts,
+    input longint tp);
 
 `include "mw_defs.vh"
 `include "chain_harness.svh"
@@ -49,6 +50,14 @@ module tb_chain;
   real lock_ms = 0.0;
   longint start_cycle;
   real bias_err_sum = 0.0;
+  longint kept_raw_bias = 0;
+  real epoch_truth[int];
+  longint pred_offset = 0;
+
+  // period cut: the period written after epoch 0 and the last boundary of the old period
+  int cut_period_ms = 0;
+  longint cut_period_ticks = 0;
+  localparam int CUT_EDGE = 1;
 
   // cold start
   bit cold = 0;
@@ -65,7 +74,15 @@ module tb_chain;
   longint handover_tick = 0;
 
   function automatic longint boundary(input int k);
-    return (start_tick + longint'(k) * period_ticks) & MASK48;
+    if (cut_period_ticks == 0 || k <= CUT_EDGE)
+      return (start_tick + longint'(k) * period_ticks) & MASK48;
+    return (start_tick + longint'(CUT_EDGE) * period_ticks +
+            longint'(k - CUT_EDGE) * cut_period_ticks) & MASK48;
+  endfunction
+
+  // period of pulse k's target: the one copied at edge k-1
+  function automatic int pulse_period(input int k);
+    return cut_period_ticks == 0 || k <= CUT_EDGE ? period_ms : cut_period_ms;
   endfunction
 
   // samples on ticks that are multiples of five, from the signal and oscillator model
@@ -101,13 +118,13 @@ module tb_chain;
                                 output int target_period, output int target_cable,
                                 output int target_user);
     target_boundary = boundary(k);
-    target_period = period_ms;
+    target_period = pulse_period(k);
     target_cable = cable_ps;
     target_user = user_ps;
   endtask
 
   task automatic expected_faults(input logic [31:0] irq_status, output logic [31:0] allowed);
-    allowed = 0;
+    allowed = clamp_allowed ? 32'd1 << `MW_IRQ_PPS_CLAMP : 0;
   endtask
 
   // pulse time against the true boundary with the user offset; the cable delay is in the bias
@@ -115,6 +132,10 @@ module tb_chain;
     real true_time;
     real error_ns;
     if (!epoch_valid.exists(k - 1) || !epoch_valid[k-1]) return;
+    if (cut_period_ticks != 0) begin
+      check_pulse_offset(k);
+      return;
+    end
 
     // the bias tolerance, plus the bias rate over a period taken as wrong by up to twice the
     // largest true rate, plus 1 ns for the noise of the filtered rate
@@ -132,6 +153,35 @@ module tb_chain;
     if ((error_ns < 0 ? -error_ns : error_ns) > pulse_tol_ns)
       fail($sformatf("pulse %0d off truth by %.3f ns, tolerance %.3f ns", k, error_ns,
                      pulse_tol_ns));
+  endtask
+
+  // pulse time on the receiver's ticks against its boundary plus the true residual of the
+  // epoch before, with the settings and the clamp of its own period
+  task automatic check_pulse_offset(input int k);
+    real quarter;
+    real offset;
+    real placed;
+    real error_ns;
+    bit clamped;
+    if (!epoch_truth.exists(k - 1)) return;
+    pulse_tol_ns = epoch_tolerance(posted_edge[k]) + 1.0 +
+        2.0 * chain_freq_max() * real'(pulse_period(k)) * TICKS_PER_MS * TICK_NS;
+    quarter = 20460.0 * real'(pulse_period(k));
+    offset = epoch_truth[k-1] + real'(user_ps - cable_ps) / TICK_PS;
+    clamped = offset > quarter || offset < -quarter;
+    if (offset > quarter) offset = quarter;
+    if (offset < -quarter) offset = -quarter;
+    placed = real'(posted_edge[k] - boundary(k)) + real'(posted_corr_ps[k]) / TICK_PS;
+    error_ns = (placed - offset) * TICK_NS;
+    pulses_truth++;
+    if (abs_real(error_ns) > pulse_err_max) pulse_err_max = abs_real(error_ns);
+    $display("pulse %0d: edge %0d corr %0d ps, %.4f ms from boundary %0d, expected %.4f ms%s, error %.3f ns",
+             k, posted_edge[k], posted_corr_ps[k], placed / TICKS_PER_MS, boundary(k),
+             offset / TICKS_PER_MS, clamped ? " (clamped)" : "", error_ns);
+    checks++;
+    if (abs_real(error_ns) > pulse_tol_ns)
+      fail($sformatf("pulse %0d at %.4f ms from T(%0d), expected %.4f ms, off by %.3f ns, tolerance %.3f ns",
+                     k, placed / TICKS_PER_MS, k, offset / TICKS_PER_MS, error_ns, pulse_tol_ns));
   endtask
 
   // after a cold start the code loop still holds part of the handover's code phase error, which
@@ -164,6 +214,10 @@ module tb_chain;
     watchdog = chain_param("watchdog_clocks");
     fifo_fill_ms = int'(chain_param("fifo_fill_ms"));
     period_ticks = longint'(period_ms) * TICKS_PER_MS;
+    if (scenario_name == "period_cut") begin
+      cut_period_ms = int'(chain_param("cut_period_ms"));
+      cut_period_ticks = longint'(cut_period_ms) * TICKS_PER_MS;
+    end
     width_expected = width == 0 ? 1 : width;
     if (width_expected > 40920 * period_ms) width_expected = 40920 * period_ms;
   endtask
@@ -233,6 +287,7 @@ module tb_chain;
   task automatic commit_prediction();
     t_ref = boundary(commit_k);
     chain_prediction(t_ref, pred_c0, pred_c1, pred_c2);
+    pred_c0 += pred_offset;
     write_prediction(channel, pred_c0, pred_c1, pred_c2, t_ref);
     pred_committed = 1;
   endtask
@@ -266,7 +321,12 @@ module tb_chain;
     int k;
     real truth;
     real error_ns;
+    longint prediction_tick;
     read_epoch(k, status, sol_tick, bias, raw_bias);
+
+    // the prediction is taken at the epoch tick less the raw bias of the last valid epoch
+    prediction_tick = (sol_tick - ((kept_raw_bias + 64'sh8000_0000) >>> 32)) & MASK48;
+    if (status[24]) kept_raw_bias = raw_bias;
     reg_read64(`MW_REG_TOFFS_LO, toffs);
     reg_read64(window(channel) + `MW_CH_RESID_LO, resid);
     reg_read(window(channel) + `MW_CH_RESID_STATUS, resid_status);
@@ -283,7 +343,8 @@ module tb_chain;
     expect_that(toffs == 0 && raw_bias == bias && resid == bias,
                 $sformatf("epoch %0d: one satellite gives bias %0h raw %0h residual %0h offset %0h",
                           k, bias, raw_bias, resid, toffs));
-    truth = chain_true_residual(pred_c0, pred_c1, pred_c2, t_ref, sol_tick);
+    truth = chain_true_residual(pred_c0, pred_c1, pred_c2, t_ref, sol_tick, prediction_tick);
+    epoch_truth[k] = truth;
     error_ns = (real'(bias) / 4294967296.0 - truth) * TICK_NS;
     epochs_checked++;
     bias_err_sum += error_ns;
@@ -1182,6 +1243,93 @@ module tb_chain;
              scenario_name, generation, clears, generation, postings, pulses);
   endtask
 
+  // EPOCH_COUNT at a tick given against a boundary
+  task automatic probe_epoch_count(input int k, input longint lead, input int expected);
+    logic [31:0] count;
+    longint at;
+    at = boundary(k) - lead;
+    if (at - tick_now() < 8) begin
+      fail($sformatf("EPOCH_COUNT probe at T(%0d) %s %.2f ms already passed", k,
+                     lead >= 0 ? "-" : "+", abs_real(real'(lead) / TICKS_PER_MS)));
+      return;
+    end
+    wait_clocks(int'(at - tick_now()));
+    reg_read(`MW_REG_EPOCH_COUNT, count);
+    $display("EPOCH_COUNT %0d at T(%0d) %s %.2f ms", count, k, lead >= 0 ? "-" : "+",
+             abs_real(real'(lead) / TICKS_PER_MS));
+    expect_that(count == 32'(expected),
+                $sformatf("EPOCH_COUNT %0d at T(%0d) %s %.2f ms, expected %0d", count, k,
+                          lead >= 0 ? "-" : "+", abs_real(real'(lead) / TICKS_PER_MS),
+                          expected));
+  endtask
+
+  // a shorter period written after epoch 0 and copied at edge 1, which fires more than THR + P
+  // of the new period before T(1), so T(1) stays and T(2) is one new period after it
+  task automatic period_cut();
+    logic [31:0] irq_status;
+    logic [31:0] value;
+    longint write_at;
+    longint period_write_done = -1;
+
+    // prediction for epoch 0, offset so that the bias lies a quarter period inside the clamp
+    pred_offset = longint'(chain_real("cut_prediction_offset_ms") * TICKS_PER_MS * 4294967296.0);
+    clamp_allowed = 1;
+    first_valid_k = 0;
+    commit_k = 0;
+    start_tick = (tick_now() + chain_param("cut_start_lead_ms") * TICKS_PER_MS) & MASK48;
+    commit_prediction();
+    write_schedule(start_tick);
+    write_at = boundary(0) + chain_param("cut_write_after_ms") * TICKS_PER_MS;
+    $display("period cut: T(0) %0d, PERIOD %0d written at %0d, T(1) %0d, T(2) %0d", boundary(0),
+             cut_period_ms, write_at, boundary(1), boundary(2));
+
+    fork
+      begin
+        wait_clocks(int'(write_at - tick_now()));
+        reg_write(`MW_REG_PERIOD, 32'(cut_period_ms));
+        period_write_done = write_done_tick;
+      end
+      begin
+        probe_epoch_count(1, 814308, 1);
+        probe_epoch_count(1, 4092, 1);
+        probe_epoch_count(1, -12276, 2);
+        probe_epoch_count(2, 4092, 2);
+        probe_epoch_count(2, -12276, 3);
+      end
+    join_none
+
+    // epochs 0 to 2 and pulses 1 to 3
+    while (epochs_checked < valid_epochs || postings < valid_epochs) begin
+      take_interrupts(irq_status);
+      check_faults(irq_status);
+      if (irq_status[`MW_IRQ_EPOCH]) handle_epoch();
+      if (irq_status[`MW_IRQ_PPS_POSTED]) begin
+        handle_posting();
+        reg_read(`MW_REG_TB_STATUS, value);
+        expect_that(value[16] == posted_clamp[postings] && int'(value[9:0]) == pulse_period(postings),
+                    $sformatf("posting %0d: TB_STATUS 0x%08h, expected clamp %0d and period %0d ms",
+                              postings, value, posted_clamp[postings], pulse_period(postings)));
+      end
+    end
+    wait fork;
+
+    // the write must fall between the start and edge 1 for the plan to hold
+    expect_that(period_write_done > boundary(0) && posted_edge.exists(CUT_EDGE) &&
+                period_write_done < posted_edge[CUT_EDGE],
+                $sformatf("PERIOD write done at %0d, not between T(0) %0d and edge 1", period_write_done,
+                          boundary(0)));
+    expect_that(posted_edge.exists(CUT_EDGE) &&
+                boundary(CUT_EDGE) - posted_edge[CUT_EDGE] >=
+                longint'(20460 * cut_period_ms + 82096) + cut_period_ticks,
+                "edge 1 is not THR + P of the new period ahead of T(1)");
+    check_run_end();
+    expect_that(pulses_truth == postings,
+                $sformatf("%0d pulses checked against truth for %0d postings", pulses_truth, postings));
+    $display("scenario %s: %0d valid epochs, bias error max %.3f ns (tolerance %.3f ns), %0d pulses, pulse against the offset rule max %.3f ns, correction against exact max %.4f ps",
+             scenario_name, epochs_checked, bias_err_max, bias_tol_ns, pulses, pulse_err_max,
+             corr_err_max);
+  endtask
+
   initial begin
     logic [31:0] value;
     logic [31:0] irq_status;
@@ -1195,6 +1343,12 @@ module tb_chain;
       warm_start();
       wait_lock();
       gen_alias();
+      finish_test();
+    end
+    if (scenario_name == "period_cut") begin
+      warm_start();
+      wait_lock();
+      period_cut();
       finish_test();
     end
     if (cold) begin
