@@ -493,9 +493,9 @@ module mw_track_channel #(
     end
   end
 
-  // lagged after a missed sample, or from a late start sample, until the
-  // generation advances
-  wire lag_missed = smp_missed && enable && !start_load && (mode_reg == MODE_RUN);
+  // lagged by a missed sample or a late start sample, until the generation advances
+  wire lag_missed = smp_missed && enable && !start_load &&
+      ((mode_reg == MODE_RUN) || (mode_reg == MODE_WAIT));
   wire lag_start = advance && (mode_reg == MODE_WAIT) && start_late_reg;
   wire lag_mark = lag_missed || lag_start;
 

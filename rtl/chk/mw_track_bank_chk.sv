@@ -192,8 +192,9 @@ module mw_track_bank_chk #(
   endgenerate
 
   // missed samples: the checker keeps its own clocks since the last used
-  // sample, from reset, and its own enable history; a start sample a whole
-  // slot or more after its start tick is late
+  // sample, from reset, and its own enable history; a missed sample marks
+  // running and waiting channels, and a start sample a whole slot or more
+  // after its start tick is late
   logic               used_d;
   logic               used_seen;
   logic [        4:0] used_since;
@@ -227,7 +228,8 @@ module mw_track_bank_chk #(
   always_comb begin
     for (int channel = 0; channel < `MW_NCH; channel++) begin
       lag_mark[channel] = ch_enable[channel] && !load_host[channel] && !load_ho[channel] &&
-          ((missed && ch_running[channel]) || (sample_used && waiting[channel] && late[channel]));
+          ((missed && (ch_running[channel] || waiting[channel])) ||
+           (sample_used && waiting[channel] && late[channel]));
       gen_moved[channel] = (enable_d[channel] && !ch_enable[channel]) || load_host[channel] ||
           load_ho[channel];
     end
@@ -235,8 +237,8 @@ module mw_track_bank_chk #(
 
   a_used_sample :
   assert property (@(posedge clk) disable iff (!rst_n) sample_used == used_now);
-  a_lagged_running :
-  assert property (@(posedge clk) disable iff (!rst_n) (ch_lagged & ~ch_running) == '0);
+  a_lagged_started :
+  assert property (@(posedge clk) disable iff (!rst_n) (ch_lagged & ~(ch_running | waiting)) == '0);
 
   generate
     for (genvar c = 0; c < `MW_NCH; c++) begin : g_lagged

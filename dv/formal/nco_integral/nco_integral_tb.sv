@@ -269,11 +269,23 @@ module nco_integral_tb (
     start_late <= start_lead >= 5;
   end
 
-  // lagged from a missed sample while running, or from a late start sample,
-  // until a start or an enable clear
-  reg  lag_model = 1'b0;
+  // running or waiting, from a start until an enable clear
+  reg active_model = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      active_model <= 1'b0;
+    end else if (start_load) begin
+      active_model <= 1'b1;
+    end
+  end
+
+  // lagged from a missed sample while running or waiting, or from a late
+  // start sample, until a start or an enable clear
+  reg lag_model = 1'b0;
   wire start_sample = advance && !running;
-  wire lag_set = (smp_missed && running && enable && !start_load) || (start_sample && start_late);
+  wire lag_set = (smp_missed && active_model && enable && !start_load) ||
+      (start_sample && start_late);
 
   always @(posedge clk) begin
     if (!rst_n || gen_step) begin
@@ -336,6 +348,7 @@ module nco_integral_tb (
     end
     if (rst_n && shadow_valid) begin
       assert (lagged == lag_model);
+      assert (active_model == (running || dut.mode_reg == 2'd1));
       assert (dut.start_tick_reg == start_at);
     end
     if (rst_n && latch_lagged) begin
