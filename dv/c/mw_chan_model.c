@@ -300,8 +300,14 @@ static void code_epoch(int ch) {
   if (c->epochs < 2) c->epochs++;
 }
 
-/* a channel running before the sample, not waiting and not in its start sample */
-static int running_before(int ch) { return ((enable_mask >> ch) & 1) && channels[ch].mode == RUNNING; }
+/* a channel running or waiting at the sample, its start sample included, with no start taking
+   effect in this clock */
+static int slips(int ch) {
+  const channel_t *c = &channels[ch];
+  if (!((enable_mask >> ch) & 1)) return 0;
+  if (c->mode == RUNNING) return 1;
+  return c->mode == WAITING && c->start_clock != clock_count - 2;
+}
 
 /* off: the sample did not come exactly five clocks after the previous used sample */
 static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch, int off) {
@@ -318,7 +324,7 @@ static void process_sample(int data, uint64_t tick, uint64_t lead, int epoch, in
                    (c->mode == WAITING && ((lead - c->start_tick) & M48) < (1ull << 47)));
     /* a start sample five clocks or more after the start tick missed a slot before it */
     int late = c->mode == WAITING && process && ((lead - c->start_tick) & M48) >= 5;
-    int lags = (off && running_before(ch)) || late;
+    int lags = (off && slips(ch)) || late;
     if (epoch) {
       c->latch_valid = process && !c->lagged && !lags;
       c->latch_values[0] = (uint64_t)c->G;
@@ -515,9 +521,9 @@ int mw_bank_clock(int valid, int data, long long tick_in, int epoch) {
   /* the start condition takes the tick of three clocks before, plus 3 */
   tick_history[clock_count & 3] = tick;
   if (valid && used_since_reset && clock_count == last_used + 1) {
-    /* a sample right after a used sample is not used at all, and every running channel lags */
+    /* a sample right after a used sample is not used, and every running or waiting channel lags */
     for (int ch = 0; ch < NCH; ch++)
-      if (running_before(ch)) channels[ch].lagged = 1;
+      if (slips(ch)) channels[ch].lagged = 1;
     if (epoch) {
       meas_tick = tick;
       for (int ch = 0; ch < NCH; ch++) {

@@ -135,14 +135,19 @@ class TrackBank:
         self.clock = 0
         self.positions = {}
 
-    def running(self, channel):
-        return (self.enable >> channel.index) & 1 and channel.mode == RUNNING
+    # enabled and running or waiting, with no start taking effect in this clock
+    def slips(self, channel):
+        if not (self.enable >> channel.index) & 1:
+            return False
+        if channel.mode == RUNNING:
+            return True
+        return channel.mode == WAITING and channel.start_clock != self.clock - 2
 
-    # a sample right after a used sample is not used; every running channel lags, and an epoch
-    # strobe with it latches nothing valid
+    # a sample right after a used sample is not used; every running or waiting channel lags, and
+    # an epoch strobe with it latches nothing valid
     def unused_sample(self, tick, epoch):
         for channel in self.channels:
-            if self.running(channel):
+            if self.slips(channel):
                 channel.lagged = True
         if not epoch:
             return
@@ -162,10 +167,10 @@ class TrackBank:
         self.ram[address] = value
         self.written.add(address)
 
-    # one sample in its clock; events of the clock are applied by the caller afterwards. A sample
-    # off the cadence (not five clocks after the previous used one) makes every channel running
-    # before it lag, and so does a start sample five clocks or more after its start tick for its
-    # own channel; the epoch latch of a lagging channel is not valid.
+    # one sample in its clock, after the starts that take effect in it. A sample off the cadence
+    # (not five clocks after the previous used one) makes every running or waiting channel lag, its
+    # start sample included, and so does a start sample five clocks or more after its start tick
+    # for its own channel; the epoch latch of a lagging channel is not valid.
     def sample(self, data, tick, epoch, out, position, acked=(), off_cadence=False):
         self.acked_next = acked
         magnitude = 3 if data & 1 else 1
@@ -184,7 +189,7 @@ class TrackBank:
                                    (channel.mode == WAITING and after_or_at(scale_now, channel.start_tick)))
             late = (channel.mode == WAITING and process and
                     (scale_now - channel.start_tick) & M48 >= 5)
-            lags = (off_cadence and self.running(channel)) or late
+            lags = (off_cadence and self.slips(channel)) or late
             if epoch:
                 if process and not channel.lagged and not lags:
                     channel.latch = (1, channel.G, channel.K, channel.F, channel.X, channel.C, channel.P,
