@@ -974,8 +974,8 @@ def scenario_lagged(run):
     run.add(3100, 0, EV_EPOCH)
     restart_all(3200)
 
-    # a longer gap: a start tick inside it makes a late start sample, a restart accepted in it
-    # starts on time at the sample after it, and a record waits past it
+    # a longer gap: a start tick inside it makes a late start sample, and the sample after it marks
+    # a restart accepted in it, whose start sample it is, and a record waiting past it
     restart(4990, 2, 4, run.tick_of(5005))
     skip(5000, 20)
     restart(5003, 1, 1, run.tick_of(5020))
@@ -1026,6 +1026,92 @@ def scenario_lagged(run):
     return run
 
 
+def scenario_early_start(run):
+    """A sample one clock early in the slot of a start tick, with the samples going on five clocks
+    apart from it and no channel running: the waiting channels are marked by it, except one whose
+    start takes effect in its clock, and channels started later for the new slots are not."""
+    n_early = 2000
+    run.add(0, 1, EV_ENABLE, 0xF)
+    specs = []
+    for ch in range(4):
+        spec = truth_start(run, ch, 6 + 5 * ch, n_early + 100 * ch, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-3000, 3000)))
+        run.code_write(2 + 7 * ch, 0, ch, spec["code_bits"])
+        specs.append(spec)
+
+    def record(n, offset, ch, start_tick, handover=False):
+        launch(run, dict(specs[ch], start_tick=start_tick), n, offset, handover)
+
+    # channel 0 for the early sample's own slot, channel 3 by a handover for a slot after it
+    record(n_early - 400, 1, 0, run.tick_of(n_early))
+    record(n_early - 300, 3, 3, run.tick_of(n_early + 100), handover=True)
+
+    # channel 2 waits, and its next record takes effect in the early sample's clock
+    record(n_early - 200, 2, 2, run.tick_of(n_early + 3000))
+    record(n_early - 1, 2, 2, run.tick_of(n_early + 199, 4))
+
+    # channel 1 is started after it, for the new slots
+    record(n_early + 20, 1, 1, run.tick_of(n_early + 299, 4))
+    run.synthesize(list(run.trajectories.values()))
+
+    # every sample from the early one on comes a clock ahead of its slot
+    for n in range(n_early, run.count):
+        run.add(n, 0, EV_SKIP)
+        run.add(n - 1, 4, EV_EXTRA, int(run.samples[n]))
+
+    # strobes at the start samples of channels 0 and 3 and later; the testbench reads the
+    # latches of one strobe for 14 clocks, so none at the early sample itself
+    run.add(1500, 0, EV_EPOCH)
+    for n in (n_early + 1, n_early + 101, n_early + 500, n_early + 1500, n_early + 3000):
+        run.add(n - 1, 4, EV_EPOCH)
+    return run
+
+
+def scenario_wait_marks(run):
+    """Waiting channels marked by an ignored sample, a late sample and a gap, a start sample that
+    is late within its own slot, and starts that take effect in the clock of such a sample or
+    while the channel is idle."""
+    run.add(0, 1, EV_ENABLE, 0x7F)
+    specs = []
+    for ch in range(7):
+        spec = truth_start(run, ch, 3 + 4 * ch, 1200 + 500 * ch, float(run.rng.uniform(0, 1023)),
+                           float(run.rng.uniform(-3000, 3000)))
+        run.code_write(2 + 7 * ch, 0, ch, spec["code_bits"])
+        specs.append(spec)
+
+    def record(n, offset, ch, start_tick):
+        launch(run, dict(specs[ch], start_tick=start_tick), n, offset)
+
+    # an ignored sample, a late sample and the one after it, and a gap
+    run.add(1000, 1, EV_EXTRA, 2)
+    run.add(2000, 0, EV_SKIP)
+    run.add(2000, 1, EV_EXTRA, 1)
+    run.add(3000, 0, EV_SKIP)
+
+    # channels 0 to 2 wait across one of them each
+    record(800, 1, 0, run.tick_of(1200))
+    record(1800, 2, 1, run.tick_of(2200))
+    record(2800, 3, 2, run.tick_of(3200))
+
+    # channel 3 starts at the late sample itself
+    record(1900, 0, 3, run.tick_of(2000))
+    run.add(2000, 1, EV_EPOCH)
+
+    # channels 4 and 5 wait, and their next records take effect in the clocks of the ignored and
+    # the late sample; the sample after the late one is still off the slots
+    record(700, 0, 4, run.tick_of(4000))
+    record(999, 4, 4, run.tick_of(1300))
+    record(1700, 0, 5, run.tick_of(4000))
+    record(1999, 4, 5, run.tick_of(2300))
+
+    # channel 6 is idle through all three and started after them
+    record(3010, 0, 6, run.tick_of(3500))
+    run.synthesize(list(run.trajectories.values()))
+    for n in (1100, 1500, 2500, 3600, 4500, 5500):
+        run.add(n, 0, EV_EPOCH)
+    return run
+
+
 def scenario_ackmeet(run):
     """An acknowledge in the clock after a new dump's sample keeps the bit set with no overrun;
     one at another time clears a held dump unread."""
@@ -1068,6 +1154,8 @@ def scenario_long(run):
 
 SCENARIOS = dict(long=(scenario_long, 12 * 16368 + 600),
                  lagged=(scenario_lagged, 2 * 16368),
+                 early_start=(scenario_early_start, 5600),
+                 wait_marks=(scenario_wait_marks, 6000),
                  ackmeet=(scenario_ackmeet, 4 * 16368),
                  cadence=(scenario_cadence, 2 * 16368 + 500),
                  step=(scenario_step, 2 * 16368),
