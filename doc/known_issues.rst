@@ -11,7 +11,6 @@ Failing tests
 - ``loop_modes_blank_10s``: after 10 s without signal in an FLL mode every channel came back outside the pull-in range. Two came back 736 and 1,495 Hz off and never locked, and two came back within 400 Hz but 0.15 chip off, beyond the 0.13 chip of the chapter's pull-in statement, and locked on the signal anyway. The relock after the return was therefore not checked. No channel locked off the signal.
 - ``loop_modes_lost``: after a lock loss without signal the carrier of three of four channels left the 400 Hz pull-in range within 3 s (worst 433 to 696 Hz), although every channel came back within 400 Hz and locked again. The test asks that a lost channel stay within the range it can pull in from, and the loop engine chapter now states instead that a channel without signal wanders in the wide FLL (section Pull-in range).
 - ``loop_modes_lost_seed2``: as ``loop_modes_lost``, every channel left the 400 Hz pull-in range without signal (channels 4, 7 and 10 by 407 to 511 Hz). Channel 1 reached 657 Hz off, came back 563 Hz and 0.79 chip off and never locked again. The other three came back within the range and locked again.
-- ``chain_period_cut``: edge 1 fires 14.25 ms before T(1) and copies a period of 10 ms, and the time base moves the armed boundary T(1) back by that period before its epoch is strobed, contrary to the Time base chapter (section Boundaries and epochs), which leaves it in place. Epoch 1 is strobed 10 ms early, at T(1) - 10 ms, so ``EPOCH_COUNT`` reads one more than expected at every probe, epoch 2 and pulses 2 and 3 come 10 ms early, and pulse 2 falls 2.5 ms before T(1), a second pulse in the period that pulse 1 already marks (11 of 70 checks). The bias of every epoch and the placement of pulse 1 pass.
 
 Each of these tests may fail only as the table below gives. A row names the test, a number of failing checks and a pattern (a Python regular expression) that the log line reporting each of those checks matches in full. Every row was compared with the log of a present run of its test.
 
@@ -30,14 +29,6 @@ Test                      Checks Log line of each failing check
 ``loop_modes_lost_seed2`` 1      ``ERROR: channel 10: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
 ``loop_modes_lost_seed2`` 1      ``ERROR: channel 1 unlocked at dump \d+, \d+ dumps after the signal returned``
 ``loop_modes_lost_seed2`` 1      ``ERROR: channel 1 carrier -?\d+\.\d\d Hz off after the return, bound 2\.00 Hz``
-``chain_period_cut``      2      ``ERROR: cycle \d+: epoch [12] tick \d+, expected \d+``
-``chain_period_cut``      2      ``ERROR: cycle \d+: posting [23] edge \d+, expected \d+``
-``chain_period_cut``      2      ``ERROR: cycle \d+: pulse [23] at -12\.5000 ms from T\([23]\), expected -2\.5000 ms, off by -10000000\.000 ns, tolerance \d+\.\d+ ns``
-``chain_period_cut``      1      ``ERROR: cycle \d+: EPOCH_COUNT 2 at T\(1\) - 9\.95 ms, expected 1``
-``chain_period_cut``      1      ``ERROR: cycle \d+: EPOCH_COUNT 2 at T\(1\) - 0\.05 ms, expected 1``
-``chain_period_cut``      1      ``ERROR: cycle \d+: EPOCH_COUNT 3 at T\(1\) \+ 0\.15 ms, expected 2``
-``chain_period_cut``      1      ``ERROR: cycle \d+: EPOCH_COUNT 3 at T\(2\) - 0\.05 ms, expected 2``
-``chain_period_cut``      1      ``ERROR: cycle \d+: EPOCH_COUNT 4 at T\(2\) \+ 0\.15 ms, expected 3``
 ========================= ====== ===================================================================================
 
 Targets not met
