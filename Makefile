@@ -15,7 +15,7 @@ COVERAGE_JOBS ?= 2
 # tests, which take many minutes each under Verilator, the known failing loop_handover_edge,
 # and unit tests of 20 s or more that hit no line, branch or cover point the other tests miss
 COVERAGE_SKIP ?= chain_steer chain_measure chain_steer_seed5 chain_long chain_fifo_full chain_period_cut \
-  chain_gen_alias chain_gen_alias_small multi_gap multi_close \
+  chain_gen_alias chain_gen_alias_small multi_gap multi_close multi_early \
   multi_twelve multi_late_write multi_measure multi_single_move multi_single_reuse multi_outage multi_steer \
   multi_dac_sat multi_signal_loss multi_cn0 \
   cold_basic cold_wrap loop_handover_edge \
@@ -24,7 +24,7 @@ COVERAGE_SKIP ?= chain_steer chain_measure chain_steer_seed5 chain_long chain_fi
   disc_holdover_steer_gain disc_period_change disc_holdover_slew disc_holdover disc_holdover_pullin \
   disc_loop loop_cn0 loop_handover loop_closed acq_full
 # closed-loop tests of further seeds and long signal outages, outside CI: make test-long runs them
-LONG_TESTS ?= loop_weak_seed2 loop_weak_seed3 \
+LONG_TESTS ?= loop_weak_seed2 loop_weak_seed3 multi_early_seed13 \
   loop_modes_blank_5s loop_modes_blank_5s_seed2 loop_modes_blank_10s loop_modes_blank_1s_seed2 \
   loop_modes_lost loop_modes_lost_seed2 loop_modes_alias_seed2 loop_modes_alias_seed3 \
   loop_modes_narrow_step_seed2 loop_modes_range_seed2 loop_modes_range_seed3 \

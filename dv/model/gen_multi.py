@@ -12,7 +12,7 @@ from mwmodel.signal import CARRIER_FREQ, FRONT_END_HZ
 
 TICK_NS = 1e9 / TICK_RATE
 KINDS = dict(plain=0, late_write=1, single_move=2, single_reuse=3, outage=4, steer=5, dac_sat=6, signal_loss=7,
-             cn0=8, gap=9, close=10)
+             cn0=8, gap=9, close=10, early=11)
 WEIGHT_MAX = 1000
 DAC_CENTER = 0x80000
 DAC_FULL = 0xFFFFF
@@ -147,6 +147,7 @@ def scenario(case, seed):
         values[prefix + "sigma_ns"] = sigmas[index]
     values.update(LOOP_REGISTERS)
     values["dll_k"] = dll_register(dll_bandwidth)
+    values["lock_cfg"] = loop.get("lock_cfg", LOOP_REGISTERS["lock_cfg"])
 
     # C/N0 bound of the loop engine chapter, widened by three spreads of a single window
     if values["kind"] == KINDS["cn0"]:

@@ -303,7 +303,7 @@
 
   task automatic write_start(input int ch, input longint at, input int chip, input int fraction,
                              input longint transmit_epoch, input int carrier_word,
-                             input int code_word);
+                             input int code_word, input logic [31:0] command = 32'd1);
     reg_write(window(ch) + `MW_CH_INIT_CARR, carrier_word);
     reg_write(window(ch) + `MW_CH_INIT_CODE, code_word);
     reg_write(window(ch) + `MW_CH_INIT_CHIP, chip);
@@ -312,17 +312,22 @@
     reg_write(window(ch) + `MW_CH_INIT_TX_HI, 32'(transmit_epoch[47:32]));
     reg_write(window(ch) + `MW_CH_INIT_START_LO, at[31:0]);
     reg_write(window(ch) + `MW_CH_INIT_START_HI, 32'(at[47:32]));
-    reg_write(window(ch) + `MW_CH_CMD, 32'd1);
+    reg_write(window(ch) + `MW_CH_CMD, command);
   endtask
 
-  task automatic write_prediction(input int ch, input longint c0, input int c1, input int c2,
-                                  input longint t_ref);
+  task automatic write_prediction_set(input int ch, input longint c0, input int c1, input int c2,
+                                      input longint t_ref);
     reg_write(window(ch) + `MW_CH_PRED_C0_LO, c0[31:0]);
     reg_write(window(ch) + `MW_CH_PRED_C0_HI, c0[63:32]);
     reg_write(window(ch) + `MW_CH_PRED_C1, c1);
     reg_write(window(ch) + `MW_CH_PRED_C2, c2);
     reg_write(window(ch) + `MW_CH_PRED_TREF_LO, t_ref[31:0]);
     reg_write(window(ch) + `MW_CH_PRED_TREF_HI, 32'(t_ref[47:32]));
+  endtask
+
+  task automatic write_prediction(input int ch, input longint c0, input int c1, input int c2,
+                                  input longint t_ref);
+    write_prediction_set(ch, c0, c1, c2, t_ref);
     reg_write(window(ch) + `MW_CH_CMD, 32'd2);
   endtask
 

@@ -66,6 +66,7 @@ module tb_multi;
   localparam int KIND_CN0 = 8;
   localparam int KIND_GAP = 9;
   localparam int KIND_CLOSE = 10;
+  localparam int KIND_EARLY = 11;
   localparam real SAMPLE_HZ = 16.368e6;
   localparam real WORD_HZ = SAMPLE_HZ / 4294967296.0;
   localparam int EMPTY_WAIT = 8184;
@@ -178,6 +179,11 @@ module tb_multi;
   bit rejoin_checked = 0;
   real rejoin_bias_step = 0.0;
 
+  // one sample a clock early while a channel waits for its start; the cadence moves with it
+  longint early_tick = NEVER;
+  longint early_start_tick = -1;
+  int early_ch = -1;
+
   // gains of the disciplining model and the time-constant switch
   int model_kp;
   int model_ki;
@@ -230,14 +236,20 @@ module tb_multi;
   int cn0_checked = 0;
   int cn0_relocks = 0;
 
-  // samples on ticks that are multiples of five, from the signal and oscillator model
+  // samples on ticks that are multiples of five, one clock earlier from the early sample on
+  function automatic bit on_cadence(input longint tick);
+    longint lead = tick >= early_tick ? 1 : 0;
+    return (tick + lead) % CLOCKS_PER_SAMPLE == 0;
+  endfunction
+
+  // samples from the signal and oscillator model
   always @(negedge clk) begin
     longint next_tick;
     bit silent;
     if (ticking) begin
       next_tick = cycle + 1 + tick_offset;
       silent = next_tick >= outage_from && next_tick < outage_to;
-      if ((next_tick % CLOCKS_PER_SAMPLE == 0 && !silent) || next_tick == close_tick) begin
+      if ((on_cadence(next_tick) && !silent) || next_tick == close_tick) begin
         sample_valid = 1;
         sample_data  = multi_sample(next_tick)[1:0];
       end else begin
@@ -386,7 +398,8 @@ module tb_multi;
     last = k - 1;
     while (last >= 0 && !(epoch_valid.exists(last) && epoch_valid[last])) last--;
     if ((last != k - 1 &&
-         !(kind == KIND_OUTAGE || kind == KIND_SIGNAL_LOSS || kind == KIND_GAP || kind == KIND_CLOSE)) ||
+         !(kind == KIND_OUTAGE || kind == KIND_SIGNAL_LOSS || kind == KIND_GAP || kind == KIND_CLOSE ||
+           kind == KIND_EARLY)) ||
         last < 0 ||
         noise_epoch.exists(last)) begin
       pulses_skipped++;
@@ -451,7 +464,7 @@ module tb_multi;
     hold_n = int'(multi_param("hold_n"));
     drift_rest = 1 << ((int'(multi_param("filter")) >> 16) & 31);
     full_model = kind == KIND_DAC_SAT || kind == KIND_SIGNAL_LOSS || kind == KIND_CN0 ||
-        kind == KIND_GAP || kind == KIND_CLOSE;
+        kind == KIND_GAP || kind == KIND_CLOSE || kind == KIND_EARLY;
     own_loop_model = full_model;
     dac_min = int'(multi_param("dac_min"));
     dac_max = int'(multi_param("dac_max"));
@@ -523,7 +536,8 @@ module tb_multi;
     warm_start_at(sat, ((tick_now() + 2000) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE);
   endtask
 
-  task automatic warm_start_at(input int sat, input longint at);
+  task automatic warm_start_at(input int sat, input longint at,
+                               input logic [31:0] command = 32'd1 << `MW_CMD_START);
     int chip;
     int fraction;
     longint transmit_epoch;
@@ -541,8 +555,23 @@ module tb_multi;
     code_word -= int'(code_aid);
     $display("warm start of PRN %0d on channel %0d at tick %0d: chip %0d fraction 0x%08h tx %0d carrier 0x%08h code 0x%08h",
              sat_prn[sat], ch, at, chip, fraction, transmit_epoch, carrier_word, code_word);
-    write_start(ch, at, chip, fraction, transmit_epoch, carrier_word, code_word);
+    write_start(ch, at, chip, fraction, transmit_epoch, carrier_word, code_word, command);
     channel_sat[ch] = sat;
+  endtask
+
+  // warm start and prediction from the true range, taken by one CH_CMD write with START and COMMIT
+  task automatic start_committed(input int sat, input longint at, input longint t_ref);
+    int ch = sat_channel[sat];
+    multi_prediction(sat, t_ref, pred_c0[ch], pred_c1[ch], pred_c2[ch]);
+    pred_c0[ch] += longint'(sat_error[sat] * 4294967296.0);
+    pred_tref[ch] = t_ref;
+    write_prediction_set(ch, pred_c0[ch], pred_c1[ch], pred_c2[ch], t_ref);
+    warm_start_at(sat, at, (32'd1 << `MW_CMD_START) | (32'd1 << `MW_CMD_COMMIT));
+    commit_tick[ch] = write_done_tick;
+    channel_live[ch] = 1;
+    expect_that(at - write_done_tick >= 64,
+                $sformatf("channel %0d: start written at tick %0d, start tick %0d", ch,
+                          write_done_tick, at));
   endtask
 
   // every listed channel in phase lock, then the settling time of the code loop
@@ -577,7 +606,11 @@ module tb_multi;
   endtask
 
   task automatic start_schedule();
-    start_tick = (tick_now() + 2 * TICKS_PER_MS) & MASK48;
+    start_schedule_at((tick_now() + 2 * TICKS_PER_MS) & MASK48);
+  endtask
+
+  task automatic start_schedule_at(input longint at);
+    start_tick = at;
     bound[0] = start_tick;
     write_schedule(start_tick);
     edge_copy(0, write_done_tick);
@@ -643,7 +676,10 @@ module tb_multi;
 
   // first sample at or after a tick, skipping the outage
   function automatic longint first_sample(input longint from);
-    longint at = ((from + CLOCKS_PER_SAMPLE - 1) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+    longint lead = from >= early_tick ? 1 : 0;
+    longint at = ((from + lead + CLOCKS_PER_SAMPLE - 1) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE -
+        lead;
+    if (from < early_tick && at >= early_tick) at = early_tick;
     if (at >= outage_from && at < outage_to) at = outage_to;
     return at;
   endfunction
@@ -1045,7 +1081,7 @@ module tb_multi;
       expected_word.push_back(word);
       compare_frames();
     end
-    if (kind == KIND_GAP || kind == KIND_CLOSE) check_word_count(k);
+    if (kind == KIND_GAP || kind == KIND_CLOSE || kind == KIND_EARLY) check_word_count(k);
   endtask
 
   // C/N0 of a channel read once the first window after its latest phase lock has completed
@@ -1171,6 +1207,16 @@ module tb_multi;
                     $sformatf("CADENCE at tick %0d, missed sample at %0d", tick_now(), missed_tick));
       end
     end
+    // the fast lock detector may declare a lock during the pull-in and lose it again
+    if (kind == KIND_EARLY) begin
+      allowed = (32'd1 << `MW_IRQ_CADENCE) | (32'd1 << `MW_IRQ_LOCK_LOST);
+      if (irq_status[`MW_IRQ_LOCK_LOST]) lock_lost_irqs++;
+      if (irq_status[`MW_IRQ_CADENCE]) begin
+        cadence_irqs++;
+        expect_that(tick_now() > early_tick,
+                    $sformatf("CADENCE at tick %0d, early sample at %0d", tick_now(), early_tick));
+      end
+    end
   endtask
 
   // the sample stream stops after a valid epoch, for more than HOLD_N boundaries
@@ -1250,6 +1296,65 @@ module tb_multi;
         restart_lock(channels);
       join_none
     end
+  endtask
+
+  // the first satellite's channel waits, with no channel running, for a start sample that comes a
+  // clock early; the samples go on five clocks apart from it, the other channels start on that
+  // cadence, and epoch 0 follows
+  task automatic early_start(output bit [NCH-1:0] channels);
+    logic [31:0] status;
+    longint first_epoch;
+    longint at;
+    channels = 0;
+    early_ch = sat_channel[0];
+    early_start_tick = first_sample(tick_now() + 3000);
+    first_epoch = (early_start_tick + multi_param("epoch_after_ms") * TICKS_PER_MS) & MASK48;
+    for (int c = 0; c < NCH; c++) begin
+      reg_read(window(c) + `MW_CH_STATUS, status);
+      expect_that(!status[0], $sformatf("channel %0d status 0x%08h before the first start", c,
+                                        status));
+    end
+    early_tick = early_start_tick - 1;
+    start_committed(0, early_start_tick, first_epoch);
+    channels[early_ch] = 1;
+    reg_read(window(early_ch) + `MW_CH_STATUS, status);
+    expect_that(tick_now() < early_tick && !status[0] && !status[`MW_CHS_LAGGED],
+                $sformatf("channel %0d status 0x%08h at tick %0d, early sample at %0d", early_ch,
+                          status, tick_now(), early_tick));
+    $display("channel %0d waits for tick %0d; its start sample comes at tick %0d, four clocks after the one before it",
+             early_ch, early_start_tick, early_tick);
+
+    while (tick_now() <= early_tick) wait_clocks(1);
+    lag_truth[early_ch] = 1;
+    while (tick_now() < early_start_tick + 2 * CLOCKS_PER_SAMPLE) wait_clocks(1);
+    reg_read(window(early_ch) + `MW_CH_STATUS, status);
+    expect_that(status[0] && status[`MW_CHS_LAGGED],
+                $sformatf("channel %0d status 0x%08h after the early sample", early_ch, status));
+
+    at = first_sample(tick_now() + 3000);
+    for (int s = 1; s < sat_count; s++) begin
+      if (multi_sat_param(s, "start") == 0) continue;
+      start_committed(s, at, first_epoch);
+      channels[sat_channel[s]] = 1;
+    end
+    start_schedule_at(first_epoch);
+    $display("channels 0x%03h start at tick %0d, epoch 0 at tick %0d", channels & ~(12'd1 << early_ch),
+             at, first_epoch);
+  endtask
+
+  task automatic early_report();
+    expect_that(cadence_irqs == 1, $sformatf("%0d CADENCE interrupts", cadence_irqs));
+    expect_that(hold_entries == 0, $sformatf("%0d holdover entries", hold_entries));
+    expect_that(lagged_seen[early_ch] == last_epoch_k + 1,
+                $sformatf("channel %0d lagged at %0d of %0d epochs", early_ch, lagged_seen[early_ch],
+                          last_epoch_k + 1));
+    for (int c = 0; c < NCH; c++)
+      if (c != early_ch && channel_sat[c] >= 0)
+        expect_that(lagged_seen[c] == 0, $sformatf("channel %0d lagged at %0d epochs", c,
+                                                   lagged_seen[c]));
+    $display("scenario %s: start sample of channel %0d at tick %0d, a clock before its start tick, channel lagged at %0d of %0d epochs; %0d CADENCE, %0d LOCK_LOST interrupts; pulses within %.3f ns of truth",
+             scenario_name, early_ch, early_tick, lagged_seen[early_ch], last_epoch_k + 1,
+             cadence_irqs, lock_lost_irqs, pulse_err_max);
   endtask
 
   // a sample a little ahead, far enough for the start writes
@@ -1541,7 +1646,7 @@ module tb_multi;
   task automatic check_posting_holdover();
     int k = postings;
     if ((kind == KIND_OUTAGE || kind == KIND_SIGNAL_LOSS || kind == KIND_GAP ||
-         kind == KIND_CLOSE) && hold_state.exists(k - 1))
+         kind == KIND_CLOSE || kind == KIND_EARLY) && hold_state.exists(k - 1))
       expect_that(posting_disc_status[0] == hold_state[k-1] &&
                   posting_disc_status[3] == hold_state[k-1] && posting_disc_status[4] == 0 &&
                   posting_status[1] == hold_state[k-1],
@@ -1597,14 +1702,22 @@ module tb_multi;
     configure();
     started = cycle;
     started_channels = 0;
-    for (int s = 0; s < sat_count; s++) begin
-      if (multi_sat_param(s, "start") != 0) begin
-        warm_start(s);
-        started_channels[sat_channel[s]] = 1;
+    if (kind == KIND_EARLY) begin
+      early_start(started_channels);
+      started = cycle - (tick_now() - early_start_tick);
+      fork
+        wait_lock(started_channels, started, 0);
+      join_none
+    end else begin
+      for (int s = 0; s < sat_count; s++) begin
+        if (multi_sat_param(s, "start") != 0) begin
+          warm_start(s);
+          started_channels[sat_channel[s]] = 1;
+        end
       end
+      wait_lock(started_channels, started, multi_param("settle_ms"));
+      start_schedule();
     end
-    wait_lock(started_channels, started, multi_param("settle_ms"));
-    start_schedule();
     late_k = kind == KIND_LATE_WRITE ? int'(multi_param("late_k")) : -1;
 
     forever begin
@@ -1614,7 +1727,7 @@ module tb_multi;
         if (kind == KIND_OUTAGE) outage_step();
         if (kind == KIND_SIGNAL_LOSS) loss_step();
         if (kind == KIND_GAP || kind == KIND_CLOSE) missed_step();
-        if (last_epoch_k == 0)
+        if (last_epoch_k == 0 && kind != KIND_EARLY)
           for (int c = 0; c < NCH; c++)
             if (channel_sat[c] >= 0) commit_prediction(c, bound[1]);
         if ((kind == KIND_SINGLE_MOVE || kind == KIND_SINGLE_REUSE) && !switch_done &&
@@ -1714,6 +1827,7 @@ module tb_multi;
                scenario_name, cn0_checked, cn0_relocks, lock_lost_irqs);
     end
     if (kind == KIND_GAP || kind == KIND_CLOSE) missed_report();
+    if (kind == KIND_EARLY) early_report();
     if (kind == KIND_STEER) steer_report();
     $display("scenario %s: lock %.1f ms, %0d valid epochs, bias error max %.3f ns rms %.3f ns (largest tolerance %.3f ns)",
              scenario_name, lock_ms, epochs_checked, bias_err_max,
