@@ -1,3 +1,4 @@
+from collections import Counter
 from dataclasses import dataclass, field
 from fractions import Fraction
 
@@ -282,6 +283,7 @@ class TimingModel:
         self.pps_count = 0
         self.epoch_count = 0
         self.in_reset_until = None
+        self.moves_back = Counter()
         self._reset_state(t_zero_clock=0)
         self.active = (1000, 8184)
 
@@ -464,11 +466,18 @@ class TimingModel:
             return False
         if self.step_clock is not None and clock == self.step_clock + 1:
             return False
-        pending = self.armed_from is not None and self.armed_from <= clock and \
-            self.epoch_clock is None
-        if not pending and not (self.phase == "sched" and self._checking(clock)):
+        pending = self.armed_pending(clock)
+        if pending:
+            # an armed epoch moves back only after a time step at its own edge
+            if self.step_clock is None or clock < self.step_clock + 2:
+                return False
+        elif not (self.phase == "sched" and self._checking(clock)):
             return False
         return diff48(self.boundary, self.tick(clock)) >= self.thr() + self.period_ticks()
+
+    def armed_pending(self, clock):
+        return self.armed_from is not None and self.armed_from <= clock and \
+            self.epoch_clock is None
 
     def _checking(self, clock):
         if self.settled or self.epoch_clock is None or self.edge_clock is None:
@@ -574,6 +583,7 @@ class TimingModel:
                     self.armed_from = None
                     self.solved_since = n
         elif self._retreating(n):
+            self.moves_back["armed" if self.armed_pending(n) else "checked"] += 1
             self.boundary = wrap48(self.boundary - self.period_ticks())
         elif self.phase == "sched" and self._checking(n):
             if diff48(self.boundary, t_now) >= self.thr():
