@@ -4,6 +4,7 @@ import argparse
 import os
 import random
 
+from collections import Counter
 from fractions import Fraction
 import math
 
@@ -280,6 +281,14 @@ def write_scenario(scenario, out, name):
             values += [0] * (6 - len(values))
             handle.write(" ".join(f"{value & ((1 << 64) - 1):x}"
                                   for value in [event.clock, event.kind] + values) + "\n")
+
+
+def write_classes(classes, out, name):
+    with open(os.path.join(out, f"{name}.classes"), "w") as handle:
+        for item in RANDOM_EDGE_CLASSES:
+            required = int(item in RANDOM_EDGE_REQUIRED)
+            print(f"{name}: {item} {classes[item]}")
+            handle.write(f"{item} {classes[item]} {required}\n")
 
 
 def random_bias(rng, ticks=20_000):
@@ -635,6 +644,164 @@ def width_period(rng):
     return sc.go(10).finish()
 
 
+def clamped_ticks(ticks, period_ms):
+    quarter = timing.QUARTER_PER_MS * period_ms
+    return max(-quarter, min(quarter, ticks)), abs(ticks) > quarter
+
+
+def period_cut(rng):
+    # shorter periods copied at edges that fire THR + P or more before their own boundary
+    thr_plus_period = timing.THR_PER_MS * 10 + timing.THR_MARGIN + 10 * MS
+    plan = [
+        (60, -15 * MS, None),
+        (10, -14 * MS, None),
+        (100, -20 * MS, None),
+        (10, -17 * MS, None),
+        (60, -(thr_plus_period + 4), None),
+        (10, MS, None),
+        (75, -15 * MS, None),
+        (10, -3 * MS, -5 * MS),
+        (10, -MS // 2, None),
+    ]
+    sc = Scenario(rng, period_ms=plan[0][0])
+    sc.disc_value = lambda epoch: (ticks_to_bias(plan[epoch - 1][1]), 0, 0)
+    sc.disc_delay = lambda epoch: rng.randint(20, 3_000)
+    edge_plan = list(plan[1:])
+
+    def before_edge(sc, edge):
+        if edge_plan:
+            period, _, step = edge_plan.pop(0)
+            sc.shadow(max(sc.model.clock, edge - rng.randint(1, MS)), "period", period)
+            if step is not None:
+                sc.arm_step(edge, step)
+    sc.before_edge = before_edge
+    sc.start()
+    start = sc.model.runs[20]
+    sc.go(len(plan)).finish()
+
+    # boundaries from the plan: the period copied at edge k sets T(k+1), and the negative
+    # step at edge 7 leaves epoch 7 20 ms ahead, so it is moved back by 10 ms after pulse 7
+    # was placed for it
+    placed = [start]
+    boundaries = [start]
+    for k in range(1, len(plan)):
+        placed.append(boundaries[-1] + plan[k - 1][0] * MS)
+        boundaries.append(placed[-1] - (plan[k][0] * MS if plan[k][2] is not None else 0))
+    events = sc.model.events
+    epochs = [event.values[0] for event in events if event.kind == timing.EV_EPOCH]
+    targets = [event for event in events if event.kind == timing.EV_TARGET]
+    for k, boundary in enumerate(boundaries):
+        if not 0 <= epochs[k] - boundary < timing.SAMPLE_SPACING:
+            raise SystemExit(f"period_cut: model strobes epoch {k} at tick {epochs[k]}, "
+                             f"boundary {boundary}")
+        if k == 0:
+            continue
+        offset, clamped = clamped_ticks(plan[k - 1][1], plan[k - 1][0])
+        target = targets[k - 1]
+        if target.info.get("dropped") or target.info["boundary"] != placed[k] or \
+                target.values[0] != placed[k] + offset or target.values[2] != int(clamped):
+            raise SystemExit(f"period_cut: model places pulse {k} at {target.values}, "
+                             f"expected {placed[k] + offset} for boundary {placed[k]}")
+    if sc.model.moves_back["armed"] != 1:
+        raise SystemExit(f"period_cut: {sc.model.moves_back['armed']} armed epochs moved back")
+    return sc
+
+
+RANDOM_EDGE_CLASSES = ("cut_kept", "cut_near", "longer_early", "change_late", "early_skipped",
+                       "armed_back_negative", "armed_back_positive", "checked_back",
+                       "checked_ahead", "moved_armed", "moved_checked")
+RANDOM_EDGE_REQUIRED = ("cut_kept", "longer_early", "change_late", "early_skipped",
+                        "armed_back_negative", "checked_back", "checked_ahead", "moved_armed",
+                        "moved_checked")
+
+
+def random_edges(rng):
+    # edges early and late on their boundary, period changes either way, steps of either sign
+    short = [10, 10, 11, 12, 13]
+    long = [40, 55, 60, 75, 100]
+    sc = Scenario(rng, period_ms=rng.choice(long))
+    sc.disc_delay = lambda epoch: rng.choice([rng.randint(20, 500), rng.randint(500, 20_000)])
+    classes = Counter()
+    pending_change = {}
+    chosen = dict(period=sc.model.act_period)
+
+    def disc_value(epoch):
+        # the result of epoch k sets pulse k+1, whose period is the one chosen for edge k
+        period = chosen["period"]
+        quarter = timing.QUARTER_PER_MS * period
+        pick = rng.random()
+        if period >= 55 and pick < 0.6:
+            # early enough for a cut to 10 ms to leave the epoch THR + P ahead
+            ticks = -rng.randint(quarter * 9 // 10, quarter * 5 // 4)
+        elif pick < 0.55:
+            ticks = -rng.randint(quarter // 2, quarter * 5 // 4)
+        elif pick < 0.75:
+            ticks = rng.randint(-quarter // 2, quarter // 2)
+        else:
+            ticks = rng.randint(quarter // 4, quarter * 5 // 4)
+        ticks += Fraction(rng.getrandbits(32), 1 << 32)
+        rate = random_rate(rng, 2) if rng.random() < 0.3 else 0
+        return ticks_to_bias(ticks), rate, int(rng.random() < 0.1)
+    sc.disc_value = disc_value
+
+    def before_edge(sc, edge):
+        current = sc.model.act_period
+        if current >= 55 and rng.random() < 0.7:
+            period = rng.choice([10, 10, 10, 11, 12])
+        elif current >= 40 and rng.random() < 0.6:
+            period = rng.choice(short)
+        else:
+            period = rng.choice(long if rng.random() < 0.5 else short)
+        sc.shadow(max(sc.model.clock, edge - rng.randint(1, MS)), "period", period)
+        pending_change[edge] = (current, period)
+        chosen["period"] = period
+        if rng.random() < 0.4:
+            ticks = period * MS
+            pick = rng.random()
+            if pick < 0.4:
+                step = -rng.randint(ticks // 2, 3 * ticks)
+            elif pick < 0.5:
+                step = -rng.randint(1, 5_000)
+            elif pick < 0.85:
+                step = rng.randint(ticks // 4, 3 * ticks)
+            else:
+                step = rng.randint(1, 5_000)
+            sc.arm_step(edge, step)
+    sc.before_edge = before_edge
+
+    def at_edge(sc, edge):
+        # the state just after the edge, in the new time scale
+        model = sc.model
+        old, new = pending_change.pop(edge, (model.act_period, model.act_period))
+        step = None
+        if model.step_clock == edge:
+            step = timing.signed(model.shadow_at("step", edge), 32)
+        ahead = timing.diff48(model.boundary, model.tick(edge + 1))
+        far = ahead >= model.thr() + model.period_ticks()
+        if model.armed_pending(edge + 1):
+            if step is None:
+                if new < old:
+                    classes["cut_kept" if far else "cut_near"] += 1
+                elif new > old:
+                    classes["longer_early"] += 1
+            elif ahead < model.thr():
+                classes["early_skipped"] += 1
+            elif far:
+                classes["armed_back_negative" if step < 0 else "armed_back_positive"] += 1
+        else:
+            if new != old:
+                classes["change_late"] += 1
+            if step is not None:
+                classes["checked_back" if step < 0 else "checked_ahead"] += 1
+    sc.at_edge = at_edge
+    sc.start()
+    sc.go(50).finish()
+    classes["moved_armed"] = sc.model.moves_back["armed"]
+    classes["moved_checked"] = sc.model.moves_back["checked"]
+    sc.classes = classes
+    return sc
+
+
 SCENARIOS = {
     "offsets": offsets,
     "late_writes": late_writes,
@@ -652,12 +819,15 @@ SCENARIOS = {
     "half_ticks": half_ticks,
 }
 
-SCENARIO_ORDER = sorted(SCENARIOS) + ["width_period", "no_samples", "negative_steps"]
+SCENARIO_ORDER = sorted(SCENARIOS) + ["width_period", "no_samples", "negative_steps",
+                                       "period_cut", "random_edges"]
 
 SCENARIOS.update({
     "no_samples": no_samples,
     "negative_steps": negative_steps,
     "width_period": width_period,
+    "period_cut": period_cut,
+    "random_edges": random_edges,
 })
 
 
@@ -699,6 +869,8 @@ def main():
         if wanted(name):
             scenario = SCENARIOS[name](random.Random(args.seed * 100 + number))
             write_scenario(scenario, args.out, name)
+            if hasattr(scenario, "classes"):
+                write_classes(scenario.classes, args.out, name)
 
 
 if __name__ == "__main__":

@@ -151,6 +151,8 @@ module mw_timebase_chk #(
 
   // cover points
   localparam logic [47:0] TicksPerMs = 48'd81840;
+  localparam logic [47:0] ThrPeriodPerMs = 48'd102300;
+  localparam logic [47:0] ThrMargin = 48'd82096;
 
   logic [47:0] cover_target_reg;
 
@@ -178,6 +180,15 @@ module mw_timebase_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) cadence_evt);
   c_period_change :
   cover property (@(posedge clk) disable iff (!rst_n) edge_stb && shd_period_ms != act_period_ms);
+  c_cut_early_edge :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      edge_stb && !tstep_stb && due_reg && shd_period_ms < act_period_ms && $signed(
+      bnd_reg - tick
+  ) >= $signed(
+      ThrPeriodPerMs * 48'(shd_period_ms) + ThrMargin
+  ));
+  c_armed_step_back :
+  cover property (@(posedge clk) disable iff (!rst_n) retreat_do && due_reg);
   c_period_write_last_ms :
   cover property (@(posedge clk) disable iff (!rst_n) target_open_reg && shd_period_ms != $past(
       shd_period_ms

@@ -581,6 +581,24 @@ module tb_timing;
     $display("%s: %0d clocks, %0d postings, %0d edges", test_name, end_clock, postings, edges);
   endtask
 
+  // scenario classes of a randomized test, each reached at least once where required
+  task automatic check_classes();
+    int file;
+    string name;
+    int count;
+    int required;
+    int listed = 0;
+    file = $fopen({out_dir, "/", test_name, ".classes"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/%s.classes", out_dir, test_name);
+    while ($fscanf(file, "%s %d %d\n", name, count, required) == 3) begin
+      listed++;
+      $display("%s: %s reached %0d times", test_name, name, count);
+      if (required != 0) `CHECK(count > 0, $sformatf("%s never reached", name));
+    end
+    $fclose(file);
+    `CHECK(listed > 0, "no scenario class listed");
+  endtask
+
   // DAC SPI master against its clock trace
   task automatic run_spi();
     int file;
@@ -627,6 +645,7 @@ module tb_timing;
     on_boundary = $test$plusargs("on_boundary");
     if (test_name == "spi") run_spi();
     else run_timing();
+    if ($test$plusargs("classes")) check_classes();
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
     if (checks == 0 || errors != 0) $fatal(1, "%0d errors in %0d checks", errors, checks);
     $display("TEST PASSED");
