@@ -19,7 +19,7 @@ COVERAGE_SKIP ?= chain_steer chain_measure chain_steer_seed5 chain_long chain_fi
   multi_twelve multi_late_write multi_measure multi_single_move multi_single_reuse multi_outage multi_steer \
   multi_dac_sat multi_signal_loss multi_cn0 \
   cold_basic cold_wrap loop_handover_edge \
-  timing_steps_1s timing_periods timing_offsets \
+  timing_steps_1s timing_periods timing_offsets timing_random_edges \
   timing_offsets_seed5 timing_early_edge_step timing_cable_sign timing_resets \
   disc_holdover_steer_gain disc_period_change disc_holdover_slew disc_holdover disc_holdover_pullin \
   disc_loop loop_cn0 loop_handover loop_closed acq_full
