@@ -18,7 +18,7 @@ COVERAGE_SKIP ?= chain_steer chain_measure chain_steer_seed5 chain_long chain_fi
   chain_gen_alias chain_gen_alias_small multi_gap multi_close \
   multi_twelve multi_late_write multi_measure multi_single_move multi_single_reuse multi_outage multi_steer \
   multi_dac_sat multi_signal_loss multi_cn0 \
-  cold_basic cold_wrap loop_handover_edge \
+  cold_basic cold_wrap cold_early_start cold_early_wait loop_handover_edge \
   timing_steps_1s timing_periods timing_offsets \
   timing_offsets_seed5 timing_early_edge_step timing_cable_sign timing_resets \
   disc_holdover_steer_gain disc_period_change disc_holdover_slew disc_holdover disc_holdover_pullin \

@@ -11,12 +11,14 @@ Failing tests
 - ``loop_modes_blank_10s``: after 10 s without signal in an FLL mode every channel came back outside the pull-in range. Two came back 736 and 1,495 Hz off and never locked, and two came back within 400 Hz but 0.15 chip off, beyond the 0.13 chip of the chapter's pull-in statement, and locked on the signal anyway. The relock after the return was therefore not checked. No channel locked off the signal.
 - ``loop_modes_lost``: after a lock loss without signal the carrier of three of four channels left the 400 Hz pull-in range within 3 s (worst 433 to 696 Hz), although every channel came back within 400 Hz and locked again. The test asks that a lost channel stay within the range it can pull in from, and the loop engine chapter now states instead that a channel without signal wanders in the wide FLL (section Pull-in range).
 - ``loop_modes_lost_seed2``: as ``loop_modes_lost``, every channel left the 400 Hz pull-in range without signal (channels 4, 7 and 10 by 407 to 511 Hz). Channel 1 reached 657 Hz off, came back 563 Hz and 0.79 chip off and never locked again. The other three came back within the range and locked again.
+- ``cold_early_start``: after an acquisition handover, a sample one clock early in the last slot before the start tick leaves the waiting channel unmarked (``CH_STATUS`` 0x0000_0011 after the start), so the channel starts four clocks after its start tick, one sample after the sample its record was made for, and once locked with a committed prediction it is measured and used at every epoch (``RESID_STATUS`` 0x3, ``SOL_STATUS`` valid), where the Tracking bank chapter (section Missed samples) marks it lagged and keeps it out of the solution (10 of 87 checks).
+- ``cold_early_wait``: a sample one clock early while a handover waits, followed by one six clocks later that brings the samples back onto their slots, leaves the waiting channel unmarked, so it starts on time on its start sample with ``CH_STATUS`` bit 14 clear, where the Tracking bank chapter (section Missed samples) marks a waiting channel at every sample off the slots (1 of 37 checks).
 
 Each of these tests may fail only as the table below gives. A row names the test, a number of failing checks and a pattern (a Python regular expression) that the log line reporting each of those checks matches in full. Every row was compared with the log of a present run of its test.
 
-========================= ====== ===================================================================================
+========================= ====== =================================================================================================================
 Test                      Checks Log line of each failing check
-========================= ====== ===================================================================================
+========================= ====== =================================================================================================================
 ``multi_twelve``          1      ``ERROR: cycle \d+: channels 0xbbd of 0xfff locked within 250 ms``
 ``loop_modes_blank_5s``   1      ``ERROR: no channel came back inside the pull-in range, so no relock was checked``
 ``loop_modes_blank_10s``  1      ``ERROR: no channel came back inside the pull-in range, so no relock was checked``
@@ -29,7 +31,12 @@ Test                      Checks Log line of each failing check
 ``loop_modes_lost_seed2`` 1      ``ERROR: channel 10: \d+ dumps without signal beyond 400\.0 Hz \(worst \d+\.\d Hz\)``
 ``loop_modes_lost_seed2`` 1      ``ERROR: channel 1 unlocked at dump \d+, \d+ dumps after the signal returned``
 ``loop_modes_lost_seed2`` 1      ``ERROR: channel 1 carrier -?\d+\.\d\d Hz off after the return, bound 2\.00 Hz``
-========================= ====== ===================================================================================
+``cold_early_start``      1      ``ERROR: cycle \d+: handover start: CH_STATUS 0x00000011, not lagged after the sample at tick \d+ while waiting``
+``cold_early_start``      3      ``ERROR: cycle \d+: epoch \d+: CH_STATUS 0x00001013, not lagged``
+``cold_early_start``      3      ``ERROR: cycle \d+: epoch \d+: RESID_STATUS 0x00000003, the lagged channel is measured``
+``cold_early_start``      3      ``ERROR: cycle \d+: epoch \d+: SOL_STATUS 0x01010020, valid with the only channel lagged``
+``cold_early_wait``       1      ``ERROR: cycle \d+: handover start: CH_STATUS 0x00000011, not lagged after the sample at tick \d+ while waiting``
+========================= ====== =================================================================================================================
 
 Targets not met
 ---------------

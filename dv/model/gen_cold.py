@@ -35,6 +35,7 @@ def cold_scenario(case, seed):
         acq_target_chip=float(acquisition["target_chip"]),
         dll_bandwidth_hz=DLL_BANDWIDTH_HZ,
     )
+    values.update({"cadence_" + key: value for key, value in case.get("cadence", {}).items()})
     return values
 
 

@@ -68,23 +68,37 @@ module tb_chain;
     return (start_tick + longint'(k) * period_ticks) & MASK48;
   endfunction
 
-  // samples on ticks that are multiples of five, from the signal and oscillator model
+  // samples from the signal and oscillator model, five clocks apart on multiples of five
+  // unless a scenario sets another spacing after the sample of a given tick
+  longint sample_tick = -1;
+  int sample_spacing[longint];
+
   always @(negedge clk) begin
     longint next_tick;
     if (ticking) begin
       next_tick = cycle + 1 + tick_offset;
-      if (next_tick % CLOCKS_PER_SAMPLE == 0) begin
+      if (sample_tick < 0)
+        sample_tick = ((next_tick + CLOCKS_PER_SAMPLE - 1) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+      if (next_tick == sample_tick) begin
         sample_valid = 1;
         sample_data = chain_sample(next_tick)[1:0];
         if (acq_recording) begin
           if (acq_samples.size() == 0) acq_first_tick = next_tick;
           acq_samples.push_back(byte'(sample_data));
         end
+        sample_tick += sample_spacing.exists(next_tick) ? sample_spacing[next_tick] : CLOCKS_PER_SAMPLE;
       end else begin
         sample_valid = 0;
       end
     end
   end
+
+  // first sample tick at or after a tick, on the slots of the next sample
+  function automatic longint sample_at_or_after(input longint tick);
+    longint phase;
+    phase = sample_tick % CLOCKS_PER_SAMPLE;
+    return ((tick - phase + CLOCKS_PER_SAMPLE - 1) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE + phase;
+  endfunction
 
   function automatic longint scenario_param(input string key);
     return chain_param(key);
@@ -249,7 +263,7 @@ module tb_chain;
     reg_read64(`MW_REG_SOL_TICK_LO, sol_tick);
     reg_read64(`MW_REG_BIAS_LO, bias);
     reg_read64(`MW_REG_RAW_BIAS_LO, raw_bias);
-    expected_tick = ((boundary(k) + CLOCKS_PER_SAMPLE - 1) / CLOCKS_PER_SAMPLE) * CLOCKS_PER_SAMPLE;
+    expected_tick = sample_at_or_after(boundary(k));
     expect_that(sol_tick == expected_tick,
                 $sformatf("epoch %0d tick %0d, expected %0d", k, sol_tick, expected_tick));
   endtask
@@ -742,10 +756,9 @@ module tb_chain;
     reg_read(window(channel) + `MW_CH_STATUS, status);
   endtask
 
-  // cold start: search with the aid in force, handover, lock, correction, then steering
-  task automatic cold_start();
+  // search with the aid in force up to the handover, checked against the model and the truth
+  task automatic cold_search(output logic [31:0] status_before);
     logic [31:0] value;
-    logic [31:0] status_before;
     logic [31:0] status_after;
     logic [31:0] irq_status;
     longint write_at;
@@ -756,8 +769,6 @@ module tb_chain;
     longint target_start;
     real target_ticks;
     real distance;
-    int count_before;
-    int count_now;
 
     expect_that(chain_param("acq_groups") == `MW_ACQ_GROUPS &&
                 chain_param("acq_bins") == `MW_ACQ_BINS && chain_param("acq_ms") == `MW_ACQ_MS,
@@ -825,6 +836,18 @@ module tb_chain;
       expect_that(acq_result["ho_chip"] >= 1020 || acq_result["ho_chip"] <= 2,
                   $sformatf("handover chip %0d is not near the wrap", acq_result["ho_chip"]));
     end
+  endtask
+
+  // cold start: search and handover, lock, correction, then steering
+  task automatic cold_start();
+    logic [31:0] value;
+    logic [31:0] status_before;
+    logic [31:0] status_after;
+    logic [31:0] irq_status;
+    int count_before;
+    int count_now;
+
+    cold_search(status_before);
     while (tick_now() < acq_result["ho_start"] + 200) wait_clocks(100);
     start_cycle = cycle - (tick_now() - acq_result["ho_start"]);
     channel_status(status_after);
@@ -878,6 +901,121 @@ module tb_chain;
     handle_posting();
     pulse_tracking = 1;
     $display("pulses followed from pulse %0d", pulse + 1);
+  endtask
+
+  // early sample while a handover waits, then the lagged channel up to a host start
+  task automatic early_handover();
+    logic [31:0] status_before;
+    logic [31:0] status;
+    logic [31:0] handover_status;
+    logic [31:0] irq_status;
+    logic [31:0] sol_status;
+    logic [31:0] resid_status;
+    logic [31:0] value;
+    longint start;
+    longint early;
+    longint start_sample;
+    longint sol_tick;
+    longint bias;
+    longint raw_bias;
+    longint at;
+    bit restore;
+    int slots;
+    int k;
+    int epochs_seen = 0;
+    int chip;
+    int fraction;
+    longint transmit_epoch;
+    int carrier_word;
+    int code_word;
+
+    cold_search(status_before);
+    start = acq_result["ho_start"];
+    if (sample_at_or_after(start) != start) $fatal(1, "start tick %0d is not a sample tick", start);
+
+    // early sample four clocks after the one before, and with restore the next six clocks later
+    slots = int'(chain_param("cadence_early_slots"));
+    restore = chain_param("cadence_restore") != 0;
+    if (restore && slots < 2) $fatal(1, "a restored cadence needs the early sample two slots ahead");
+    early = start - longint'(slots) * CLOCKS_PER_SAMPLE - 1;
+    if (early - 4 - tick_now() < 8) $fatal(1, "early sample tick %0d already passed", early);
+    sample_spacing[early-4] = 4;
+    if (restore) sample_spacing[early] = 6;
+    start_sample = restore ? start : start + 4;
+    $display("early sample at tick %0d, %0d clocks after the handover sample; start tick %0d, start sample at %0d",
+             early, early - (start - 1024 * CLOCKS_PER_SAMPLE), start, start_sample);
+
+    // the start: running on the handover, marked, and the early sample seen as a cadence error
+    while (tick_now() < start_sample + 200) wait_clocks(100);
+    start_cycle = cycle - (tick_now() - start);
+    if (sample_at_or_after(start) != start_sample)
+      $fatal(1, "samples after tick %0d are not on the planned slots", early);
+    channel_status(handover_status);
+    reg_read(`MW_REG_IRQ_STATUS, irq_status);
+    $display("handover start: CH_STATUS 0x%08h (before 0x%08h), IRQ_STATUS 0x%08h", handover_status,
+             status_before, irq_status);
+    expect_that(handover_status[`MW_CHS_RUNNING] &&
+                handover_status[7:4] == status_before[7:4] + 4'd1 &&
+                handover_status[`MW_CHS_HO_DROP] == status_before[`MW_CHS_HO_DROP] &&
+                !handover_status[`MW_CHS_START_ERR],
+                $sformatf("handover start: CH_STATUS 0x%08h, before 0x%08h", handover_status,
+                          status_before));
+    expect_that(handover_status[`MW_CHS_LAGGED],
+                $sformatf("handover start: CH_STATUS 0x%08h, not lagged after the sample at tick %0d while waiting",
+                          handover_status, early));
+    expect_that(irq_status[`MW_IRQ_CADENCE] && !irq_status[`MW_IRQ_HANDOVER_DROP] &&
+                !irq_status[`MW_IRQ_START_ERR],
+                $sformatf("handover start: `MW_IRQ_STATUS 0x%08h", irq_status));
+    reg_write(`MW_REG_IRQ_STATUS, 32'd1 << `MW_IRQ_CADENCE);
+
+    // locked with a committed prediction, and still not measured
+    if (valid_epochs > 0) begin
+      wait_lock();
+      apply_txcorr();
+      reg_read(`MW_REG_SOL_COUNT, value);
+      commit_k = int'(value) + 1;
+      commit_prediction();
+      while (epochs_seen < valid_epochs) begin
+        take_interrupts(irq_status);
+        check_faults(irq_status);
+        if (!irq_status[`MW_IRQ_EPOCH]) continue;
+        read_epoch(k, sol_status, sol_tick, bias, raw_bias);
+        if (k < commit_k) continue;
+        reg_read(window(channel) + `MW_CH_RESID_STATUS, resid_status);
+        channel_status(status);
+        $display("epoch %0d: SOL_STATUS 0x%08h RESID_STATUS 0x%08h CH_STATUS 0x%08h bias 0x%016h",
+                 k, sol_status, resid_status, status, bias);
+        expect_that(status[`MW_CHS_RUNNING] && status[`MW_CHS_LOCK] && status[`MW_CHS_PRED] &&
+                    status[7:4] == handover_status[7:4],
+                    $sformatf("epoch %0d: CH_STATUS 0x%08h, not running and locked with a committed prediction",
+                              k, status));
+        expect_that(status[`MW_CHS_LAGGED],
+                    $sformatf("epoch %0d: CH_STATUS 0x%08h, not lagged", k, status));
+        expect_that(resid_status[`MW_RES_STATUS_W-1:0] == 0,
+                    $sformatf("epoch %0d: RESID_STATUS 0x%08h, the lagged channel is measured", k,
+                              resid_status));
+        expect_that(!sol_status[24],
+                    $sformatf("epoch %0d: SOL_STATUS 0x%08h, valid with the only channel lagged", k,
+                              sol_status));
+        epochs_seen++;
+      end
+    end
+
+    // a host start on the present slots removes the mark
+    at = sample_at_or_after(tick_now() + 2000);
+    chain_init(at, chip, fraction, transmit_epoch, carrier_word, code_word);
+    write_start(channel, at, chip, fraction, transmit_epoch, carrier_word, code_word);
+    while (tick_now() < at + 200) wait_clocks(100);
+    channel_status(status);
+    reg_read(`MW_REG_IRQ_STATUS, irq_status);
+    $display("host start at tick %0d: CH_STATUS 0x%08h", at, status);
+    expect_that(status[`MW_CHS_RUNNING] && !status[`MW_CHS_LAGGED] &&
+                status[7:4] == handover_status[7:4] + 4'd1,
+                $sformatf("host start: CH_STATUS 0x%08h, expected running and not lagged in generation %0d",
+                          status, 4'(handover_status[7:4] + 4'd1)));
+    check_faults(irq_status);
+    $display("scenario %s: early sample %0d clocks before the start tick, %0d epochs checked",
+             scenario_name, start - early, epochs_seen);
   endtask
 
   // generation alias: the locked channel's enable cleared 15 times, then a start with a commit
@@ -1200,6 +1338,10 @@ module tb_chain;
     if (cold) begin
       pulse_tracking = 0;
       start_schedule();
+      if ($test$plusargs("early")) begin
+        early_handover();
+        finish_test();
+      end
       cold_start();
     end else begin
       warm_start();
