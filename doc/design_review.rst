@@ -447,7 +447,8 @@ laid out (P1, P2 and P4), and P3 has the cause of P2 in the acquisition. Their
 fixes were reviewed as specification text, against the
 requirements and the rest of the specification, by a reviewer who had no part
 in them, before the RTL was tested. Findings P1 to P4 are the faults, and Q1
-to Q8 the review's findings on the first fixes.
+to Q8 the review's findings on the first fixes. P5 and P6 were found at the
+ports later, P5 a case that P2's fix left. Their fixes had no separate review.
 
 .. list-table::
    :header-rows: 1
@@ -466,7 +467,7 @@ to Q8 the review's findings on the first fixes.
    * - P2
      - Four locked satellites, and the samples stop for 7,187 clocks. The channels resume 87.8 us behind the signal, stay locked and measured, and the bias, the pulses (110 us off) and the DAC jump by the gap. A sample one clock after a used sample leaves every channel one sample behind in the same way.
      - high
-     - A running channel is marked lagged at a sample off the five-clock slots and kept out of the solution until it is restarted, shown in ``CH_STATUS`` bit 14 (Tracking bank, section Missed samples).
+     - A running or waiting channel is marked lagged at a sample off the five-clock slots and kept out of the solution until it is restarted, shown in ``CH_STATUS`` bit 14 (Tracking bank, section Missed samples).
      - ``multi_gap``, ``multi_close``, ``track_lagged``, ``track_cmodel_lagged``, ``track_cadence``; ``nco_integral`` proof
    * - P3
      - The acquisition propagates the code phase from the capture counter to the start tick at five clocks a sample, so a sample missed or added between the main capture and the handover sample hands over a wrong code phase.
@@ -518,3 +519,13 @@ to Q8 the review's findings on the first fixes.
      - low
      - Both are stated.
      - specification text
+   * - P5
+     - A channel waits for its start tick, and the sample of its start slot comes a clock early. The next sample comes four clocks after the start tick, so the channel starts a sample late from its record, unmarked and measured (in ``multi_early`` the bias 14.0 ns and the pulses up to 14.3 ns off truth). A handover start has the same case.
+     - high
+     - A sample off the five-clock slots marks waiting channels as well as running ones (Tracking bank, section Missed samples).
+     - ``multi_early``, ``cold_early_start``, ``cold_early_wait``, ``track_early_start``, ``track_wait_marks`` and their C-model forms; ``nco_integral`` proof
+   * - P6
+     - A period cut from 60 to 10 ms is copied at an edge that fires 14.25 ms before its own boundary. The time base moves that armed boundary back by the new period, so the epoch comes 10 ms early and the next pulse is placed for the boundary the edge already marked.
+     - high
+     - An armed epoch is moved back only after a time step at its edge, so the new period takes effect at the boundary after the edge (Time base, section Boundaries and epochs).
+     - ``chain_period_cut``, ``timing_period_cut``, ``timing_random_edges``; the time base checker's ``a_armed_retreat_after_step``
