@@ -648,7 +648,9 @@ start taking effect in clock s, sets its lagged flag at the end of clock s. A
 waiting channel is marked because its record was made for a sample of the
 slots as they stood when the start was accepted, and a sample off them moves
 its start sample. A waiting channel is marked even where a gap kept the slots
-in place. A channel that is idle in clock s is not marked by it, and neither
+in place, so a channel started while the samples are stopped is marked by the
+first sample of their return, and the host starts channels once the samples
+are back. A channel that is idle in clock s is not marked by it, and neither
 is a channel whose start takes effect in clock s. A sample off the slots
 before that clock is seen by the host only through ``CADENCE``. A channel
 whose start sample is the used sample of clock s is marked by that sample

@@ -1230,11 +1230,15 @@ module tb_multi;
     end else if (outage_first >= 0 && restart_tick < 0 &&
                  last_epoch_k >= outage_first + int'(multi_param("outage_epochs")) - 1) begin
 
-      // every channel is warm-started from the truth at the first sample after the outage
+      // The samples return on a slot, and every channel is warm-started from the truth once
+      // they are back. A channel waiting across the return would be marked lagged by its first
+      // sample, which comes off the slots.
+      outage_to = next_restart_tick();
+      while (tick_now() <= outage_to) wait_clocks(1);
       restart_tick = next_restart_tick();
-      outage_to = restart_tick;
       restart_from_truth(channels);
-      $display("samples return at tick %0d, after epoch %0d", restart_tick, last_epoch_k);
+      $display("samples return at tick %0d, after epoch %0d, channels restarted for tick %0d",
+               outage_to, last_epoch_k, restart_tick);
       fork
         restart_lock(channels);
       join_none
