@@ -380,6 +380,18 @@ def truth_start(run, ch, prn, n_start, chip_at_start, doppler, cn0=45.0, tx=None
                 tx=tx, start_tick=run.tick_of(n_start), code_bits=signal.code_words(trajectory.code))
 
 
+def random_channels(run, count, prn, n_start):
+    """A trajectory and start of random chip and Doppler for each of channels 0 to count - 1, with
+    its code written; prn and n_start give the first value and the step from channel to channel."""
+    specs = []
+    for ch in range(count):
+        spec = truth_start(run, ch, prn[0] + prn[1] * ch, n_start[0] + n_start[1] * ch,
+                           float(run.rng.uniform(0, 1023)), float(run.rng.uniform(-3000, 3000)))
+        run.code_write(2 + 7 * ch, 0, ch, spec["code_bits"])
+        specs.append(spec)
+    return specs
+
+
 def launch(run, spec, n_record, offset=0, handover=False):
     run.start(n_record, offset, spec["ch"], spec["carr"], spec["code"], spec["chip"], spec["frac"],
               spec["tx"], spec["start_tick"], handover)
@@ -932,12 +944,7 @@ def scenario_lagged(run):
     """Samples off the five-clock cadence: early, late and missing used samples, close samples and
     late start samples, with starts, enable clears and epoch strobes around them."""
     run.add(0, 1, EV_ENABLE, 0x3F)
-    specs = []
-    for ch in range(6):
-        spec = truth_start(run, ch, 4 + 5 * ch, 400 + 13 * ch, float(run.rng.uniform(0, 1023)),
-                           float(run.rng.uniform(-3000, 3000)))
-        run.code_write(2 + 7 * ch, 0, ch, spec["code_bits"])
-        specs.append(spec)
+    specs = random_channels(run, 6, (4, 5), (400, 13))
     for ch in range(4):
         launch(run, specs[ch], 200 + 2 * ch, ch)
     run.add(700, 0, EV_EPOCH)
@@ -1032,12 +1039,7 @@ def scenario_early_start(run):
     start takes effect in its clock, and channels started later for the new slots are not."""
     n_early = 2000
     run.add(0, 1, EV_ENABLE, 0xF)
-    specs = []
-    for ch in range(4):
-        spec = truth_start(run, ch, 6 + 5 * ch, n_early + 100 * ch, float(run.rng.uniform(0, 1023)),
-                           float(run.rng.uniform(-3000, 3000)))
-        run.code_write(2 + 7 * ch, 0, ch, spec["code_bits"])
-        specs.append(spec)
+    specs = random_channels(run, 4, (6, 5), (n_early, 100))
 
     def record(n, offset, ch, start_tick, handover=False):
         launch(run, dict(specs[ch], start_tick=start_tick), n, offset, handover)
@@ -1072,12 +1074,7 @@ def scenario_wait_marks(run):
     is late within its own slot, and starts that take effect in the clock of such a sample or
     while the channel is idle."""
     run.add(0, 1, EV_ENABLE, 0x7F)
-    specs = []
-    for ch in range(7):
-        spec = truth_start(run, ch, 3 + 4 * ch, 1200 + 500 * ch, float(run.rng.uniform(0, 1023)),
-                           float(run.rng.uniform(-3000, 3000)))
-        run.code_write(2 + 7 * ch, 0, ch, spec["code_bits"])
-        specs.append(spec)
+    specs = random_channels(run, 7, (3, 4), (1200, 500))
 
     def record(n, offset, ch, start_tick):
         launch(run, dict(specs[ch], start_tick=start_tick), n, offset)
