@@ -562,9 +562,7 @@ module tb_multi;
   // warm start and prediction from the true range, taken by one CH_CMD write with START and COMMIT
   task automatic start_committed(input int sat, input longint at, input longint t_ref);
     int ch = sat_channel[sat];
-    multi_prediction(sat, t_ref, pred_c0[ch], pred_c1[ch], pred_c2[ch]);
-    pred_c0[ch] += longint'(sat_error[sat] * 4294967296.0);
-    pred_tref[ch] = t_ref;
+    predict(sat, ch, t_ref);
     write_prediction_set(ch, pred_c0[ch], pred_c1[ch], pred_c2[ch], t_ref);
     warm_start_at(sat, at, (32'd1 << `MW_CMD_START) | (32'd1 << `MW_CMD_COMMIT));
     commit_tick[ch] = write_done_tick;
@@ -625,13 +623,16 @@ module tb_multi;
   endtask
 
   // prediction of a channel's satellite, with its deliberate range error, committed at an epoch
+  // prediction of a satellite's range for its channel, with the scenario's range error
+  task automatic predict(input int sat, input int ch, input longint t_ref);
+    multi_prediction(sat, t_ref, pred_c0[ch], pred_c1[ch], pred_c2[ch]);
+    pred_c0[ch] += longint'(sat_error[sat] * 4294967296.0);
+    pred_tref[ch] = t_ref;
+  endtask
+
   task automatic commit_prediction(input int ch, input longint t_ref);
     int sat = channel_sat[ch];
-    longint error;
-    multi_prediction(sat, t_ref, pred_c0[ch], pred_c1[ch], pred_c2[ch]);
-    error = longint'(sat_error[sat] * 4294967296.0);
-    pred_c0[ch] += error;
-    pred_tref[ch] = t_ref;
+    predict(sat, ch, t_ref);
     write_prediction(ch, pred_c0[ch], pred_c1[ch], pred_c2[ch], t_ref);
     commit_tick[ch] = write_done_tick;
     channel_live[ch] = 1;
