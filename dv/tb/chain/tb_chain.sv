@@ -910,15 +910,7 @@ module tb_chain;
 
     cold_search(status_before);
     while (tick_now() < acq_result["ho_start"] + 200) wait_clocks(100);
-    start_cycle = cycle - (tick_now() - acq_result["ho_start"]);
-    channel_status(status_after);
-    reg_read(`MW_REG_IRQ_STATUS, irq_status);
-    // bit 11 is sticky, so a probe's drop still shows; a new drop would raise HANDOVER_DROP again
-    expect_that(status_after[0] && status_after[7:4] == status_before[7:4] + 4'd1 &&
-                status_after[11] == status_before[11] && !status_after[8],
-                $sformatf("handover start: CH_STATUS 0x%08h, before 0x%08h", status_after, status_before));
-    expect_that(!irq_status[`MW_IRQ_HANDOVER_DROP] && !irq_status[`MW_IRQ_START_ERR],
-                $sformatf("handover start: `MW_IRQ_STATUS 0x%08h", irq_status));
+    check_handover_start(status_before, status_after, irq_status);
     wait_lock();
     apply_txcorr();
 
@@ -937,6 +929,21 @@ module tb_chain;
                 $sformatf("DISC_STATUS 0x%08h three epochs after the mode write", value));
     follow_pulses();
     first_valid_k = 1 << 30;
+  endtask
+
+  // the channel running on the handover in the next generation, with no drop or start error
+  task automatic check_handover_start(input logic [31:0] status_before, output logic [31:0] status,
+                                      output logic [31:0] irq_status);
+    start_cycle = cycle - (tick_now() - acq_result["ho_start"]);
+    channel_status(status);
+    reg_read(`MW_REG_IRQ_STATUS, irq_status);
+    // bit 11 is sticky, so a probe's drop still shows; a new drop would raise HANDOVER_DROP again
+    expect_that(status[`MW_CHS_RUNNING] && status[7:4] == status_before[7:4] + 4'd1 &&
+                status[`MW_CHS_HO_DROP] == status_before[`MW_CHS_HO_DROP] &&
+                !status[`MW_CHS_START_ERR],
+                $sformatf("handover start: CH_STATUS 0x%08h, before 0x%08h", status, status_before));
+    expect_that(!irq_status[`MW_IRQ_HANDOVER_DROP] && !irq_status[`MW_IRQ_START_ERR],
+                $sformatf("handover start: `MW_IRQ_STATUS 0x%08h", irq_status));
   endtask
 
   // take over the pulses once the next edge is posted, so every later posting is handled
@@ -1008,25 +1015,16 @@ module tb_chain;
 
     // the start: running on the handover, marked, and the early sample seen as a cadence error
     while (tick_now() < start_sample + 200) wait_clocks(100);
-    start_cycle = cycle - (tick_now() - start);
     if (sample_at_or_after(start) != start_sample)
       $fatal(1, "samples after tick %0d are not on the planned slots", early);
-    channel_status(handover_status);
-    reg_read(`MW_REG_IRQ_STATUS, irq_status);
+    check_handover_start(status_before, handover_status, irq_status);
     $display("handover start: CH_STATUS 0x%08h (before 0x%08h), IRQ_STATUS 0x%08h", handover_status,
              status_before, irq_status);
-    expect_that(handover_status[`MW_CHS_RUNNING] &&
-                handover_status[7:4] == status_before[7:4] + 4'd1 &&
-                handover_status[`MW_CHS_HO_DROP] == status_before[`MW_CHS_HO_DROP] &&
-                !handover_status[`MW_CHS_START_ERR],
-                $sformatf("handover start: CH_STATUS 0x%08h, before 0x%08h", handover_status,
-                          status_before));
     expect_that(handover_status[`MW_CHS_LAGGED],
                 $sformatf("handover start: CH_STATUS 0x%08h, not lagged after the sample at tick %0d while waiting",
                           handover_status, early));
-    expect_that(irq_status[`MW_IRQ_CADENCE] && !irq_status[`MW_IRQ_HANDOVER_DROP] &&
-                !irq_status[`MW_IRQ_START_ERR],
-                $sformatf("handover start: `MW_IRQ_STATUS 0x%08h", irq_status));
+    expect_that(irq_status[`MW_IRQ_CADENCE],
+                $sformatf("handover start: `MW_IRQ_STATUS 0x%08h, no cadence error", irq_status));
     reg_write(`MW_REG_IRQ_STATUS, 32'd1 << `MW_IRQ_CADENCE);
 
     // locked with a committed prediction, and still not measured
