@@ -105,11 +105,12 @@ advanced. While the check fails the boundary is advanced by P, one boundary
 per clock. While the pending boundary is at least THR + P ahead, it is moved
 back by P instead, one boundary per clock. The boundary that is settled is
 therefore the first one at least THR ahead. Only a negative time step can put
-a boundary under check that far ahead. An armed epoch that has not been strobed yet is
-moved back in the same way only after a time step at its edge (see Time
-step). A shorter period copied at an edge that fires THR + P or more before
-the boundary of its own epoch leaves that epoch where it is, so the new period
-takes effect at the boundary after it. A boundary that is advanced over without an epoch
+a boundary under check that far ahead. An armed epoch that has not been
+strobed yet is moved back by its own period, the one with which it was armed,
+one boundary per clock, while it is at least THR + P of that period ahead.
+Only a negative time step at its edge can put it there (see Time step). A
+period copied at the edge of an armed epoch never moves that epoch, and takes
+effect at the boundary after it. A boundary that is advanced over without an epoch
 strobe is skipped: it gives no epoch and no pulse. In normal operation the
 only advance is the one from T(k) to T(k+1). Skips follow a time step, a
 period change from a long to a short period, and a target dropped for
@@ -265,8 +266,9 @@ The step is followed by the settling check of the schedule:
   e + 2 from T(k), so its first check advances to T(k+1) as after any epoch.
   Boundary k+1 is therefore settled in clock e + 4 at the earliest. If T(k)
   is at least THR ahead, epoch k stays pending and is strobed in the new time
-  scale. From clock e + 2 its boundary is moved back by P, one boundary per
-  clock, while it is at least THR + P ahead.
+  scale. From clock e + 2 its boundary is moved back by the period with
+  which epoch k was armed, one boundary per clock, while it is at least THR +
+  P of that period ahead.
 
 A step larger than the period skips or moves back as many boundaries as
 needed, one per clock, so the next target is never in the past, the pulse
