@@ -58,7 +58,6 @@ module mw_timebase_sched #(
   reg settled_reg;
   reg solved_reg;
   reg recheck_reg;
-  reg stepped_reg;
   reg [`MW_TICK_W-1:0] bnd_reg;
   reg [DIST_W-1:0] dist_reg;
 
@@ -146,11 +145,17 @@ module mw_timebase_sched #(
   end
 
   // boundary and distance to it
+  reg  [PTICK_W-1:0] armed_ticks_reg;
+  reg  [  PTICK_W:0] armed_thr_reg;
+  wire move_ok = running_reg && !init_wait_reg && !recheck_reg;
+  wire armed_back = move_ok && due_reg;
+  wire [PTICK_W-1:0] back_ticks = armed_back ? armed_ticks_reg : period_ticks_reg;
+  wire [PTICK_W:0] back_thr = armed_back ? armed_thr_reg : retreat_thr_reg;
   wire [DIST_W-1:0] dist_empty = dist_reg + EMPTY_WAIT;
   wire dist_short = dist_reg[DIST_W-1] ||
       (dist_reg[DIST_W-2:0] < {{(DIST_W - 1 - QUARTER_W) {1'b0}}, settle_thr_reg});
   wire dist_long = !dist_reg[DIST_W-1] &&
-      (dist_reg[DIST_W-2:0] >= {{(DIST_W - 2 - PTICK_W) {1'b0}}, retreat_thr_reg});
+      (dist_reg[DIST_W-2:0] >= {{(DIST_W - 2 - PTICK_W) {1'b0}}, back_thr});
   wire bnd_reached = init_wait_reg ? (tick == bnd_reg) :
       (dist_reg[DIST_W-1] || (dist_reg == {DIST_W{1'b0}}));
   wire wait_over = !init_wait_reg && (dist_empty[DIST_W-1] || (dist_empty == {DIST_W{1'b0}}));
@@ -158,8 +163,7 @@ module mw_timebase_sched #(
   wire epoch_fire = epoch_due && smp_valid && bnd_reached;
   wire empty_fire = epoch_due && !smp_valid && wait_over;
   wire adv_active = running_reg && !due_reg && edge_seen_reg && !settled_reg && !recheck_reg;
-  wire retreat_do = running_reg && !init_wait_reg && !recheck_reg &&
-      ((due_reg && stepped_reg) || adv_active) && dist_long;
+  wire retreat_do = move_ok && (due_reg || adv_active) && dist_long;
   wire advance_do = adv_active && dist_short;
   wire settle_do = adv_active && !dist_short && !dist_long;
   wire recheck_skip = recheck_reg && due_reg && dist_short;
@@ -171,7 +175,18 @@ module mw_timebase_sched #(
       {DIST_W{1'b0}};
   wire [DIST_W-1:0] dist_count = dist_reg + ~step_ext;
   wire [DIST_W-1:0] dist_advance = dist_reg + {{(DIST_W - PTICK_W) {1'b0}}, period_ticks_m1_reg};
-  wire [DIST_W-1:0] dist_retreat = dist_reg + ~{{(DIST_W - PTICK_W) {1'b0}}, period_ticks_reg};
+  wire [DIST_W-1:0] dist_retreat = dist_reg + ~{{(DIST_W - PTICK_W) {1'b0}}, back_ticks};
+
+  // an armed epoch keeps its own period, whatever its edge copies
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      armed_ticks_reg <= 27'd81840000;
+      armed_thr_reg   <= 28'd102382096;
+    end else if (run_start || settle_do) begin
+      armed_ticks_reg <= period_ticks_reg;
+      armed_thr_reg   <= retreat_thr_reg;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -184,7 +199,7 @@ module mw_timebase_sched #(
       if (advance_do) begin
         bnd_reg <= bnd_reg + {{(`MW_TICK_W - PTICK_W) {1'b0}}, period_ticks_reg};
       end else if (retreat_do) begin
-        bnd_reg <= bnd_reg - {{(`MW_TICK_W - PTICK_W) {1'b0}}, period_ticks_reg};
+        bnd_reg <= bnd_reg - {{(`MW_TICK_W - PTICK_W) {1'b0}}, back_ticks};
       end
       if (run_start) begin
         init_wait_reg <= 1'b1;
@@ -217,7 +232,6 @@ module mw_timebase_sched #(
       settled_reg     <= 1'b0;
       solved_reg      <= 1'b0;
       recheck_reg     <= 1'b0;
-      stepped_reg     <= 1'b0;
       epoch_count_reg <= 32'd0;
     end else begin
       recheck_reg <= step_now;
@@ -233,14 +247,6 @@ module mw_timebase_sched #(
         due_reg <= 1'b1;
       end else if (epoch_fire || empty_fire || recheck_skip) begin
         due_reg <= 1'b0;
-      end
-
-      // only a step at its edge may move an armed epoch back, because a
-      // shorter period copied at that edge lowers the threshold as well
-      if (run_start || epoch_fire || empty_fire || recheck_skip) begin
-        stepped_reg <= 1'b0;
-      end else if (step_now && due_reg) begin
-        stepped_reg <= 1'b1;
       end
 
       if (run_start || edge_stb || drop_done) begin
