@@ -40,8 +40,15 @@ module mw_timebase_chk #(
     input logic [         95:0] offset_reg
 );
 
-  logic              target_open_reg;
-  logic              armed_step_reg;
+  localparam logic [47:0] TicksPerMs = 48'd81840;
+  localparam logic [47:0] ThrPeriodPerMs = 48'd102300;
+  localparam logic [47:0] ThrMargin = 48'd82096;
+
+  logic                       target_open_reg;
+  logic                       armed_step_reg;
+  logic                       running_q;
+  logic [`MW_PERIOD_MS_W-1:0] armed_period_reg;
+  logic [               47:0] armed_far;
   logic [DIST_W-1:0] dist_expected;
   logic [      47:0] target_ahead;
   logic [      47:0] step_ext;
@@ -71,6 +78,21 @@ module mw_timebase_chk #(
       armed_step_reg <= 1'b1;
     end
   end
+
+  // period of the pending epoch, taken when it is armed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running_q        <= 1'b0;
+      armed_period_reg <= '0;
+    end else begin
+      running_q <= running;
+      if (settle_do || (running && !running_q)) begin
+        armed_period_reg <= act_period_ms;
+      end
+    end
+  end
+
+  assign armed_far = ThrPeriodPerMs * 48'(armed_period_reg) + ThrMargin;
 
   // tick counter and steps
   a_tick_advance :
@@ -127,6 +149,16 @@ module mw_timebase_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) retreat_do |-> !settle_do && !advance_do && !epoch_stb);
   a_armed_retreat_after_step :
   assert property (@(posedge clk) disable iff (!rst_n) retreat_do && due_reg |-> armed_step_reg);
+  a_armed_retreat_own_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retreat_do && due_reg |=> bnd_reg == $past(bnd_reg) - TicksPerMs * 48'($past(armed_period_reg)));
+  a_armed_retreat_far :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retreat_do && due_reg |-> !dist_reg[DIST_W-1] && 48'(dist_reg) >= armed_far);
+  a_armed_far_retreats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && due_reg && !init_wait_reg && !recheck_reg && !dist_reg[DIST_W-1] &&
+      48'(dist_reg) >= armed_far |-> retreat_do);
   a_skip_no_epoch :
   assert property (@(posedge clk) disable iff (!rst_n) advance_do |-> !epoch_stb && !due_reg);
   a_period_copy :
@@ -162,9 +194,6 @@ module mw_timebase_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) drop_evt |-> !m_target_valid && !target_open_reg);
 
   // cover points
-  localparam logic [47:0] TicksPerMs = 48'd81840;
-  localparam logic [47:0] ThrPeriodPerMs = 48'd102300;
-  localparam logic [47:0] ThrMargin = 48'd82096;
 
   logic [47:0] cover_target_reg;
 
