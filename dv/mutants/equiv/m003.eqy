@@ -15,7 +15,7 @@ gold-nomatch due_reg
 gate-nomatch due_reg
 
 [collect *]
-group step_now,running,running_reg,recheck_reg,stepped_reg,epoch_due,epoch_fire,empty_fire,epoch_stb,epoch_empty,adv_active,retreat_do,advance_do,settle_do,recheck_skip,form_start
+group step_now,running,running_reg,recheck_reg,move_ok,armed_back,epoch_due,epoch_fire,empty_fire,epoch_stb,epoch_empty,adv_active,retreat_do,advance_do,settle_do,recheck_skip,form_start
 
 [strategy sat]
 use sat
