@@ -106,12 +106,11 @@ per clock. While the pending boundary is at least THR + P ahead, it is moved
 back by P instead, one boundary per clock. The boundary that is settled is
 therefore the first one at least THR ahead. Only a negative time step can put
 a boundary under check that far ahead. An armed epoch that has not been
-strobed yet is moved back by its own period, the one with which it was armed,
-one boundary per clock, while it is at least THR + P of that period ahead.
-Only a negative time step at its edge can put it there (see Time step). A
-period copied at the edge of an armed epoch never moves that epoch, and takes
-effect at the boundary after it. A boundary that is advanced over without an epoch
-strobe is skipped: it gives no epoch and no pulse. In normal operation the
+strobed yet can be moved back only after a negative time step at its edge,
+and only by the period with which it was armed (see Time step). A period
+copied at the edge of an armed epoch therefore never moves that epoch, and
+takes effect at the boundary after it. A boundary that is advanced over
+without an epoch strobe is skipped: it gives no epoch and no pulse. In normal operation the
 only advance is the one from T(k) to T(k+1). Skips follow a time step, a
 period change from a long to a short period, and a target dropped for
 lateness. When the check passes and no move back is due, the boundary is
@@ -259,16 +258,17 @@ The step is followed by the settling check of the schedule:
 * When edge k fired before T(k) (a negative offset), the pending boundary
   T(k) is checked in the clock after the edge (clock e + 1) against the
   stepped T. No epoch strobe is given in that clock. If T(k) is less than THR
-  ahead it is skipped. Epoch k then counts as solved, and the target of the
-  next pulse is formed from the kept bias (that of epoch k-1, corrected by
-  D), the kept rate and the kept holdover flag. The skip only marks epoch k:
+  ahead, with THR of the period copied at edge k, it is skipped. Epoch k then
+  counts as solved, and the target of the next pulse is formed from the kept
+  bias (that of epoch k-1, corrected by D), the kept rate and the kept
+  holdover flag. The skip only marks epoch k:
   the pending boundary is still T(k), and the ordinary check starts in clock
   e + 2 from T(k), so its first check advances to T(k+1) as after any epoch.
   Boundary k+1 is therefore settled in clock e + 4 at the earliest. If T(k)
   is at least THR ahead, epoch k stays pending and is strobed in the new time
   scale. From clock e + 2 its boundary is moved back by the period with
   which epoch k was armed, one boundary per clock, while it is at least THR +
-  P of that period ahead.
+  P ahead, with THR and P of that period.
 
 A step larger than the period skips or moves back as many boundaries as
 needed, one per clock, so the next target is never in the past, the pulse
