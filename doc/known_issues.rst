@@ -63,7 +63,8 @@ Other weaknesses
 - ``multi_dac_sat`` holds the word only at ``DAC_MAX``. The low limit (``DISC_STATUS`` bit 2, ``STATUS`` bit 3) is compared with the model at every posting but is never reached at the top level. The recovery is checked against the epoch that the held integrator allows, not against an independent settling time, because over a run this short the noise of the bias (about 0.3 ns) is a large part of the fall (about 1 ns) that ends the clamp.
 - ``multi_cn0`` checks one reading per channel against the loop engine's bound widened by three spreads of a single window, while the chapter states the bound for the mean of the estimates.
 - A holdover entered during a pull-in that follows no loop event (for example a phase hit on the oscillator) still carries that pull-in into holdover, because the drift rest is not triggered.
-- After a negative time step at an edge that fired before its boundary, that epoch stays pending and the next pulse follows one period after it, so the gap can be up to one period longer than after a step at an edge that fired after its boundary (at most about two and a half periods).
+- After a negative time step at an edge that fired before its boundary, that epoch stays pending and the next pulse follows one period after it, so the gap can be up to one period longer than after a step at an edge that fired after its boundary (at most about two and a half periods). When that edge also copies a new period, the pending epoch keeps its own period, so the gap can reach THR + P of the old period plus the new period (about 136 ms for a cut from 100 ms to 10 ms).
+- After a negative time step at an edge that fired after its epoch was strobed, the check can settle a boundary that already had its pulse before the step, if it now lies at least THR ahead. That boundary then gets a second pulse in the new time scale, as little as THR - Q (about 1.0 ms) after the pulse of the stepped edge.
 - At a change from a long to a short period with large offsets of opposite sign, the next edge can still fall while the pin is high, so the two pulses meet.
 - The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. No test checks the C/N0 at the top level, and ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
 - The chain test's pulse-against-truth tolerance allows for the clock rate over a whole period, so at the 200 ms period of ``chain_long`` it is 85 ns, much looser than at 10 ms.

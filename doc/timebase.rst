@@ -250,25 +250,26 @@ corrected by D as described under Offset and target.
 
 The step is followed by the settling check of the schedule:
 
-* When epoch k was strobed before edge k, the check from T(k) runs as
-  usual from the next clock, now against the stepped T. After a forward step
-  it skips every boundary less than THR ahead. After a negative step that
+* When epoch k was strobed in or before the edge clock, the check from T(k)
+  runs as usual from clock e + 2, now against the stepped T. After a forward
+  step it skips every boundary less than THR ahead. After a negative step that
   leaves T(k) at least THR + P ahead, it moves the boundary back from T(k)
   until it is less than THR + P ahead.
-* When edge k fired before T(k) (a negative offset), the pending boundary
-  T(k) is checked in the clock after the edge (clock e + 1) against the
-  stepped T. No epoch strobe is given in that clock. If T(k) is less than THR
-  ahead, with THR of the period copied at edge k, it is skipped. Epoch k then
-  counts as solved, and the target of the next pulse is formed from the kept
-  bias (that of epoch k-1, corrected by D), the kept rate and the kept
-  holdover flag. The skip only marks epoch k:
-  the pending boundary is still T(k), and the ordinary check starts in clock
-  e + 2 from T(k), so its first check advances to T(k+1) as after any epoch.
-  Boundary k+1 is therefore settled in clock e + 4 at the earliest. If T(k)
-  is at least THR ahead, epoch k stays pending and is strobed in the new time
-  scale. From clock e + 2 its boundary is moved back by the period with
-  which epoch k was armed, one boundary per clock, while it is at least THR +
-  P ahead, with THR and P of that period.
+* When epoch k has not been strobed by the edge clock (a negative offset, or
+  an edge between T(k) and its strobe), the pending boundary T(k) is checked
+  in the clock after the edge (clock e + 1) against the stepped T. No epoch
+  strobe is given in that clock. If T(k) is less than THR ahead, with THR of
+  the period copied at edge k, it is skipped. Epoch k then counts as solved,
+  and the target of the next pulse is formed from the kept bias (that of epoch
+  k-1, corrected by D), the kept rate and the kept holdover flag. The skip
+  only marks epoch k and disarms its strobe: the pending boundary is still
+  T(k), and the ordinary check starts in clock e + 2 from T(k), so its first
+  check advances to T(k+1) as after any epoch. Boundary k+1 is therefore
+  settled in clock e + 4 at the earliest. If T(k) is at least THR ahead, epoch
+  k stays pending and is strobed in the new time scale. From clock e + 2 its
+  boundary is moved back by the period with which epoch k was armed, one
+  boundary per clock, while it is at least THR + P ahead, with THR and P of
+  that period.
 
 A step larger than the period skips or moves back as many boundaries as
 needed, one per clock, so the next target is never in the past, the pulse
