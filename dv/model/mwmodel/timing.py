@@ -333,6 +333,7 @@ class TimingModel:
         self.boundary = None
         self.init_until = None
         self.armed_from = None
+        self.armed_period = None
         self.epoch_clock = None
         self.edge_clock = None
         self.step_clock = None
@@ -415,6 +416,16 @@ class TimingModel:
     def period_ticks(self):
         return TICKS_PER_MS * self.act_period
 
+    def armed_thr(self):
+        return THR_PER_MS * self.armed_period + THR_MARGIN
+
+    def armed_period_ticks(self):
+        return TICKS_PER_MS * self.armed_period
+
+    def _arm(self, clock):
+        self.armed_from = clock
+        self.armed_period = self.act_period
+
     # next clock where anything can happen
 
     def _candidates(self, clock):
@@ -466,14 +477,16 @@ class TimingModel:
             return False
         if self.step_clock is not None and clock == self.step_clock + 1:
             return False
-        pending = self.armed_pending(clock)
-        if pending:
-            # an armed epoch moves back only after a time step at its own edge
+        ahead = diff48(self.boundary, self.tick(clock))
+        if self.armed_pending(clock):
+            # an armed epoch moves back only after a time step at its own edge, and by the
+            # period it was armed with, never by one copied at that edge
             if self.step_clock is None or clock < self.step_clock + 2:
                 return False
-        elif not (self.phase == "sched" and self._checking(clock)):
+            return ahead >= self.armed_thr() + self.armed_period_ticks()
+        if not (self.phase == "sched" and self._checking(clock)):
             return False
-        return diff48(self.boundary, self.tick(clock)) >= self.thr() + self.period_ticks()
+        return ahead >= self.thr() + self.period_ticks()
 
     def armed_pending(self, clock):
         return self.armed_from is not None and self.armed_from <= clock and \
@@ -520,7 +533,7 @@ class TimingModel:
                 self.run_pending = ("done", None)
                 self.boundary = start
                 self.init_until = n + diff48(start, t_now)
-                self.armed_from = n
+                self._arm(n)
                 self.epoch_clock = None
                 self.edge_clock = request
                 self.phase = "sched"
@@ -583,12 +596,16 @@ class TimingModel:
                     self.armed_from = None
                     self.solved_since = n
         elif self._retreating(n):
-            self.moves_back["armed" if self.armed_pending(n) else "checked"] += 1
-            self.boundary = wrap48(self.boundary - self.period_ticks())
+            if self.armed_pending(n):
+                self.moves_back["armed"] += 1
+                self.boundary = wrap48(self.boundary - self.armed_period_ticks())
+            else:
+                self.moves_back["checked"] += 1
+                self.boundary = wrap48(self.boundary - self.period_ticks())
         elif self.phase == "sched" and self._checking(n):
             if diff48(self.boundary, t_now) >= self.thr():
                 self.settled = True
-                self.armed_from = n + 1
+                self._arm(n + 1)
                 self.epoch_clock = None
                 self.phase = "form"
                 self.settle_clock = n
