@@ -649,21 +649,24 @@ def clamped_ticks(ticks, period_ms):
     return max(-quarter, min(quarter, ticks)), abs(ticks) > quarter
 
 
-def period_cut(rng):
-    # shorter periods copied at edges that fire THR + P or more before their own boundary
-    thr_plus_period = timing.THR_PER_MS * 10 + timing.THR_MARGIN + 10 * MS
-    plan = [
-        (60, -15 * MS, None),
-        (10, -14 * MS, None),
-        (100, -20 * MS, None),
-        (10, -17 * MS, None),
-        (60, -(thr_plus_period + 4), None),
-        (10, MS, None),
-        (75, -15 * MS, None),
-        (10, -3 * MS, -5 * MS),
-        (10, -MS // 2, None),
-    ]
-    sc = Scenario(rng, period_ms=plan[0][0])
+def thr_ticks(period_ms):
+    return timing.THR_PER_MS * period_ms + timing.THR_MARGIN
+
+
+def armed_moves(ahead, period_ms):
+    """Times an armed epoch this far ahead after the step at its edge is moved back by a
+    period of period_ms."""
+    moves = 0
+    while ahead >= thr_ticks(period_ms) + period_ms * MS:
+        ahead -= period_ms * MS
+        moves += 1
+    return moves
+
+
+def run_plan(sc, rng, plan):
+    """Runs a plan of (period, offset, step), one item an edge. Edge k copies the period of
+    item k and arms its step, and the result of epoch k gives pulse k+1 the offset of item k
+    in ticks. Item 0 holds the period copied at the run request."""
     sc.disc_value = lambda epoch: (ticks_to_bias(plan[epoch - 1][1]), 0, 0)
     sc.disc_delay = lambda epoch: rng.randint(20, 3_000)
     edge_plan = list(plan[1:])
@@ -678,21 +681,35 @@ def period_cut(rng):
     sc.start()
     start = sc.model.runs[20]
     sc.go(len(plan)).finish()
+    return start
 
-    # boundaries from the plan: the period copied at edge k sets T(k+1), and the negative
-    # step at edge 7 leaves epoch 7 20 ms ahead, so it is moved back by 10 ms after pulse 7
-    # was placed for it
+
+def check_plan(sc, plan, start, name):
+    """Epochs and targets of the model against boundaries worked out from the plan. The period
+    copied at edge k sets T(k+1). A step is planned only at an edge before its boundary, and
+    the armed epoch is then moved back by its own period while it is THR + P of that period
+    ahead."""
     placed = [start]
     boundaries = [start]
+    moves = 0
     for k in range(1, len(plan)):
-        placed.append(boundaries[-1] + plan[k - 1][0] * MS)
-        boundaries.append(placed[-1] - (plan[k][0] * MS if plan[k][2] is not None else 0))
+        own = plan[k - 1][0]
+        placed.append(boundaries[-1] + own * MS)
+        offset, _ = clamped_ticks(plan[k - 1][1], own)
+        count = 0
+        if plan[k][2] is not None:
+            ahead = -offset - 1 - plan[k][2]
+            if offset >= 0 or ahead < thr_ticks(plan[k][0]):
+                raise SystemExit(f"{name}: the step at edge {k} does not leave its epoch armed")
+            count = armed_moves(ahead, own)
+        moves += count
+        boundaries.append(placed[-1] - count * own * MS)
     events = sc.model.events
     epochs = [event.values[0] for event in events if event.kind == timing.EV_EPOCH]
     targets = [event for event in events if event.kind == timing.EV_TARGET]
     for k, boundary in enumerate(boundaries):
         if not 0 <= epochs[k] - boundary < timing.SAMPLE_SPACING:
-            raise SystemExit(f"period_cut: model strobes epoch {k} at tick {epochs[k]}, "
+            raise SystemExit(f"{name}: model strobes epoch {k} at tick {epochs[k]}, "
                              f"boundary {boundary}")
         if k == 0:
             continue
@@ -700,19 +717,131 @@ def period_cut(rng):
         target = targets[k - 1]
         if target.info.get("dropped") or target.info["boundary"] != placed[k] or \
                 target.values[0] != placed[k] + offset or target.values[2] != int(clamped):
-            raise SystemExit(f"period_cut: model places pulse {k} at {target.values}, "
+            raise SystemExit(f"{name}: model places pulse {k} at {target.values}, "
                              f"expected {placed[k] + offset} for boundary {placed[k]}")
-    if sc.model.moves_back["armed"] != 1:
-        raise SystemExit(f"period_cut: {sc.model.moves_back['armed']} armed epochs moved back")
+    if sc.model.moves_back["armed"] != moves:
+        raise SystemExit(f"{name}: {sc.model.moves_back['armed']} armed epochs moved back, "
+                         f"expected {moves}")
+
+
+def period_cut(rng):
+    # shorter periods copied at edges that fire THR + P or more before their own boundary
+    # (the step at edge 7 leaves epoch 7 20 ms ahead, under THR + P of its own 75 ms period)
+    thr_plus_period = thr_ticks(10) + 10 * MS
+    plan = [
+        (60, -15 * MS, None),
+        (10, -14 * MS, None),
+        (100, -20 * MS, None),
+        (10, -17 * MS, None),
+        (60, -(thr_plus_period + 4), None),
+        (10, MS, None),
+        (75, -15 * MS, None),
+        (10, -3 * MS, -5 * MS),
+        (10, -MS // 2, None),
+    ]
+    sc = Scenario(rng, period_ms=plan[0][0])
+    start = run_plan(sc, rng, plan)
+    check_plan(sc, plan, start, "period_cut")
+    return sc
+
+
+# edge, period of its armed epoch, period copied at it, that epoch ahead before and after the
+# step (ms), and its moves back
+PERIOD_CUT_STEPS = [
+    (1, 60, 10, 15.0, 15.0, 0),
+    (3, 60, 10, 15.0, 15.0, 0),
+    (5, 60, 10, 14.25, 14.2, 0),
+    (7, 12, 10, 3.0, 13.6, 0),
+    (8, 10, 13, 0.5, 33.1, 2),
+]
+
+
+def period_cut_step(rng):
+    # a period copied together with a time step at an edge before the boundary of its own
+    # epoch: cuts from 60 to 10 ms with steps of 0, +852 and +1,584 ticks, 12 to 10 ms with
+    # -871,402 ticks, and 10 to 13 ms with -2,670,010 ticks
+    plan = [
+        (60, -15 * MS - MS // 2, None),
+        (10, -14 * MS, 0),
+        (60, -15 * MS, None),
+        (10, -14 * MS, 852),
+        (60, -1_166_220, None),
+        (10, -14 * MS, 1_584),
+        (12, -4 * MS, None),
+        (10, -MS // 2, -871_402),
+        (13, MS, -2_670_010),
+        (10, -MS // 2, None),
+    ]
+    sc = Scenario(rng, period_ms=plan[0][0])
+    reached = {}
+
+    def at_edge(sc, edge):
+        ahead = timing.diff48(sc.model.boundary, sc.model.tick(edge + 1))
+        before = timing.diff48(sc.model.boundary, sc.edges[-1].values[0])
+        reached[len(sc.edges)] = (before, ahead, sc.model.armed_pending(edge + 1))
+    sc.at_edge = at_edge
+    start = run_plan(sc, rng, plan)
+
+    # each case must keep its distances, and the period copied at the edge would move it
+    # otherwise
+    for edge, own, new, before_ms, after_ms, moves in PERIOD_CUT_STEPS:
+        before, ahead, armed = reached[edge]
+        if plan[edge - 1][0] != own or plan[edge][0] != new or not armed or \
+                abs(before - before_ms * MS) >= MS // 20 or abs(ahead - after_ms * MS) >= MS // 20:
+            raise SystemExit(f"period_cut_step: edge {edge} leaves its epoch {before} ticks "
+                             f"ahead before the step and {ahead} after it, armed {armed}")
+        if armed_moves(ahead, own) != moves or ahead < thr_ticks(new) or \
+                armed_moves(ahead, new) * new == moves * own:
+            raise SystemExit(f"period_cut_step: edge {edge} does not tell the two periods apart")
+    check_plan(sc, plan, start, "period_cut_step")
     return sc
 
 
 RANDOM_EDGE_CLASSES = ("cut_kept", "cut_near", "longer_early", "change_late", "early_skipped",
-                       "armed_back_negative", "armed_back_positive", "checked_back",
-                       "checked_ahead", "moved_armed", "moved_checked")
+                       "armed_back_negative", "checked_back", "checked_ahead", "moved_armed",
+                       "moved_checked", "step_cut_kept", "step_cut_back", "step_longer_back",
+                       "step_change_small_back", "step_change_small_ahead",
+                       "step_change_large_back", "step_change_large_ahead")
 RANDOM_EDGE_REQUIRED = ("cut_kept", "longer_early", "change_late", "early_skipped",
                         "armed_back_negative", "checked_back", "checked_ahead", "moved_armed",
-                        "moved_checked")
+                        "moved_checked", "step_cut_kept", "step_cut_back", "step_longer_back",
+                        "step_change_small_back", "step_change_small_ahead",
+                        "step_change_large_back", "step_change_large_ahead")
+SMALL_STEP = 5_000
+
+
+def edge_aims(rng, ahead, current, period):
+    """(class, step) pairs for an edge whose boundary lies ahead ticks away when it fires, at
+    which period is copied in place of current. A step of None arms no step."""
+    ticks = period * MS
+    new = thr_ticks(period) + ticks
+    own = thr_ticks(current) + current * MS
+    aims = []
+    if ahead <= 0:
+        # late: the boundary under check moved back after the step, or skipped ahead
+        aims.append(("moved_checked", ahead - 1 - rng.randint(new, new + 2 * ticks)))
+        aims.append(("checked_ahead", rng.randint(1, 3 * ticks)))
+        if period != current:
+            aims.append(("change_late", None))
+        return aims
+    aims.append(("early_skipped", ahead - 1 - rng.randint(0, thr_ticks(period) - 1)))
+    if period == current:
+        return aims
+    if period < current and ahead - 1 >= new:
+        aims.append(("cut_kept", None))
+    if period > current:
+        aims.append(("longer_early", None))
+    # armed epochs left between THR + P of the new period and of their own, or moved back by
+    # their own period once to three times
+    if new < own:
+        aims.append(("step_cut_kept", ahead - 1 - rng.randint(new, own - 1)))
+    moved = ahead - 1 - rng.randint(own, own + 3 * current * MS - 1)
+    aims.append(("step_cut_back" if period < current else "step_longer_back", moved))
+    aims.append(("step_change_small_back", -rng.randint(1, SMALL_STEP)))
+    aims.append(("step_change_small_ahead", rng.randint(0, SMALL_STEP)))
+    aims.append(("step_change_large_back", -rng.randint(SMALL_STEP + 1, 3 * ticks)))
+    aims.append(("step_change_large_ahead", rng.randint(SMALL_STEP + 1, 3 * ticks)))
+    return aims
 
 
 def random_edges(rng):
@@ -724,6 +853,11 @@ def random_edges(rng):
     classes = Counter()
     pending_change = {}
     chosen = dict(period=sc.model.act_period)
+
+    def reached(name):
+        if name == "moved_checked":
+            return sc.model.moves_back["checked"]
+        return classes[name]
 
     def disc_value(epoch):
         # the result of epoch k sets pulse k+1, whose period is the one chosen for edge k
@@ -745,27 +879,39 @@ def random_edges(rng):
     sc.disc_value = disc_value
 
     def before_edge(sc, edge):
-        current = sc.model.act_period
+        model = sc.model
+        current = model.act_period
         if current >= 55 and rng.random() < 0.7:
             period = rng.choice([10, 10, 10, 11, 12])
         elif current >= 40 and rng.random() < 0.6:
             period = rng.choice(short)
         else:
             period = rng.choice(long if rng.random() < 0.5 else short)
-        sc.shadow(max(sc.model.clock, edge - rng.randint(1, MS)), "period", period)
+        sc.shadow(max(model.clock, edge - rng.randint(1, MS)), "period", period)
         pending_change[edge] = (current, period)
         chosen["period"] = period
-        if rng.random() < 0.4:
+        # half of the edges aim at the class reached least so far among those this edge can
+        # reach, and the rest draw a step, or none, at random
+        ahead = timing.diff48(model.boundary, model.tick(edge))
+        aims = edge_aims(rng, ahead, current, period)
+        if aims and rng.random() < 0.5:
+            counts = [(reached(name), step) for name, step in aims]
+            fewest = min(count for count, _ in counts)
+            step = rng.choice([step for count, step in counts if count == fewest])
+        elif rng.random() < 0.4:
             ticks = period * MS
             pick = rng.random()
             if pick < 0.4:
                 step = -rng.randint(ticks // 2, 3 * ticks)
             elif pick < 0.5:
-                step = -rng.randint(1, 5_000)
+                step = -rng.randint(1, SMALL_STEP)
             elif pick < 0.85:
                 step = rng.randint(ticks // 4, 3 * ticks)
             else:
-                step = rng.randint(1, 5_000)
+                step = rng.randint(1, SMALL_STEP)
+        else:
+            step = None
+        if step is not None:
             sc.arm_step(edge, step)
     sc.before_edge = before_edge
 
@@ -779,15 +925,28 @@ def random_edges(rng):
         ahead = timing.diff48(model.boundary, model.tick(edge + 1))
         far = ahead >= model.thr() + model.period_ticks()
         if model.armed_pending(edge + 1):
+            far_own = ahead >= model.armed_thr() + model.armed_period_ticks()
             if step is None:
                 if new < old:
                     classes["cut_kept" if far else "cut_near"] += 1
                 elif new > old:
                     classes["longer_early"] += 1
-            elif ahead < model.thr():
+                return
+            if new != old:
+                size = "small" if abs(step) <= SMALL_STEP else "large"
+                classes[f"step_change_{size}_{'back' if step < 0 else 'ahead'}"] += 1
+            if ahead < model.thr():
                 classes["early_skipped"] += 1
-            elif far:
-                classes["armed_back_negative" if step < 0 else "armed_back_positive"] += 1
+                return
+            if far_own:
+                classes["armed_back_negative"] += 1
+            if new < old and far_own:
+                classes["step_cut_back"] += 1
+            elif new < old and far:
+                # the copied period would move it, its own does not
+                classes["step_cut_kept"] += 1
+            elif new > old and far_own:
+                classes["step_longer_back"] += 1
         else:
             if new != old:
                 classes["change_late"] += 1
@@ -795,7 +954,7 @@ def random_edges(rng):
                 classes["checked_back" if step < 0 else "checked_ahead"] += 1
     sc.at_edge = at_edge
     sc.start()
-    sc.go(50).finish()
+    sc.go(45).finish()
     classes["moved_armed"] = sc.model.moves_back["armed"]
     classes["moved_checked"] = sc.model.moves_back["checked"]
     sc.classes = classes
@@ -820,7 +979,7 @@ SCENARIOS = {
 }
 
 SCENARIO_ORDER = sorted(SCENARIOS) + ["width_period", "no_samples", "negative_steps",
-                                       "period_cut", "random_edges"]
+                                       "period_cut", "random_edges", "period_cut_step"]
 
 SCENARIOS.update({
     "no_samples": no_samples,
@@ -828,6 +987,7 @@ SCENARIOS.update({
     "width_period": width_period,
     "period_cut": period_cut,
     "random_edges": random_edges,
+    "period_cut_step": period_cut_step,
 })
 
 
