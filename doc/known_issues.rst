@@ -77,7 +77,7 @@ Other weaknesses
 - The second-order trial still loses locks below 35 dB-Hz. At a prompt amplitude of 1.8 times the noise deviation of IP (about 33.5 dB-Hz), 20 of 200 starts 10 to 150 Hz off in the dump-level loop model lost their first lock within 2,000 dumps, most of them within 80 dumps of the declaration with ``f`` 2 to 4 Hz off, where the configured third-order loop takes over. These runs were made outside the test suite (Design review, section Carrier replica and carrier mode fixes).
 - The loop engine chapter takes the prompt amplitude at 35 dB-Hz as 1.8 to 2.0 times the noise deviation of IP, but four locked channels closed around the C channel model showed 2.1 to 2.2 times, so the lock-loss rates that the chapter computes at 35 dB-Hz are pessimistic.
 - A dump lost to an overrun and a transmit-epoch correction both restart the channel's bit synchronization, which takes at least ``BS_N`` bit edges to find again. The loop engine sees only 8 bits of the transmit-epoch tick, so a gap of a multiple of 16 code periods, or a correction that is a multiple of 256 ticks, is not seen.
-- Synthesized alone with twelve channels (``make synth TOP=mw_track_bank``), the tracking bank has 88,763 cells and misses the clock by 0.80 ns at the slow corner, on every channel's NCO path from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``carr_phase_reg`` (commit a1598ed). The whole design meets the clock (``make synth``, +2.26 ns), and so does the bank with two channels, alone before layout (+0.21 ns) and after it (``make pnr``, +0.96 ns). The path has not been given a register stage.
+- Synthesized alone with twelve channels (``make synth TOP=mw_track_bank``), the tracking bank has 88,763 cells and misses the clock by 0.80 ns at the slow corner, on every channel's NCO path from ``carr_aid_reg`` and ``code_aid_reg`` through the aid add and the phase add into ``carr_step_reg`` and ``carr_phase_reg`` (commit 85bf78a). The whole design meets the clock (``make synth``, +2.17 ns), and so does the bank with two channels, alone before layout (+0.21 ns) and after it (``make pnr``, +0.96 ns). The path has not been given a register stage.
 - The reduced layout units are checked only by lint, by the layout and by the proof of each routed netlist against its own reduced RTL. No test runs the bank with two channels or the search with 32 correlators, and the tracking testbench only compiles with ``MW_NCH=2``. ``MW_ACQ_TAP_W`` must be set with ``MW_ACQ_TAPS``, and the decision's tap constants assume 128 correlators, so the whole acquisition cannot be built with fewer.
 - A waiting channel compares its start tick with the tick three clocks back plus three, so it takes a used sample as due when the sample's tick lies 0 to 2^47 + 2 ticks after the start tick, where the Tracking bank chapter (section Starts) allows 0 to 2^47 - 1. The three extra values need 2^47 clocks (about 19.9 days) without a used sample after the start tick, and no test reaches them.
 - A strobe on an ignored sample marks every running or waiting channel lagged, so ``track_txc_latch`` can no longer see such a strobe clear a channel's correction flag, and ``track_cadence`` compares no latch values taken at samples off the five-clock slots, because those latches are invalid. The dumps at such samples are still compared.

@@ -98,9 +98,9 @@ not laid out, as `doc/known_issues.rst` explains. `make pnr` also runs
 | Largest difference of the fixed-point loop from the double-precision model over 20,000 epochs | 0.5 ns | 0.009 ns | `make loop-figure` |
 | Time error after 14,400 epochs of holdover at 5e-10 per day of aging, with the drift learned over 20,000 epochs from a cold pull-in | 300 ns | 26.76 ns | `make holdover-figure` |
 | Posted correction against the exact residual | 1 ps | within 1 ps at every posting | `make test` (timing tests) |
-| Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.26 ns, 350,155 cells (commit a1598ed) | `make synth` |
-| Layout of the 27 units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 27 of 27 pass: every net routed, no violation, setup +0.96 ns (slow) and +3.17 ns (fast), hold +0.16 ns (slow) and +0.15 ns (fast), all proved (commit a1598ed) | `make pnr` |
-| Top-level test `top_regs_reset` on the whole synthesized netlist, started from unknown values | passes, with every control output known in reset | passes (1,899 checks, commit a1598ed) | `make pnr` |
+| Worst setup slack at 81.84 MHz, slow corner, after synthesis | 0 ns or more | +2.17 ns, 351,223 cells (commit 85bf78a) | `make synth` |
+| Layout of the 27 units of `syn/units.mk` at 81.84 MHz: nets routed, router design rule violations, worst setup and hold slack at the slow and fast corners, routed netlist against the RTL | every net; none; 0 ns or more; proved equal | 27 of 27 pass: every net routed, no violation, setup +0.96 ns (slow) and +3.17 ns (fast), hold +0.16 ns (slow) and +0.15 ns (fast), all proved (commit 85bf78a) | `make pnr` |
+| Top-level test `top_regs_reset` on the whole synthesized netlist, started from unknown values | passes, with every control output known in reset | passes (1,899 checks, commit 85bf78a) | `make pnr` |
 | C/N0 read after the first full window after phase lock, whole block | 3 dB below to 1 dB above the signal, 35 to 50 dB-Hz (Loop engine chapter) | through the 2.0 MHz front end, 2.5, 3.1, 2.5, 2.5 and 1.9 dB below at 35, 38, 42, 46 and 50 dB-Hz (one 160 ms reading each; the 38 dB-Hz reading is outside the bound, which the chapter states for the mean, and inside the test's bound for one reading) | `make test` (`multi_cn0`) |
 | Acquisition at 38 dB-Hz on the final decision of up to four attempts: signals found within half a chip and one bin; detections in noise-only captures | at least 9 of 10; at most 1 of 10 | 9 of 10; 0 of 10 | `make acq-figure` |
 | Line and branch coverage of `rtl/` and the cover points of the test plan, from 117 unit, register and closed-loop tests without the whole-block tests (outside CI, about 30 minutes with two jobs) | 90% of lines and branches, every cover point hit | 99.5% of lines (4,484 of 4,506), 99.1% of branches (1,292 of 1,304); 67 of 70 cover points hit. The other three (`c_w1c_own_clock`, `c_push_pop_full`, `c_search_first_phase`) were hit since by `top_regs_irq`, `fifo_long_records` and `acq_wrap_zero` run alone under the coverage build, not by a new `make coverage` run | `make coverage` |
