@@ -108,6 +108,10 @@ def scenario(case, seed):
     values.update(case.get("registers", {}))
     values.update({"restart_" + key: value for key, value in case.get("restart", {}).items()})
     values.update({"cut_" + key: value for key, value in case.get("period_cut", {}).items()})
+    # a period cut arms a time step only when its case gives one
+    if "period_cut" in case:
+        values["cut_step_armed"] = int("step_ticks" in case["period_cut"])
+        values.setdefault("cut_step_ticks", 0)
     return values
 
 

@@ -58,6 +58,11 @@ module tb_chain;
   int cut_period_ms = 0;
   longint cut_period_ticks = 0;
   localparam int CUT_EDGE = 1;
+  bit period_cut_run = 0;
+
+  // time step armed with the shorter period
+  bit cut_step_armed = 0;
+  int cut_step_ticks = 0;
 
   // cold start
   bit cold = 0;
@@ -213,6 +218,7 @@ module tb_chain;
     if (chain_load($sformatf("%s/chain_%s.txt", out_dir, scenario_name)) != 0)
       $fatal(1, "cannot read %s/chain_%s.txt", out_dir, scenario_name);
     cold = $test$plusargs("cold");
+    period_cut_run = $test$plusargs("period_cut");
     channel = int'(chain_param("channel"));
     prn = int'(chain_param("prn"));
     mode = int'(chain_param("mode"));
@@ -228,9 +234,16 @@ module tb_chain;
     watchdog = chain_param("watchdog_clocks");
     fifo_fill_ms = int'(chain_param("fifo_fill_ms"));
     period_ticks = longint'(period_ms) * TICKS_PER_MS;
-    if (scenario_name == "period_cut") begin
+    if (period_cut_run) begin
       cut_period_ms = int'(chain_param("cut_period_ms"));
       cut_period_ticks = longint'(cut_period_ms) * TICKS_PER_MS;
+      cut_step_armed = chain_param("cut_step_armed") != 0;
+      cut_step_ticks = int'(chain_param("cut_step_ticks"));
+
+      // the signal and clock truth take the receiver's tick as time, so only a zero step keeps
+      // them true
+      if (cut_step_ticks != 0)
+        $fatal(1, "time step of %0d ticks: the chain truth has no time step", cut_step_ticks);
     end
     width_expected = width == 0 ? 1 : width;
     if (width_expected > 40920 * period_ms) width_expected = 40920 * period_ms;
@@ -1400,12 +1413,18 @@ module tb_chain;
   endtask
 
   // a shorter period written after epoch 0 and copied at edge 1, which fires more than THR + P
-  // of the new period before T(1), so T(1) stays and T(2) is one new period after it
+  // of the new period before T(1), so T(1) stays and T(2) is one new period after it. A time
+  // step armed with the period is taken at the same edge and must not move T(1) either.
   task automatic period_cut();
     logic [31:0] irq_status;
     logic [31:0] value;
+    logic [31:0] step_read;
     longint write_at;
     longint period_write_done = -1;
+    longint step_write_done = -1;
+    longint step_seen_tick = -1;
+    longint step_distance;
+    int steps_seen = 0;
 
     // prediction for epoch 0, offset so that the bias lies a quarter period inside the clamp
     pred_offset = longint'(chain_real("cut_prediction_offset_ms") * TICKS_PER_MS * 4294967296.0);
@@ -1424,6 +1443,11 @@ module tb_chain;
         wait_clocks(int'(write_at - tick_now()));
         reg_write(`MW_REG_PERIOD, 32'(cut_period_ms));
         period_write_done = write_done_tick;
+        if (cut_step_armed) begin
+          reg_write(`MW_REG_STEP, 32'(cut_step_ticks));
+          reg_write(`MW_REG_STEP_CTRL, 32'd1);
+          step_write_done = write_done_tick;
+        end
       end
       begin
         probe_epoch_count(1, 814308, 1);
@@ -1438,6 +1462,10 @@ module tb_chain;
     while (epochs_checked < valid_epochs || postings < valid_epochs) begin
       take_interrupts(irq_status);
       check_faults(irq_status);
+      if (cut_step_armed && irq_status[`MW_IRQ_STEP]) begin
+        if (steps_seen == 0) step_seen_tick = tick_now();
+        steps_seen++;
+      end
       if (irq_status[`MW_IRQ_EPOCH]) handle_epoch();
       if (irq_status[`MW_IRQ_PPS_POSTED]) begin
         handle_posting();
@@ -1458,6 +1486,32 @@ module tb_chain;
                 boundary(CUT_EDGE) - posted_edge[CUT_EDGE] >=
                 longint'(20460 * cut_period_ms + 82096) + cut_period_ticks,
                 "edge 1 is not THR + P of the new period ahead of T(1)");
+
+    // one step, taken at edge 1, leaving T(1) at least THR of the new period ahead, so that it
+    // stays pending, and less than THR + P of the old period ahead, so that it is not moved back
+    if (cut_step_armed) begin
+      expect_that(step_write_done > period_write_done && posted_edge.exists(CUT_EDGE) &&
+                  step_write_done < posted_edge[CUT_EDGE],
+                  $sformatf("STEP_CTRL write done at %0d, not between the PERIOD write and edge 1",
+                            step_write_done));
+      expect_that(steps_seen == 1 && posted_edge.exists(CUT_EDGE) &&
+                  step_seen_tick > posted_edge[CUT_EDGE],
+                  $sformatf("STEP interrupt seen %0d times, first at %0d, expected once after edge 1",
+                            steps_seen, step_seen_tick));
+      reg_read(`MW_REG_STEP, step_read);
+      reg_read(`MW_REG_STEP_CTRL, value);
+      expect_that(step_read == 32'(cut_step_ticks) && value == 0,
+                  $sformatf("STEP 0x%08h STEP_CTRL 0x%08h after the step, expected 0x%08h and ARM cleared",
+                            step_read, value, 32'(cut_step_ticks)));
+      step_distance = posted_edge.exists(CUT_EDGE) ?
+          boundary(CUT_EDGE) - posted_edge[CUT_EDGE] - 1 - longint'(cut_step_ticks) : -1;
+      $display("time step of %0d ticks at edge 1 leaves T(1) %.4f ms ahead", cut_step_ticks,
+               real'(step_distance) / TICKS_PER_MS);
+      expect_that(step_distance >= longint'(20460 * cut_period_ms + 82096) &&
+                  step_distance < longint'(20460 * period_ms + 82096) + period_ticks,
+                  $sformatf("T(1) %.4f ms ahead after the step, outside THR of the new period to THR + P of the old",
+                            real'(step_distance) / TICKS_PER_MS));
+    end
     check_run_end();
     expect_that(pulses_truth == postings,
                 $sformatf("%0d pulses checked against truth for %0d postings", pulses_truth, postings));
@@ -1481,7 +1535,7 @@ module tb_chain;
       gen_alias();
       finish_test();
     end
-    if (scenario_name == "period_cut") begin
+    if (period_cut_run) begin
       warm_start();
       wait_lock();
       period_cut();
