@@ -15,7 +15,7 @@ COVERAGE_JOBS ?= 2
 # tests, which take many minutes each under Verilator, the known failing loop_handover_edge,
 # and unit tests of 20 s or more that hit no line, branch or cover point the other tests miss
 COVERAGE_SKIP ?= chain_steer chain_measure chain_steer_seed5 chain_long chain_fifo_full chain_period_cut \
-  chain_gen_alias chain_gen_alias_small multi_gap multi_close multi_early \
+  chain_period_cut_step chain_gen_alias chain_gen_alias_small multi_gap multi_close multi_early \
   multi_twelve multi_late_write multi_measure multi_single_move multi_single_reuse multi_outage multi_steer \
   multi_dac_sat multi_signal_loss multi_cn0 \
   cold_basic cold_wrap cold_early_start cold_early_wait loop_handover_edge \
