@@ -447,8 +447,10 @@ laid out (P1, P2 and P4), and P3 has the cause of P2 in the acquisition. Their
 fixes were reviewed as specification text, against the
 requirements and the rest of the specification, by a reviewer who had no part
 in them, before the RTL was tested. Findings P1 to P4 are the faults, and Q1
-to Q8 the review's findings on the first fixes. P5 and P6 were found at the
-ports later, P5 a case that P2's fix left. Their fixes had no separate review.
+to Q8 the review's findings on the first fixes. P5 to P7 were found at the
+ports later, P5 a case that P2's fix left and P7 one that P6's fix left. The
+fixes of P5 and P6 had no separate review. The fix of P7 was reviewed as
+specification text in the same way, and Q9 to Q14 are that review's findings.
 
 .. list-table::
    :header-rows: 1
@@ -527,5 +529,40 @@ ports later, P5 a case that P2's fix left. Their fixes had no separate review.
    * - P6
      - A period cut from 60 to 10 ms is copied at an edge that fires 14.25 ms before its own boundary. The time base moves that armed boundary back by the new period, so the epoch comes 10 ms early and the next pulse is placed for the boundary the edge already marked.
      - high
-     - An armed epoch is moved back only after a time step at its edge, so the new period takes effect at the boundary after the edge (Time base, section Boundaries and epochs).
+     - The fix of P7, under which a period copied at the edge of an armed epoch never moves that epoch.
      - ``chain_period_cut``, ``timing_period_cut``, ``timing_random_edges``; the time base checker's ``a_armed_retreat_after_step``
+   * - P7
+     - The case of P6 with a time step of 0, +852 or +1,584 ticks armed for the same edge. The first fix of P6 let a step at the edge move the armed epoch back, and the move used the period copied at that edge, so epoch 1 again came 10 ms early. A cut from 12 to 10 ms with a step of -871,402 ticks moved the armed epoch back by 10 ms, onto no boundary of its 12 ms schedule.
+     - high
+     - An armed epoch keeps the period with which it was armed, and only a negative step at its edge can move it back, by that period while it is at least THR + P of that period ahead (Time base, section Time step).
+     - ``chain_period_cut_step``, ``timing_period_cut_step``, ``timing_random_edges``; the time base checker's ``a_armed_retreat_own_period``, ``a_armed_retreat_far`` and ``a_armed_far_retreats``
+   * - Q9
+     - The skip test in the clock after a stepped edge did not say which period's THR it uses. With THR of the armed epoch's period, the case of P7 with a step of 0 skips epoch 1 and settles boundary 2 at T(1) - 10 ms, so T(1) gets two pulses again.
+     - medium
+     - The skip uses THR of the period copied at the edge.
+     - ``chain_period_cut_step``, ``timing_period_cut_step``
+   * - Q10
+     - Boundaries and epochs let every armed epoch move back, so with START 10 s ahead and a 1 s period epoch 0 would move to START - 9 s, against the start rule.
+     - medium
+     - The armed move-back is stated once, under Time step, as following a negative step at the epoch's edge.
+     - specification text; ``a_armed_retreat_after_step``
+   * - Q11
+     - The two cases of Time step left out an edge between T(k) and the strobe of epoch k (a sample up to four clocks late, or a no-sample epoch and an offset below 0.1 ms). Read literally, epoch k is then never strobed after a forward step, and the pulse train stops.
+     - high
+     - Every epoch not strobed by the edge clock takes the second case, as the schedule already did.
+     - specification text
+   * - Q12
+     - The first case of Time step started the check in the clock after the edge, which Boundaries and epochs excludes after a step.
+     - low
+     - The check starts in clock e + 2.
+     - specification text
+   * - Q13
+     - After a skip the pending boundary is still T(k), and the text did not say that epoch k can no longer be strobed.
+     - low
+     - The skip disarms the strobe of epoch k.
+     - specification text
+   * - Q14
+     - A negative step of THR + 10 ticks at an edge after its epoch was strobed lets the check settle that boundary again, so its second pulse comes as little as 1.0 ms after the first. The same step at an early edge gives 13.5 ms.
+     - medium
+     - None. The step repeats that boundary in the new time scale. Listed as a known issue.
+     - none

@@ -64,6 +64,7 @@ Other weaknesses
 - ``multi_cn0`` checks one reading per channel against the loop engine's bound widened by three spreads of a single window, while the chapter states the bound for the mean of the estimates.
 - A holdover entered during a pull-in that follows no loop event (for example a phase hit on the oscillator) still carries that pull-in into holdover, because the drift rest is not triggered.
 - After a negative time step at an edge that fired before its boundary, that epoch stays pending and the next pulse follows one period after it, so the gap can be up to one period longer than after a step at an edge that fired after its boundary (at most about two and a half periods). When that edge also copies a new period, the pending epoch keeps its own period, so the gap can reach THR + P of the old period plus the new period (about 136 ms for a cut from 100 ms to 10 ms).
+- The chain testbench's signal and clock truth cannot follow a nonzero time step, so no top-level test with signals runs one. The period cut with a step at the same edge runs there with a step of zero (``chain_period_cut_step``), and with steps of +852, +1,584, -871,402 and -2,670,010 ticks in the time base testbench (``timing_period_cut_step``).
 - After a negative time step at an edge that fired after its epoch was strobed, the check can settle a boundary that already had its pulse before the step, if it now lies at least THR ahead. That boundary then gets a second pulse in the new time scale, as little as THR - Q (about 1.0 ms) after the pulse of the stepped edge.
 - At a change from a long to a short period with large offsets of opposite sign, the next edge can still fall while the pin is high, so the two pulses meet.
 - The C/N0 estimator read up to 20 dB low before bit sync, because blocks straddled data transitions, and a window that held the FLL pull-in read 14 to 18 dB low (every chain run reported 29.5 to 35.5 dB-Hz at 50 dB-Hz). The estimator now wipes the data with the prompt's sign and restarts its window at the hand-off, and ``loop_cn0`` checks it from 35 to 50 dB-Hz. No test checks the C/N0 at the top level, and ``chain_steer`` reads it about 120 ms after phase lock, before the first window after the hand-off completes (160 to 180 ms), so it reports 0.
