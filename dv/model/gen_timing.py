@@ -409,7 +409,7 @@ def early_edge_step(rng):
     sc.shadow(sc.model.clock, "cable", 50_000)
     sc.disc_value = lambda epoch: (0, 0, 0)
     sc.disc_delay = lambda epoch: rng.randint(20, 3_000)
-    thr = timing.THR_PER_MS * 10 + timing.THR_MARGIN
+    thr = timing.thr_ticks(10)
     step_plan(sc, rng, [None, 100, None, -100, None, -(thr + 1_000), None, thr // 2, None])
     sc.start()
     return sc.go(12).finish()
@@ -649,15 +649,11 @@ def clamped_ticks(ticks, period_ms):
     return max(-quarter, min(quarter, ticks)), abs(ticks) > quarter
 
 
-def thr_ticks(period_ms):
-    return timing.THR_PER_MS * period_ms + timing.THR_MARGIN
-
-
 def armed_moves(ahead, period_ms):
     """Times an armed epoch this far ahead after the step at its edge is moved back by a
     period of period_ms."""
     moves = 0
-    while ahead >= thr_ticks(period_ms) + period_ms * MS:
+    while ahead >= timing.thr_ticks(period_ms) + period_ms * MS:
         ahead -= period_ms * MS
         moves += 1
     return moves
@@ -699,7 +695,7 @@ def check_plan(sc, plan, start, name):
         count = 0
         if plan[k][2] is not None:
             ahead = -offset - 1 - plan[k][2]
-            if offset >= 0 or ahead < thr_ticks(plan[k][0]):
+            if offset >= 0 or ahead < timing.thr_ticks(plan[k][0]):
                 raise SystemExit(f"{name}: the step at edge {k} does not leave its epoch armed")
             count = armed_moves(ahead, own)
         moves += count
@@ -727,7 +723,7 @@ def check_plan(sc, plan, start, name):
 def period_cut(rng):
     # shorter periods copied at edges that fire THR + P or more before their own boundary
     # (the step at edge 7 leaves epoch 7 20 ms ahead, under THR + P of its own 75 ms period)
-    thr_plus_period = thr_ticks(10) + 10 * MS
+    thr_plus_period = timing.thr_ticks(10) + 10 * MS
     plan = [
         (60, -15 * MS, None),
         (10, -14 * MS, None),
@@ -790,7 +786,7 @@ def period_cut_step(rng):
                 abs(before - before_ms * MS) >= MS // 20 or abs(ahead - after_ms * MS) >= MS // 20:
             raise SystemExit(f"period_cut_step: edge {edge} leaves its epoch {before} ticks "
                              f"ahead before the step and {ahead} after it, armed {armed}")
-        if armed_moves(ahead, own) != moves or ahead < thr_ticks(new) or \
+        if armed_moves(ahead, own) != moves or ahead < timing.thr_ticks(new) or \
                 armed_moves(ahead, new) * new == moves * own:
             raise SystemExit(f"period_cut_step: edge {edge} does not tell the two periods apart")
     check_plan(sc, plan, start, "period_cut_step")
@@ -814,8 +810,8 @@ def edge_aims(rng, ahead, current, period):
     """(class, step) pairs for an edge whose boundary lies ahead ticks away when it fires, at
     which period is copied in place of current. A step of None arms no step."""
     ticks = period * MS
-    new = thr_ticks(period) + ticks
-    own = thr_ticks(current) + current * MS
+    new = timing.thr_ticks(period) + ticks
+    own = timing.thr_ticks(current) + current * MS
     aims = []
     if ahead <= 0:
         # late: the boundary under check moved back after the step, or skipped ahead
@@ -824,7 +820,7 @@ def edge_aims(rng, ahead, current, period):
         if period != current:
             aims.append(("change_late", None))
         return aims
-    aims.append(("early_skipped", ahead - 1 - rng.randint(0, thr_ticks(period) - 1)))
+    aims.append(("early_skipped", ahead - 1 - rng.randint(0, timing.thr_ticks(period) - 1)))
     if period == current:
         return aims
     if period < current and ahead - 1 >= new:

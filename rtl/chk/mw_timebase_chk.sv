@@ -194,7 +194,6 @@ module mw_timebase_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) drop_evt |-> !m_target_valid && !target_open_reg);
 
   // cover points
-
   logic [47:0] cover_target_reg;
 
   always_ff @(posedge clk) begin

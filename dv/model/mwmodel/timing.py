@@ -33,6 +33,10 @@ def signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
+def thr_ticks(period_ms):
+    return THR_PER_MS * period_ms + THR_MARGIN
+
+
 def round_half_away(numer, shift):
     half = 1 << (shift - 1)
     if numer >= 0:
@@ -411,13 +415,13 @@ class TimingModel:
                          self.shadow_at("user", clock), self.shadow_at("width", clock))
 
     def thr(self):
-        return THR_PER_MS * self.act_period + THR_MARGIN
+        return thr_ticks(self.act_period)
 
     def period_ticks(self):
         return TICKS_PER_MS * self.act_period
 
     def armed_thr(self):
-        return THR_PER_MS * self.armed_period + THR_MARGIN
+        return thr_ticks(self.armed_period)
 
     def armed_period_ticks(self):
         return TICKS_PER_MS * self.armed_period

@@ -85,6 +85,11 @@ module tb_chain;
             longint'(k - CUT_EDGE) * cut_period_ticks) & MASK48;
   endfunction
 
+  // settling threshold THR of a period (Time base and PPS, section Boundaries and epochs)
+  function automatic longint thr_ticks(input int period);
+    return 64'd20460 * longint'(period) + 64'd82096;
+  endfunction
+
   // period of pulse k's target: the one copied at edge k-1
   function automatic int pulse_period(input int k);
     return cut_period_ticks == 0 || k <= CUT_EDGE ? period_ms : cut_period_ms;
@@ -1484,7 +1489,7 @@ module tb_chain;
                           boundary(0)));
     expect_that(posted_edge.exists(CUT_EDGE) &&
                 boundary(CUT_EDGE) - posted_edge[CUT_EDGE] >=
-                longint'(20460 * cut_period_ms + 82096) + cut_period_ticks,
+                thr_ticks(cut_period_ms) + cut_period_ticks,
                 "edge 1 is not THR + P of the new period ahead of T(1)");
 
     // one step, taken at edge 1, leaving T(1) at least THR of the new period ahead, so that it
@@ -1507,8 +1512,8 @@ module tb_chain;
           boundary(CUT_EDGE) - posted_edge[CUT_EDGE] - 1 - longint'(cut_step_ticks) : -1;
       $display("time step of %0d ticks at edge 1 leaves T(1) %.4f ms ahead", cut_step_ticks,
                real'(step_distance) / TICKS_PER_MS);
-      expect_that(step_distance >= longint'(20460 * cut_period_ms + 82096) &&
-                  step_distance < longint'(20460 * period_ms + 82096) + period_ticks,
+      expect_that(step_distance >= thr_ticks(cut_period_ms) &&
+                  step_distance < thr_ticks(period_ms) + period_ticks,
                   $sformatf("T(1) %.4f ms ahead after the step, outside THR of the new period to THR + P of the old",
                             real'(step_distance) / TICKS_PER_MS));
     end
