@@ -3,9 +3,9 @@ import argparse
 import os
 import random
 
-from mwmodel.discipline import (Config, Discipline, DisciplineDouble, Shadow, gain_value,
-                                gain_word)
-from mwmodel.fixed import hex_word, signed
+from mwmodel.discipline import (Config, Discipline, DisciplineDouble, Shadow, gain_fields,
+                                gain_value, gain_word, gmul)
+from mwmodel.fixed import hex_word, mask, round_shift, signed
 from mwmodel.oscillator import (STATE_FRAC, TICKS_PER_SECOND, Oscillator, load_scenario,
                                 measure, state_to_ticks)
 
@@ -591,6 +591,116 @@ def scenario_period_change(out, seed):
     bench.close()
 
 
+def scenario_gain_ties(out, seed):
+    """The Ki and Kp products of the Loop step on the rounding boundaries of gmul, from
+    both sides, with both signs, odd and even mantissas and exponents from 0 to 31. The
+    integrator shows every Ki product, and a preset puts u on a boundary of rnd(u, 32)
+    with every Kp product, so the DAC word shows it."""
+    rng = random.Random(seed)
+    bench = Bench(os.path.join(out, "disc_gain_ties.vec"))
+    counts = {}
+
+    def start():
+        bench.reset()
+        bench.set_config(dac_center=0x80000, dac_min=0, dac_max=0xFFFFF, aid_gain=0x2800,
+                         aid_ref=0x80000, hold_n=10)
+        bench.set_shadow(steer=0, kp=0, ki=0, avg_shift=4, rate_shift=3, drift_shift=4)
+        bench.edge(1000)
+
+    start()
+    center = bench.config.dac_center
+
+    def word(exponent, mantissa):
+        return (exponent << 27) | (mantissa & mask(27))
+
+    def crosses(product, shift, direction):
+        return round_shift(product + direction, shift) == round_shift(product, shift) + direction
+
+    def tie_bias(gain, direction, sign, limit):
+        # m b of the given sign with (|m b| mod 2^n) = 2^(n-1) - 1 where the move and the
+        # sign agree, else 2^(n-1), and |gmul(gain, b)| up to limit
+        exponent, mantissa = gain_fields(gain)
+        shift = exponent + 8
+        half = 1 << (shift - 1)
+        residue = half - 1 if direction * sign > 0 else half
+        zeros = (abs(mantissa) & -abs(mantissa)).bit_length() - 1
+        if residue % (1 << zeros):
+            return None
+        modulus = 1 << (shift - zeros)
+        base = (residue >> zeros) * pow(abs(mantissa) >> zeros, -1, modulus) % modulus
+        top = min((limit << shift) // abs(mantissa), 10000 << 32)
+        magnitude = base + rng.randint(0, max(0, (top - base) // modulus)) * modulus
+        bias = magnitude if (mantissa > 0) == (sign > 0) else -magnitude
+        product = mantissa * bias
+        assert (product > 0) == (sign > 0) and abs(product) % (2 * half) == residue
+        assert crosses(product, shift, direction)
+        return bias
+
+    def on_boundary(gain, bias):
+        exponent, mantissa = gain_fields(gain)
+        return any(crosses(mantissa * bias, exponent + 8, d) for d in (1, -1))
+
+    # Ki products, Kp = 0
+    ki_words = [word(0, 1), word(0, -3), word(0, (1 << 26) - 1), word(0, 6), word(0, -384),
+                0x5BD18461, 0xA22C193F, word(20, -36444479), 0xC320C832, 0xF80A4001,
+                word(31, 671800), word(31, -(1 << 26)), word(31, (1 << 26) - 1)]
+    for gain in ki_words:
+        for direction in (1, -1):
+            for sign in (1, -1):
+                bias = tie_bias(gain, direction, sign, 100 << 32)
+                if bias is None:
+                    continue
+                bench.set_shadow(ki=gain)
+                bench.edge()
+                integ = bench.model.integ
+                inc = gmul(gain, bias)
+                output = bench.solve(1, bias)
+                moved = integ + inc + direction
+                assert bench.model.integ == integ + inc and bench.model.bound(moved) == moved
+                assert not output["sat_evt"]
+                key = ("ki", direction, sign)
+                counts[key] = counts.get(key, 0) + 1
+
+    # Kp products, with u = pterm + I1 on a boundary that the same move crosses. The reset
+    # clears the integrator and drift that the Ki products left, and every preset rests the
+    # drift, so a word that differs can only come from its own epoch.
+    start()
+    ki = 0xA22C193F
+    kp_words = [word(0, 5), word(0, -((1 << 26) - 1)), word(0, -64), 0x3B5FE178, 0x63997909,
+                word(31, (1 << 26) - 1024), word(31, -((1 << 26) - 1))]
+    for gain in kp_words:
+        for direction in (1, -1):
+            for sign in (1, -1):
+                for side in (1, -1):
+                    bias = tie_bias(gain, direction, sign, 2000 << 32)
+                    if bias is None:
+                        break
+                    # the Ki product stays off its boundaries, so only the word can show a move
+                    while on_boundary(ki, bias):
+                        bias = tie_bias(gain, direction, sign, 2000 << 32)
+                    pterm = gmul(gain, bias)
+                    inc = gmul(ki, bias)
+                    fraction = (1 << 31) - 1 if direction * side > 0 else 1 << 31
+                    u = side * ((rng.randint(0, 2000) << 32) + fraction)
+                    preset = u - pterm - inc
+                    bench.set_shadow(kp=gain, ki=ki, preset=preset, preset_arm=1)
+                    bench.edge()
+                    output = bench.solve(1, bias)
+                    assert bench.model.integ == preset + inc
+                    assert output["dac_word"] == center + round_shift(u, 32)
+                    assert crosses(u, 32, direction)
+                    assert (bench.config.dac_min <= output["dac_word"] + direction
+                            <= bench.config.dac_max)
+                    key = ("kp", direction, sign)
+                    counts[key] = counts.get(key, 0) + 1
+    for name in ("ki", "kp"):
+        print("gain ties: %s products that one more rounds up, %d positive and %d negative; "
+              "that one less rounds down, %d positive and %d negative" % (
+                  name.capitalize(), counts[(name, 1, 1)], counts[(name, 1, -1)],
+                  counts[(name, -1, 1)], counts[(name, -1, -1)]))
+    bench.close()
+
+
 def scenario_time_step(out, seed):
     """Steps correct b_last and b_avg at an edge, in the sol_done clock and during
     a processing, then holdover is entered from the corrected b_avg."""
@@ -791,6 +901,7 @@ SCENARIOS = dict(disc_loop=scenario_loop, disc_holdover=scenario_holdover,
                  disc_holdover_slew=scenario_holdover_slew,
                  disc_holdover_steer_gain=scenario_holdover_steer_gain,
                  disc_measure_only=scenario_measure_only,
+                 disc_gain_ties=scenario_gain_ties,
                  disc_period_change=scenario_period_change, disc_time_step=scenario_time_step,
                  disc_step_view=scenario_step_view, disc_random=scenario_random)
 
