@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 import argparse
+import copy
 import os
 import random
 
-from mwmodel.discipline import (Config, Discipline, DisciplineDouble, Shadow, gain_value,
-                                gain_word)
+from mwmodel.discipline import (Config, Discipline, DisciplineDouble, Shadow, gain_fields,
+                                gain_value, gain_word, steady_bias)
 from mwmodel.fixed import hex_word, signed
 from mwmodel.oscillator import (STATE_FRAC, TICKS_PER_SECOND, Oscillator, load_scenario,
                                 measure, state_to_ticks)
@@ -513,6 +514,137 @@ def scenario_holdover_steer_gain(out, seed):
     bench.close()
 
 
+def scenario_drift_ties(out, seed):
+    """Holdover increments and reference run-ons with drift * P on a rounding edge of
+    rnd(drift * P, 16), positive at an odd period and negative at an even one. A run-on is
+    shown by the holdover entry after it. Gain products and Dp stay off their edges."""
+    bench = Bench(os.path.join(out, "disc_drift_ties.vec"))
+    kp = gain_word(12.0)
+    ki = gain_word(0.02)
+    learn_period = 1000
+
+    def on_edge(product, shift):
+        # one below a tie for a positive product, a tie for a negative one
+        half = 1 << (shift - 1)
+        if product >= 0:
+            return product % (2 * half) == half - 1
+        return -product % (2 * half) == half
+
+    def products(valid, bias):
+        """Products that the next processing forms, by the steps of the epoch processing."""
+        model = bench.model
+        act = model.waiting or model.active
+        hold_n = bench.config.hold_n
+        auto = act.steer == 0 and not valid and (
+            model.auto or (hold_n != 0 and model.miss + 1 >= hold_n))
+        hold = act.steer == 1 or auto
+        measure_only = act.steer >= 2
+        kp_eff = 0 if hold or measure_only else act.kp
+        gains = []
+        steady = None
+        if hold and not model.holdover:
+            steady = (model.drift * model.period_ref, model.ki_ref)
+            gains.append((model.kp_ref, steady_bias(model.drift, model.period_ref, model.ki_ref)))
+        elif kp_eff != model.kp_eff:
+            gains += [(model.kp_eff, model.b_last), (kp_eff, model.b_last)]
+        steering = valid and not hold and not measure_only
+        if steering:
+            gains += [(act.ki, bias), (act.kp, bias)]
+        slewing = valid and signed(bench.toffs, 64) != model.toffs_last
+        rest = 1 << act.drift_shift if (kp_eff != model.kp_eff or model.preset_armed
+                                         or slewing) else model.rest
+        run_on = None
+        if not (steering and rest == 0) and (model.ref_set or model.preset_armed):
+            run_on = model.drift * bench.period
+        return dict(hold=hold, kp_eff=kp_eff, gains=gains, steady=steady, run_on=run_on,
+                    increment=model.drift * bench.period if hold else None)
+
+    def epoch(valid, bias, period):
+        bench.edge(period)
+        ticks = bias << 32
+        formed = products(valid, ticks)
+        for word, value in formed["gains"]:
+            exponent, mantissa = gain_fields(word)
+            assert not on_edge(mantissa * value, exponent + 8), "gain product on its edge"
+        if formed["steady"] is not None:
+            dp, ki_ref = formed["steady"]
+            assert steady_bias(dp - 1, 1, ki_ref) == steady_bias(dp + 1, 1, ki_ref), \
+                "Dp on a step of b_ss"
+        bench.solve(valid, ticks)
+        assert bench.model.holdover == formed["hold"] and bench.model.kp_eff == formed["kp_eff"]
+        return formed
+
+    def learn(biases, sign, periods):
+        """From reset, steer through the rest and a few learning epochs, then take the
+        learning bias nearest zero whose drift puts drift * P on an edge of the given sign
+        for one of the periods."""
+        bench.reset()
+        bench.set_config(dac_center=0x80000, dac_min=0, dac_max=0xFFFFF, aid_gain=0x2800,
+                         aid_ref=0x80000, hold_n=3)
+        bench.set_shadow(steer=0, kp=kp, ki=ki, avg_shift=3, rate_shift=2, drift_shift=2)
+        for bias in biases:
+            epoch(1, bias, learn_period)
+        assert bench.model.rest == 0 and bench.model.ref_set
+        for bias in sorted(range(-400, 401), key=lambda value: (abs(value), value)):
+            trial = copy.deepcopy(bench.model)
+            trial.edge(bench.shadow)
+            trial.solve(1, bias << 32, learn_period)
+            for period in periods:
+                product = trial.drift * period
+                if product != 0 and (product > 0) == (sign > 0) and on_edge(product, 16):
+                    epoch(1, bias, learn_period)
+                    assert bench.model.drift == trial.drift
+                    return period
+        raise AssertionError("no learning bias puts drift * P on an edge")
+
+    def calm_period():
+        return next(period for period in range(learn_period, 9, -1)
+                    if not on_edge(bench.model.drift * period, 16))
+
+    # positive increment at an odd period, holdover by mode
+    # a positive product at an even period is never on an edge, because 2^15 - 1 is odd
+    period = learn([40, 45, 50, 55, 60, 62], 1, range(11, 1001, 2))
+    bench.set_shadow(steer=1)
+    for _ in range(4):
+        formed = epoch(1, 58, period)
+        assert formed["increment"] > 0 and on_edge(formed["increment"], 16)
+
+    # negative increment at an even period, holdover after HOLD_N misses
+    period = learn([-40, -45, -50, -55, -60, -62], -1, range(10, 1001, 2))
+    calm = calm_period()
+    for _ in range(bench.config.hold_n - 1):
+        formed = epoch(0, 0, calm)
+        assert not formed["hold"] and not on_edge(formed["run_on"], 16)
+    for _ in range(4):
+        formed = epoch(0, 0, period)
+        assert formed["hold"] and formed["increment"] < 0 and on_edge(formed["increment"], 16)
+
+    # negative run-on at an even period in measure-only mode, then holdover
+    period = learn([-30, -35, -41, -47, -52, -56], -1, range(10, 1001, 2))
+    calm = calm_period()
+    bench.set_shadow(steer=2)
+    for _ in range(3):
+        formed = epoch(1, -57, period)
+        assert formed["run_on"] < 0 and on_edge(formed["run_on"], 16)
+    bench.set_shadow(steer=1)
+    for _ in range(2):
+        formed = epoch(1, -57, calm)
+        assert not on_edge(formed["increment"], 16)
+
+    # positive run-on at an odd period while resting after a gain change, then holdover
+    period = learn([30, 36, 41, 47, 52, 56], 1, range(11, 1001, 2))
+    calm = calm_period()
+    bench.set_shadow(kp=gain_word(9.0), ki=gain_word(0.015))
+    for _ in range(3):
+        formed = epoch(1, 54, period)
+        assert bench.model.rest > 0 and formed["run_on"] > 0 and on_edge(formed["run_on"], 16)
+    bench.set_shadow(steer=1)
+    for _ in range(2):
+        formed = epoch(1, 54, calm)
+        assert not on_edge(formed["increment"], 16)
+    bench.close()
+
+
 def ticks_q32(nanoseconds):
     return int(round(nanoseconds * 1e-9 * TICKS_PER_SECOND * 2 ** 32))
 
@@ -790,6 +922,7 @@ SCENARIOS = dict(disc_loop=scenario_loop, disc_holdover=scenario_holdover,
                  disc_holdover_early=scenario_holdover_early,
                  disc_holdover_slew=scenario_holdover_slew,
                  disc_holdover_steer_gain=scenario_holdover_steer_gain,
+                 disc_drift_ties=scenario_drift_ties,
                  disc_measure_only=scenario_measure_only,
                  disc_period_change=scenario_period_change, disc_time_step=scenario_time_step,
                  disc_step_view=scenario_step_view, disc_random=scenario_random)
