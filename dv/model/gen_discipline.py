@@ -782,6 +782,176 @@ def scenario_random(out, seed, name="disc_random"):
     bench.close()
 
 
+def scenario_trans_ties(out, seed):
+    """Products of the gain transition and of holdover entry on their rounding boundaries:
+    Kp changes in steering, entry to and exit from measure-only and holdover, and the
+    fold of Kp_ref b_ss with b_ss from the learned drift."""
+    from mwmodel.discipline import gain_fields, gmul, rate, steady_bias
+    from mwmodel.fixed import mask
+
+    rng = random.Random(seed)
+    period = 1000
+    bench = Bench(os.path.join(out, "disc_trans_ties.vec"))
+    bench.reset()
+    bench.set_config(dac_center=0x80000, dac_min=0, dac_max=0xFFFFF, aid_gain=0x1_0000,
+                     aid_ref=0x7FF00, hold_n=0)
+
+    def on_edge(product, shift):
+        # where rnd(product, shift) moves with one more unit of the product
+        half = 1 << (shift - 1)
+        rest = abs(product) % (1 << shift)
+        return (product > 0 and rest == half - 1) or (product < 0 and rest == half)
+
+    def gain_edge(word, value):
+        exponent, mantissa = gain_fields(word)
+        return on_edge(mantissa * value, exponent + 8)
+
+    def trailing_zeros(value):
+        return (value & -value).bit_length() - 1
+
+    def bias_on_edge(word, magnitude, negative):
+        """A bias near magnitude ticks that puts the gain's product on its boundary."""
+        exponent, mantissa = gain_fields(word)
+        shift = exponent + 8
+        size = magnitude << 32
+        if negative:
+            # a tie: |m b| an odd multiple of 2^(shift - 1)
+            step = 1 << (shift - 1 - trailing_zeros(abs(mantissa)))
+            size = (2 * (size // (2 * step)) + 1) * step
+        else:
+            modulus = 1 << shift
+            residue = (modulus // 2 - 1) * pow(abs(mantissa), -1, modulus) % modulus
+            size += residue - size % modulus
+        bias = size if (mantissa < 0) == negative else -size
+        assert gain_edge(word, bias)
+        return bias
+
+    def gain_on_edge(word, value):
+        """The mantissa nearest the word's that puts its product with value on the boundary."""
+        exponent, mantissa = gain_fields(word)
+        shift = exponent + 8
+        if (mantissa < 0) != (value < 0):
+            step = 1 << (shift - 1 - trailing_zeros(abs(value)))
+            size = (2 * round((abs(mantissa) / step - 1) / 2) + 1) * step
+        else:
+            modulus = 1 << shift
+            residue = (modulus // 2 - 1) * pow(abs(value), -1, modulus) % modulus
+            size = residue + modulus * round((abs(mantissa) - residue) / modulus)
+        edged = (exponent << 27) | ((size if mantissa > 0 else -size) & mask(27))
+        assert gain_edge(edged, value)
+        return edged
+
+    def filler():
+        return (2 << 32) + rng.randint(-(1 << 31), 1 << 31)
+
+    def epoch(bias=None):
+        bench.edge()
+        bench.solve(1, filler() if bias is None else bias)
+
+    def switch(aim, negative, which, **shadow):
+        """The epoch before leaves b_last on the boundary of the aimed gain's product, then
+        the shadow change makes the transition."""
+        epoch(bias_on_edge(aim, 3, negative))
+        old = bench.model.kp_eff
+        bench.set_shadow(**shadow)
+        new = 0 if bench.shadow.steer else bench.shadow.kp & mask(32)
+        b_last = bench.model.b_last
+        assert old != new and aim == (old if which == "old" else new)
+        # a second boundary in the epoch, on the other product or on the Ki increment, could
+        # cancel the aimed one
+        assert [gain_edge(old, b_last), gain_edge(new, b_last)] == [which == "old", which == "new"]
+        bias = filler()
+        assert not gain_edge(bench.shadow.ki, bias)
+        epoch(bias)
+
+    # kp changes in steering, then measure-only entry and exit
+    kp_slow, ki_slow = loop_gains(-1e-12, 300.0, 0.707, period)
+    kp_fast, ki_fast = loop_gains(-1e-12, 100.0, 0.707, period)
+    # an even mantissa never gives a product just below half, so both are made odd
+    kp_slow |= 1
+    kp_fast |= 1
+    bench.set_shadow(steer=0, kp=kp_slow, ki=ki_slow, avg_shift=4, rate_shift=3, drift_shift=0)
+    bench.edge(period)
+    for _ in range(3):
+        epoch()
+    switch(kp_slow, False, "old", kp=kp_fast, ki=ki_fast)
+    epoch()
+    switch(kp_fast, True, "old", kp=kp_slow, ki=ki_slow)
+    epoch()
+    switch(kp_fast, False, "new", kp=kp_fast, ki=ki_fast)
+    epoch()
+    switch(kp_slow, True, "new", kp=kp_slow, ki=ki_slow)
+    epoch()
+    switch(kp_slow, False, "old", steer=2)
+    epoch()
+    switch(kp_slow, True, "new", steer=0)
+    epoch()
+    bench.set_shadow(kp=kp_fast, ki=ki_fast)
+    epoch()
+    epoch()
+    switch(kp_fast, True, "old", steer=3)
+    epoch()
+    switch(kp_fast, False, "new", steer=0)
+    epoch()
+
+    # holdover entry at tau = 1,000 s
+    # with a drift shift of 0 the drift is the rate of the last increment learned, and the
+    # bias of that epoch sets b_ss
+    kp_ref, ki_ref = loop_gains(-1e-12, 1000.0, 0.707, period)
+    kp_ref |= 1
+    bench.set_shadow(kp=kp_ref, ki=ki_ref)
+    for _ in range(3):
+        epoch()
+
+    def steady(bias):
+        drift = rate(gmul(ki_ref, bias), period)
+        return drift * period, steady_bias(drift, period, ki_ref)
+
+    def moves(dp):
+        # one more unit of Dp = drift P_ref changes b_ss
+        return steady_bias(dp + 1, 1, ki_ref) != steady_bias(dp, 1, ki_ref)
+
+    def search(start, accept):
+        step = 997 if start > 0 else -997
+        for bias in range(start, start + 100000 * step, step):
+            if accept(*steady(bias)):
+                return bias
+        raise AssertionError("no learning bias found")
+
+    def holdover(learn, kp_word, aim_fold, aim_dp):
+        if kp_word != bench.shadow.kp:
+            bench.set_shadow(kp=kp_word)
+            # the gain change rests the drift for one epoch
+            epoch()
+        epoch(learn)
+        model = bench.model
+        assert model.rest == 0 and model.kp_ref == kp_word and model.period_ref == period
+        dp = model.drift * model.period_ref
+        b_ss = steady_bias(model.drift, model.period_ref, model.ki_ref)
+        assert (dp, b_ss) == steady(learn)
+        assert gain_edge(model.kp_ref, b_ss) == aim_fold and moves(dp) == aim_dp
+        bench.set_shadow(steer=1)
+        epoch()
+        assert bench.model.holdover
+        # leave by the transition rule with the new product on its boundary
+        epoch(bias_on_edge(kp_ref, 3, b_ss < 0))
+        bench.set_shadow(steer=0, kp=kp_ref)
+        assert gain_edge(kp_ref, bench.model.b_last)
+        epoch()
+        epoch()
+
+    for sign in (1, -1):
+        # fold on its boundary: b_ss odd for the positive boundary, and Kp_ref chosen for it
+        learn = search(sign * (3 << 32), lambda dp, b_ss: b_ss % 2 == 1 and not moves(dp))
+        kp_word = gain_on_edge(kp_ref, steady(learn)[1])
+        holdover(learn, kp_word, True, False)
+        # Dp where one more unit moves b_ss, so the folded term with it
+        learn = search(sign * (5 << 32), lambda dp, b_ss: moves(dp) and
+                       not gain_edge(kp_ref, b_ss))
+        holdover(learn, kp_ref, False, True)
+    bench.close()
+
+
 SCENARIOS = dict(disc_loop=scenario_loop, disc_holdover=scenario_holdover,
                  disc_tc_switch=scenario_tc_switch, disc_saturation=scenario_saturation,
                  disc_limit_change=scenario_limit_change,
@@ -792,7 +962,8 @@ SCENARIOS = dict(disc_loop=scenario_loop, disc_holdover=scenario_holdover,
                  disc_holdover_steer_gain=scenario_holdover_steer_gain,
                  disc_measure_only=scenario_measure_only,
                  disc_period_change=scenario_period_change, disc_time_step=scenario_time_step,
-                 disc_step_view=scenario_step_view, disc_random=scenario_random)
+                 disc_step_view=scenario_step_view, disc_random=scenario_random,
+                 disc_trans_ties=scenario_trans_ties)
 
 
 def main():
