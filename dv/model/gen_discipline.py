@@ -23,6 +23,20 @@ def loop_gains(dac_gain, time_constant, damping, period_ms):
     return gain_word(kp), gain_word(ki)
 
 
+def on_edge(product, shift, direction=1):
+    """One more unit of the product (one less with direction -1) moves rnd(product, shift)."""
+    return round_shift(product + direction, shift) != round_shift(product, shift)
+
+
+def gain_edge(word, value, direction=1):
+    exponent, mantissa = gain_fields(word)
+    return on_edge(mantissa * value, exponent + 8, direction)
+
+
+def trailing_zeros(value):
+    return (value & -value).bit_length() - 1
+
+
 class Bench:
     """Writes one vector file and steps the model alongside it."""
 
@@ -523,13 +537,6 @@ def scenario_drift_ties(out, seed):
     ki = gain_word(0.02)
     learn_period = 1000
 
-    def on_edge(product, shift):
-        # one below a tie for a positive product, a tie for a negative one
-        half = 1 << (shift - 1)
-        if product >= 0:
-            return product % (2 * half) == half - 1
-        return -product % (2 * half) == half
-
     def products(valid, bias):
         """Products that the next processing forms, by the steps of the epoch processing."""
         model = bench.model
@@ -564,8 +571,7 @@ def scenario_drift_ties(out, seed):
         ticks = bias << 32
         formed = products(valid, ticks)
         for word, value in formed["gains"]:
-            exponent, mantissa = gain_fields(word)
-            assert not on_edge(mantissa * value, exponent + 8), "gain product on its edge"
+            assert not gain_edge(word, value), "gain product on its edge"
         if formed["steady"] is not None:
             dp, ki_ref = formed["steady"]
             assert steady_bias(dp - 1, 1, ki_ref) == steady_bias(dp + 1, 1, ki_ref), \
@@ -745,9 +751,6 @@ def scenario_gain_ties(out, seed):
     def word(exponent, mantissa):
         return (exponent << 27) | (mantissa & mask(27))
 
-    def crosses(product, shift, direction):
-        return round_shift(product + direction, shift) == round_shift(product, shift) + direction
-
     def tie_bias(gain, direction, sign, limit):
         # m b of the given sign with (|m b| mod 2^n) = 2^(n-1) - 1 where the move and the
         # sign agree, else 2^(n-1), and |gmul(gain, b)| up to limit
@@ -755,7 +758,7 @@ def scenario_gain_ties(out, seed):
         shift = exponent + 8
         half = 1 << (shift - 1)
         residue = half - 1 if direction * sign > 0 else half
-        zeros = (abs(mantissa) & -abs(mantissa)).bit_length() - 1
+        zeros = trailing_zeros(abs(mantissa))
         if residue % (1 << zeros):
             return None
         modulus = 1 << (shift - zeros)
@@ -765,17 +768,13 @@ def scenario_gain_ties(out, seed):
         bias = magnitude if (mantissa > 0) == (sign > 0) else -magnitude
         product = mantissa * bias
         assert (product > 0) == (sign > 0) and abs(product) % (2 * half) == residue
-        assert crosses(product, shift, direction)
+        assert on_edge(product, shift, direction)
         return bias
-
-    def on_boundary(gain, bias):
-        exponent, mantissa = gain_fields(gain)
-        return any(crosses(mantissa * bias, exponent + 8, d) for d in (1, -1))
 
     # Ki products, Kp = 0
     ki_words = [word(0, 1), word(0, -3), word(0, (1 << 26) - 1), word(0, 6), word(0, -384),
-                0x5BD18461, 0xA22C193F, word(20, -36444479), 0xC320C832, 0xF80A4001,
-                word(31, 671800), word(31, -(1 << 26)), word(31, (1 << 26) - 1)]
+                word(11, 64062561), word(20, 36444479), word(20, -36444479), word(24, 52480050),
+                word(31, 671745), word(31, 671800), word(31, -(1 << 26)), word(31, (1 << 26) - 1)]
     for gain in ki_words:
         for direction in (1, -1):
             for sign in (1, -1):
@@ -797,9 +796,9 @@ def scenario_gain_ties(out, seed):
     # clears the integrator and drift that the Ki products left, and every preset rests the
     # drift, so a word that differs can only come from its own epoch.
     start()
-    ki = 0xA22C193F
-    kp_words = [word(0, 5), word(0, -((1 << 26) - 1)), word(0, -64), 0x3B5FE178, 0x63997909,
-                word(31, (1 << 26) - 1024), word(31, -((1 << 26) - 1))]
+    ki = word(20, 36444479)
+    kp_words = [word(0, 5), word(0, -((1 << 26) - 1)), word(0, -64), word(7, 56615288),
+                word(12, 60389641), word(31, (1 << 26) - 1024), word(31, -((1 << 26) - 1))]
     for gain in kp_words:
         for direction in (1, -1):
             for sign in (1, -1):
@@ -808,7 +807,7 @@ def scenario_gain_ties(out, seed):
                     if bias is None:
                         break
                     # the Ki product stays off its boundaries, so only the word can show a move
-                    while on_boundary(ki, bias):
+                    while gain_edge(ki, bias, 1) or gain_edge(ki, bias, -1):
                         bias = tie_bias(gain, direction, sign, 2000 << 32)
                     pterm = gmul(gain, bias)
                     inc = gmul(ki, bias)
@@ -820,7 +819,7 @@ def scenario_gain_ties(out, seed):
                     output = bench.solve(1, bias)
                     assert bench.model.integ == preset + inc
                     assert output["dac_word"] == center + round_shift(u, 32)
-                    assert crosses(u, 32, direction)
+                    assert on_edge(u, 32, direction)
                     assert (bench.config.dac_min <= output["dac_word"] + direction
                             <= bench.config.dac_max)
                     key = ("kp", direction, sign)
@@ -1028,28 +1027,12 @@ def scenario_trans_ties(out, seed):
     """Products of the gain transition and of holdover entry on their rounding boundaries:
     Kp changes in steering, entry to and exit from measure-only and holdover, and the
     fold of Kp_ref b_ss with b_ss from the learned drift."""
-    from mwmodel.discipline import gain_fields, gmul, rate, steady_bias
-    from mwmodel.fixed import mask
-
     rng = random.Random(seed)
     period = 1000
     bench = Bench(os.path.join(out, "disc_trans_ties.vec"))
     bench.reset()
     bench.set_config(dac_center=0x80000, dac_min=0, dac_max=0xFFFFF, aid_gain=0x1_0000,
                      aid_ref=0x7FF00, hold_n=0)
-
-    def on_edge(product, shift):
-        # where rnd(product, shift) moves with one more unit of the product
-        half = 1 << (shift - 1)
-        rest = abs(product) % (1 << shift)
-        return (product > 0 and rest == half - 1) or (product < 0 and rest == half)
-
-    def gain_edge(word, value):
-        exponent, mantissa = gain_fields(word)
-        return on_edge(mantissa * value, exponent + 8)
-
-    def trailing_zeros(value):
-        return (value & -value).bit_length() - 1
 
     def bias_on_edge(word, magnitude, negative):
         """A bias near magnitude ticks that puts the gain's product on its boundary."""
