@@ -36,7 +36,8 @@ FORMAL_PROOFS ?= $(wildcard dv/formal/*/*.sby)
 MUTANT_UNITS ?= mw_timebase mw_timebase_count mw_timebase_sched mw_timebase_target mw_pps mw_dac_spi \
   mw_dump_fifo mw_loop_seq mw_loop_engine \
   mw_loop_bitsync mw_loop_filter mw_loop_lock \
-  mw_time_solution mw_sol_median mw_discipline mw_disc_loop mw_track_channel mw_track_bank mw_regs mw_regs_status \
+  mw_time_solution mw_sol_median mw_discipline mw_disc_loop mw_disc_math \
+  mw_track_channel mw_track_bank mw_regs mw_regs_status \
   mw_acq_ctrl mw_acq_peak mw_acq_search mw_acq_noncoh mw_acq_prop mw_acq_front
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 

@@ -7,7 +7,8 @@ import subprocess
 import tempfile
 
 HEADER = ("# Deliberate test bugs: each row is a one-line fault planted in a copy of rtl/ by run.py,\n"
-          "# never in the design. Rows are drawn by draw.py and only ever added.\n"
+          "# never in the design. Rows come from draw.py or from faults found at the ports, and are only\n"
+          "# ever added.\n"
           "id\tfile\tline\told\tnew\ttest\tkind\n")
 SKIP = re.compile(r"^\s*(//|`|\(\*|module\b|endmodule\b|input\b|output\b|inout\b|wire\b|reg\b|integer\b|"
                   r"localparam\b|parameter\b|genvar\b|begin\b|end\b|else\s*begin\s*$|endcase\b|"
