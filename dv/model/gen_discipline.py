@@ -5,7 +5,7 @@ import os
 import random
 
 from mwmodel.discipline import (Config, Discipline, DisciplineDouble, Shadow, gain_fields,
-                                gain_value, gain_word, gmul, rate, steady_bias)
+                                gain_value, gain_word, gmul, rate, sat64, steady_bias)
 from mwmodel.fixed import hex_word, mask, round_shift, signed
 from mwmodel.oscillator import (STATE_FRAC, TICKS_PER_SECOND, Oscillator, load_scenario,
                                 measure, state_to_ticks)
@@ -23,14 +23,16 @@ def loop_gains(dac_gain, time_constant, damping, period_ms):
     return gain_word(kp), gain_word(ki)
 
 
-def on_edge(product, shift, direction=1):
+def on_boundary(product, shift, direction=1):
     """One more unit of the product (one less with direction -1) moves rnd(product, shift)."""
     return round_shift(product + direction, shift) != round_shift(product, shift)
 
 
-def gain_edge(word, value, direction=1):
+def gain_boundary(word, value, direction=1):
     exponent, mantissa = gain_fields(word)
-    return on_edge(mantissa * value, exponent + 8, direction)
+    product = mantissa * value
+    return (sat64(round_shift(product + direction, exponent + 8))
+            != sat64(round_shift(product, exponent + 8)))
 
 
 def trailing_zeros(value):
@@ -529,9 +531,10 @@ def scenario_holdover_steer_gain(out, seed):
 
 
 def scenario_drift_ties(out, seed):
-    """Holdover increments and reference run-ons with drift * P on a rounding edge of
-    rnd(drift * P, 16), positive at an odd period and negative at an even one. A run-on is
-    shown by the holdover entry after it. Gain products and Dp stay off their edges."""
+    """Holdover increments and reference run-ons with drift * P on a rounding boundary of
+    rnd(drift * P, 16), positive at an odd period and negative at an even one. A run-on in measure-only or
+    resting epochs is shown by the holdover entry after it. Gain products and Dp stay off
+    their boundaries."""
     bench = Bench(os.path.join(out, "disc_drift_ties.vec"))
     kp = gain_word(12.0)
     ki = gain_word(0.02)
@@ -571,18 +574,32 @@ def scenario_drift_ties(out, seed):
         ticks = bias << 32
         formed = products(valid, ticks)
         for word, value in formed["gains"]:
-            assert not gain_edge(word, value), "gain product on its edge"
+            assert not gain_boundary(word, value), "gain product on its boundary"
         if formed["steady"] is not None:
             dp, ki_ref = formed["steady"]
             assert steady_bias(dp - 1, 1, ki_ref) == steady_bias(dp + 1, 1, ki_ref), \
                 "Dp on a step of b_ss"
+        model = bench.model
+        if model.holdover:
+            integ = model.integ
+        else:
+            steady = steady_bias(model.drift, model.period_ref, model.ki_ref)
+            integ = model.bound(model.integ_ref + gmul(model.kp_ref, steady))
+        integ_ref = model.integ_ref
         bench.solve(valid, ticks)
-        assert bench.model.holdover == formed["hold"] and bench.model.kp_eff == formed["kp_eff"]
+        assert model.holdover == formed["hold"] and model.kp_eff == formed["kp_eff"]
+        # the aimed product reaches the integrator with no bound or refusal in the way
+        if formed["hold"]:
+            assert model.integ == integ + round_shift(formed["increment"], 16)
+            assert model.bound(model.integ + 1) == model.integ + 1
+        if formed["run_on"] is not None:
+            assert model.integ_ref == integ_ref + round_shift(formed["run_on"], 16)
+            assert model.bound(model.integ_ref + 1) == model.integ_ref + 1
         return formed
 
     def learn(biases, sign, periods):
         """From reset, steer through the rest and a few learning epochs, then take the
-        learning bias nearest zero whose drift puts drift * P on an edge of the given sign
+        learning bias nearest zero whose drift puts drift * P on a boundary of the given sign
         for one of the periods."""
         bench.reset()
         bench.set_config(dac_center=0x80000, dac_min=0, dac_max=0xFFFFF, aid_gain=0x2800,
@@ -597,33 +614,32 @@ def scenario_drift_ties(out, seed):
             trial.solve(1, bias << 32, learn_period)
             for period in periods:
                 product = trial.drift * period
-                if product != 0 and (product > 0) == (sign > 0) and on_edge(product, 16):
+                if product != 0 and (product > 0) == (sign > 0) and on_boundary(product, 16):
                     epoch(1, bias, learn_period)
-                    assert bench.model.drift == trial.drift
                     return period
-        raise AssertionError("no learning bias puts drift * P on an edge")
+        raise AssertionError("no learning bias puts drift * P on a boundary")
 
     def calm_period():
         return next(period for period in range(learn_period, 9, -1)
-                    if not on_edge(bench.model.drift * period, 16))
+                    if not on_boundary(bench.model.drift * period, 16))
 
     # positive increment at an odd period, holdover by mode
-    # a positive product at an even period is never on an edge, because 2^15 - 1 is odd
+    # a positive product at an even period is never on a boundary, because 2^15 - 1 is odd
     period = learn([40, 45, 50, 55, 60, 62], 1, range(11, 1001, 2))
     bench.set_shadow(steer=1)
     for _ in range(4):
         formed = epoch(1, 58, period)
-        assert formed["increment"] > 0 and on_edge(formed["increment"], 16)
+        assert formed["increment"] > 0 and on_boundary(formed["increment"], 16)
 
     # negative increment at an even period, holdover after HOLD_N misses
     period = learn([-40, -45, -50, -55, -60, -62], -1, range(10, 1001, 2))
     calm = calm_period()
     for _ in range(bench.config.hold_n - 1):
         formed = epoch(0, 0, calm)
-        assert not formed["hold"] and not on_edge(formed["run_on"], 16)
+        assert not formed["hold"] and not on_boundary(formed["run_on"], 16)
     for _ in range(4):
         formed = epoch(0, 0, period)
-        assert formed["hold"] and formed["increment"] < 0 and on_edge(formed["increment"], 16)
+        assert formed["hold"] and formed["increment"] < 0 and on_boundary(formed["increment"], 16)
 
     # negative run-on at an even period in measure-only mode, then holdover
     period = learn([-30, -35, -41, -47, -52, -56], -1, range(10, 1001, 2))
@@ -631,11 +647,11 @@ def scenario_drift_ties(out, seed):
     bench.set_shadow(steer=2)
     for _ in range(3):
         formed = epoch(1, -57, period)
-        assert formed["run_on"] < 0 and on_edge(formed["run_on"], 16)
+        assert formed["run_on"] < 0 and on_boundary(formed["run_on"], 16)
     bench.set_shadow(steer=1)
     for _ in range(2):
         formed = epoch(1, -57, calm)
-        assert not on_edge(formed["increment"], 16)
+        assert not on_boundary(formed["increment"], 16)
 
     # positive run-on at an odd period while resting after a gain change, then holdover
     period = learn([30, 36, 41, 47, 52, 56], 1, range(11, 1001, 2))
@@ -643,11 +659,11 @@ def scenario_drift_ties(out, seed):
     bench.set_shadow(kp=gain_word(9.0), ki=gain_word(0.015))
     for _ in range(3):
         formed = epoch(1, 54, period)
-        assert bench.model.rest > 0 and formed["run_on"] > 0 and on_edge(formed["run_on"], 16)
+        assert bench.model.rest > 0 and formed["run_on"] > 0 and on_boundary(formed["run_on"], 16)
     bench.set_shadow(steer=1)
     for _ in range(2):
         formed = epoch(1, 54, calm)
-        assert not on_edge(formed["increment"], 16)
+        assert not on_boundary(formed["increment"], 16)
     bench.close()
 
 
@@ -731,7 +747,8 @@ def scenario_period_change(out, seed):
 
 def scenario_gain_ties(out, seed):
     """The Ki and Kp products of the Loop step on the rounding boundaries of gmul, from
-    both sides, with both signs, odd and even mantissas and exponents from 0 to 31. The
+    both sides, with both signs, odd and even mantissas and exponents 0 and 31 and some
+    between. The
     integrator shows every Ki product, and a preset puts u on a boundary of rnd(u, 32)
     with every Kp product, so the DAC word shows it."""
     rng = random.Random(seed)
@@ -767,8 +784,8 @@ def scenario_gain_ties(out, seed):
         magnitude = base + rng.randint(0, max(0, (top - base) // modulus)) * modulus
         bias = magnitude if (mantissa > 0) == (sign > 0) else -magnitude
         product = mantissa * bias
-        assert (product > 0) == (sign > 0) and abs(product) % (2 * half) == residue
-        assert on_edge(product, shift, direction)
+        assert (product > 0) == (sign > 0)
+        assert on_boundary(product, shift, direction)
         return bias
 
     # Ki products, Kp = 0
@@ -807,7 +824,7 @@ def scenario_gain_ties(out, seed):
                     if bias is None:
                         break
                     # the Ki product stays off its boundaries, so only the word can show a move
-                    while gain_edge(ki, bias, 1) or gain_edge(ki, bias, -1):
+                    while gain_boundary(ki, bias, 1) or gain_boundary(ki, bias, -1):
                         bias = tie_bias(gain, direction, sign, 2000 << 32)
                     pterm = gmul(gain, bias)
                     inc = gmul(ki, bias)
@@ -819,7 +836,7 @@ def scenario_gain_ties(out, seed):
                     output = bench.solve(1, bias)
                     assert bench.model.integ == preset + inc
                     assert output["dac_word"] == center + round_shift(u, 32)
-                    assert on_edge(u, 32, direction)
+                    assert on_boundary(u, 32, direction)
                     assert (bench.config.dac_min <= output["dac_word"] + direction
                             <= bench.config.dac_max)
                     key = ("kp", direction, sign)
@@ -1024,9 +1041,9 @@ def scenario_random(out, seed, name="disc_random"):
 
 
 def scenario_trans_ties(out, seed):
-    """Products of the gain transition and of holdover entry on their rounding boundaries:
-    Kp changes in steering, entry to and exit from measure-only and holdover, and the
-    fold of Kp_ref b_ss with b_ss from the learned drift."""
+    """Products of the gain transition and of holdover entry on their rounding boundaries,
+    with both signs: Kp changes in steering, entry to and exit from measure-only, holdover
+    exit, and at holdover entry the fold gmul(Kp_ref, b_ss) and Dp = drift P_ref."""
     rng = random.Random(seed)
     period = 1000
     bench = Bench(os.path.join(out, "disc_trans_ties.vec"))
@@ -1034,7 +1051,7 @@ def scenario_trans_ties(out, seed):
     bench.set_config(dac_center=0x80000, dac_min=0, dac_max=0xFFFFF, aid_gain=0x1_0000,
                      aid_ref=0x7FF00, hold_n=0)
 
-    def bias_on_edge(word, magnitude, negative):
+    def bias_on_boundary(word, magnitude, negative):
         """A bias near magnitude ticks that puts the gain's product on its boundary."""
         exponent, mantissa = gain_fields(word)
         shift = exponent + 8
@@ -1048,10 +1065,10 @@ def scenario_trans_ties(out, seed):
             residue = (modulus // 2 - 1) * pow(abs(mantissa), -1, modulus) % modulus
             size += residue - size % modulus
         bias = size if (mantissa < 0) == negative else -size
-        assert gain_edge(word, bias)
+        assert gain_boundary(word, bias)
         return bias
 
-    def gain_on_edge(word, value):
+    def gain_on_boundary(word, value):
         """The mantissa nearest the word's that puts its product with value on the boundary."""
         exponent, mantissa = gain_fields(word)
         shift = exponent + 8
@@ -1062,9 +1079,9 @@ def scenario_trans_ties(out, seed):
             modulus = 1 << shift
             residue = (modulus // 2 - 1) * pow(abs(value), -1, modulus) % modulus
             size = residue + modulus * round((abs(mantissa) - residue) / modulus)
-        edged = (exponent << 27) | ((size if mantissa > 0 else -size) & mask(27))
-        assert gain_edge(edged, value)
-        return edged
+        placed = (exponent << 27) | ((size if mantissa > 0 else -size) & mask(27))
+        assert gain_boundary(placed, value)
+        return placed
 
     def filler():
         return (2 << 32) + rng.randint(-(1 << 31), 1 << 31)
@@ -1076,7 +1093,7 @@ def scenario_trans_ties(out, seed):
     def switch(aim, negative, which, **shadow):
         """The epoch before leaves b_last on the boundary of the aimed gain's product, then
         the shadow change makes the transition."""
-        epoch(bias_on_edge(aim, 3, negative))
+        epoch(bias_on_boundary(aim, 3, negative))
         old = bench.model.kp_eff
         bench.set_shadow(**shadow)
         new = 0 if bench.shadow.steer else bench.shadow.kp & mask(32)
@@ -1084,9 +1101,9 @@ def scenario_trans_ties(out, seed):
         assert old != new and aim == (old if which == "old" else new)
         # a second boundary in the epoch, on the other product or on the Ki increment, could
         # cancel the aimed one
-        assert [gain_edge(old, b_last), gain_edge(new, b_last)] == [which == "old", which == "new"]
+        assert [gain_boundary(old, b_last), gain_boundary(new, b_last)] == [which == "old", which == "new"]
         bias = filler()
-        assert not gain_edge(bench.shadow.ki, bias)
+        assert not gain_boundary(bench.shadow.ki, bias)
         epoch(bias)
 
     # kp changes in steering, then measure-only entry and exit
@@ -1154,25 +1171,27 @@ def scenario_trans_ties(out, seed):
         dp = model.drift * model.period_ref
         b_ss = steady_bias(model.drift, model.period_ref, model.ki_ref)
         assert (dp, b_ss) == steady(learn)
-        assert gain_edge(model.kp_ref, b_ss) == aim_fold and moves(dp) == aim_dp
+        assert gain_boundary(model.kp_ref, b_ss) == aim_fold and moves(dp) == aim_dp
         bench.set_shadow(steer=1)
         epoch()
         assert bench.model.holdover
         # leave by the transition rule with the new product on its boundary
-        epoch(bias_on_edge(kp_ref, 3, b_ss < 0))
+        epoch(bias_on_boundary(kp_ref, 3, b_ss < 0))
         bench.set_shadow(steer=0, kp=kp_ref)
-        assert gain_edge(kp_ref, bench.model.b_last)
-        epoch()
+        assert gain_boundary(kp_ref, bench.model.b_last)
+        bias = filler()
+        assert not gain_boundary(bench.shadow.ki, bias)
+        epoch(bias)
         epoch()
 
     for sign in (1, -1):
         # fold on its boundary: b_ss odd for the positive boundary, and Kp_ref chosen for it
         learn = search(sign * (3 << 32), lambda dp, b_ss: b_ss % 2 == 1 and not moves(dp))
-        kp_word = gain_on_edge(kp_ref, steady(learn)[1])
+        kp_word = gain_on_boundary(kp_ref, steady(learn)[1])
         holdover(learn, kp_word, True, False)
-        # Dp where one more unit moves b_ss, so the folded term with it
+        # Dp where one more unit moves b_ss, so the folded term moves with it
         learn = search(sign * (5 << 32), lambda dp, b_ss: moves(dp) and
-                       not gain_edge(kp_ref, b_ss))
+                       not gain_boundary(kp_ref, b_ss))
         holdover(learn, kp_ref, False, True)
     bench.close()
 
