@@ -17,7 +17,7 @@ COVERAGE_JOBS ?= 2
 COVERAGE_SKIP ?= chain_steer chain_measure chain_steer_seed5 chain_long chain_fifo_full chain_period_cut \
   chain_period_cut_step chain_gen_alias chain_gen_alias_small multi_gap multi_close multi_early \
   multi_twelve multi_late_write multi_measure multi_single_move multi_single_reuse multi_outage multi_steer \
-  multi_dac_sat multi_signal_loss multi_cn0 \
+  multi_dac_sat multi_signal_loss multi_cn0 multi_kp_rounding \
   cold_basic cold_wrap cold_early_start cold_early_wait loop_handover_edge \
   timing_steps_1s timing_periods timing_offsets timing_random_edges \
   timing_offsets_seed5 timing_early_edge_step timing_cable_sign timing_resets \

@@ -12,7 +12,7 @@ from mwmodel.signal import CARRIER_FREQ, FRONT_END_HZ
 
 TICK_NS = 1e9 / TICK_RATE
 KINDS = dict(plain=0, late_write=1, single_move=2, single_reuse=3, outage=4, steer=5, dac_sat=6, signal_loss=7,
-             cn0=8, gap=9, close=10, early=11)
+             cn0=8, gap=9, close=10, early=11, kp_rounding=12)
 WEIGHT_MAX = 1000
 DAC_CENTER = 0x80000
 DAC_FULL = 0xFFFFF

@@ -67,6 +67,7 @@ module tb_multi;
   localparam int KIND_GAP = 9;
   localparam int KIND_CLOSE = 10;
   localparam int KIND_EARLY = 11;
+  localparam int KIND_KP_ROUNDING = 12;
   localparam real SAMPLE_HZ = 16.368e6;
   localparam real WORD_HZ = SAMPLE_HZ / 4294967296.0;
   localparam int EMPTY_WAIT = 8184;
@@ -235,6 +236,24 @@ module tb_multi;
   real cn0_read[NCH];
   int cn0_checked = 0;
   int cn0_relocks = 0;
+
+  // Kp words written on the read-back bias so that the next gain transition rounds on a boundary
+  int model_edge = 0;
+  int epoch_edge = -1;
+  bit epoch_model_valid = 0;
+  longint epoch_bias = 0;
+  bit rounding_pending = 0;
+  bit rounding_landed = 0;
+  bit rounding_sign = 0;
+  int rounding_word = 0;
+  int rounding_edge = -1;
+  longint rounding_bias = 0;
+  longint rounding_write = -1;
+  int rounding_positive = 0;
+  int rounding_negative = 0;
+  int rounding_alone = 0;
+  int rounding_skipped = 0;
+  int rounding_return_epoch = -1;
 
   // samples on ticks that are multiples of five, one clock earlier from the early sample on
   function automatic bit on_cadence(input longint tick);
@@ -464,7 +483,7 @@ module tb_multi;
     hold_n = int'(multi_param("hold_n"));
     drift_rest = 1 << ((int'(multi_param("filter")) >> 16) & 31);
     full_model = kind == KIND_DAC_SAT || kind == KIND_SIGNAL_LOSS || kind == KIND_CN0 ||
-        kind == KIND_GAP || kind == KIND_CLOSE || kind == KIND_EARLY;
+        kind == KIND_GAP || kind == KIND_CLOSE || kind == KIND_EARLY || kind == KIND_KP_ROUNDING;
     own_loop_model = full_model;
     dac_min = int'(multi_param("dac_min"));
     dac_max = int'(multi_param("dac_max"));
@@ -825,9 +844,12 @@ module tb_multi;
     edge_index = -1;
     foreach (edge_tick_of[index]) if (edge_tick_of[index] <= sol_tick) edge_index = index;
     single = edge_index >= 0 ? (edge_mode[edge_index] >> 4) & 1 : 0;
-    if (kind == KIND_STEER && edge_tick_of.exists(edge_index + 1))
+    if ((kind == KIND_STEER || kind == KIND_KP_ROUNDING) && edge_tick_of.exists(edge_index + 1))
       $fatal(1, "epoch %0d: the edge at tick %0d falls between the strobe at %0d and the solve",
              k, edge_tick_of[edge_index+1], sol_tick);
+    if (kind == KIND_KP_ROUNDING) apply_gain_edges(k, edge_index);
+    epoch_edge = edge_index;
+    epoch_bias = bias;
     single_channel = edge_index >= 0 ? (edge_mode[edge_index] >> 8) & 15 : 0;
     for (int c = 0; c < NCH; c++)
       eligible[c] = measured[c] && weights[c] != 0 && (!single || c == single_channel);
@@ -874,6 +896,7 @@ module tb_multi;
     // the loop model counts only channels that should be measured, so a lagged channel that is
     // measured cannot steer the expected DAC words
     model_valid = (used & measured_expected) != 0;
+    epoch_model_valid = model_valid && used != 0;
     track_holdover(k, model_valid, resumed);
     if (used == 0) begin
       $display("epoch %0d: tick %0d not valid, measured 0x%03h eligible 0x%03h%s", k, sol_tick,
@@ -1692,6 +1715,153 @@ module tb_multi;
     end
   endtask
 
+  // gmul(g, x) rounds m x at a boundary, where one more in the exact product changes the result
+  function automatic bit on_boundary(input int word, input longint value);
+    int n = int'(word[31:27]) + 8;
+    logic signed [127:0] product = 128'(longint'(int'({{5{word[26]}}, word[26:0]}))) * 128'(value);
+    logic [127:0] magnitude;
+    logic [127:0] half = 128'd1 << (n - 1);
+    if (product > 0) return (product & ((half << 1) - 1)) == half - 1;
+    magnitude = -product;
+    return product < 0 && (magnitude & ((half << 1) - 1)) == half;
+  endfunction
+
+  // the Kp word nearest the nominal one, with its exponent e and other than the word in force,
+  // whose product with b is positive with residue 2^(n-1) - 1 modulo 2^n, or negative with
+  // |m b| = 2^(n-1) modulo 2^n, n = e + 8
+  function automatic int boundary_word(input int nominal, input int current, input longint b,
+                                       input bit positive, output bit found);
+    int exponent = int'(nominal[31:27]);
+    int n = exponent + 8;
+    longint mantissa = longint'(int'({{5{nominal[26]}}, nominal[26:0]}));
+    longint nominal_magnitude = mantissa < 0 ? -mantissa : mantissa;
+    longint b_magnitude = b < 0 ? -b : b;
+    longint scale = 64'sd1 << n;
+    longint odd;
+    longint inverse;
+    longint base;
+    longint step;
+    longint magnitude;
+    int zeros = 0;
+    int word;
+    found = 0;
+    if (b == 0 || mantissa == 0 || ((mantissa < 0) == (b < 0)) != positive) return 0;
+    while (((b_magnitude >> zeros) & 1) == 0) zeros++;
+    odd = b_magnitude >> zeros;
+
+    // a positive boundary is odd, so it needs an odd b and m = (2^(n-1) - 1) / b modulo 2^n
+    if (positive) begin
+      if (zeros != 0) return 0;
+      inverse = odd;
+      repeat (6) inverse = inverse * (2 - odd * inverse);
+      base = ((scale / 2 - 1) * inverse) & (scale - 1);
+      step = scale;
+    end else begin
+      if (zeros > n - 1) return 0;
+      base = 64'sd1 << (n - 1 - zeros);
+      step = 64'sd1 << (n - zeros);
+    end
+    magnitude = base + (nominal_magnitude - base + step / 2) / step * step;
+    word = (exponent << 27) | (int'(mantissa < 0 ? -magnitude : magnitude) & 32'h07FF_FFFF);
+    if (word == current) begin
+      magnitude += magnitude <= nominal_magnitude ? step : -step;
+      word = (exponent << 27) | (int'(mantissa < 0 ? -magnitude : magnitude) & 32'h07FF_FFFF);
+    end
+    if (magnitude <= 0 || magnitude >= 64'sd1 << 26) return 0;
+    if (!on_boundary(word, b))
+      $fatal(1, "stimulus: KP 0x%08h times bias 0x%016h is not on a rounding boundary", word, b);
+    found = 1;
+    return word;
+  endfunction
+
+  // edges copied since the last processing go to the loop model's waiting set; a Kp word written
+  // for a boundary must be the one copied at the first edge after the write
+  task automatic apply_gain_edges(input int k, input int edge_index);
+    for (int i = model_edge + 1; i <= edge_index; i++)
+      disc_model_edge(edge_mode[i] & 3, edge_kp[i], edge_ki[i], int'(multi_param("filter")), 0, 0);
+    model_edge = edge_index > model_edge ? edge_index : model_edge;
+    if (!rounding_pending) return;
+    if (edge_index != rounding_edge + 1 || edge_kp[edge_index] != rounding_word ||
+        model_bias != rounding_bias)
+      $fatal(1, "stimulus: epoch %0d takes edge %0d with KP 0x%08h and last bias 0x%016h; KP 0x%08h was written at tick %0d for edge %0d and bias 0x%016h",
+             k, edge_index, edge_kp[edge_index], model_bias, rounding_word, rounding_write,
+             rounding_edge + 1, rounding_bias);
+    rounding_pending = 0;
+    rounding_landed = 1;
+    if (rounding_sign) rounding_positive++;
+    else rounding_negative++;
+    $display("epoch %0d: gain transition to KP 0x%08h on the last bias 0x%016h, %s product on a rounding boundary",
+             k, rounding_word, rounding_bias, rounding_sign ? "positive" : "negative");
+  endtask
+
+  // after each processing: the next Kp word on a boundary of the bias just read, and once every
+  // transition wanted has been made, the nominal word again
+  task automatic rounding_step();
+    int nominal = int'(multi_param("kp"));
+    int current = edge_kp[epoch_edge];
+    int word;
+    bit found = 0;
+    bit positive = 0;
+
+    // the Ki product of the same processing, on a boundary of its own, would hide the forced one
+    if (rounding_landed) begin
+      rounding_landed = 0;
+      if (!(epoch_model_valid && on_boundary(edge_ki[epoch_edge], epoch_bias))) rounding_alone++;
+    end
+    if (switch_done || !epoch_model_valid || epochs_checked < int'(multi_param("rounding_from")))
+      return;
+    if ((rounding_positive >= int'(multi_param("rounding_positive")) &&
+         rounding_negative >= int'(multi_param("rounding_negative"))) ||
+        epochs_checked >= int'(multi_param("rounding_epochs"))) begin
+      reg_write(`MW_REG_KP, 32'(nominal));
+      switch_done = 1;
+      rounding_return_epoch = last_epoch_k + 1;
+      $display("epoch %0d: KP 0x%08h written back at tick %0d", last_epoch_k, nominal,
+               write_done_tick);
+      return;
+    end
+    if (rounding_positive < int'(multi_param("rounding_positive"))) begin
+      word = boundary_word(nominal, current, epoch_bias, 1, found);
+      positive = 1;
+    end
+    if (!found && rounding_negative < int'(multi_param("rounding_negative"))) begin
+      word = boundary_word(nominal, current, epoch_bias, 0, found);
+      positive = 0;
+    end
+    if (!found) return;
+
+    // with the old product on a boundary as well, the two changes cancel in the transition
+    if (on_boundary(current, epoch_bias)) begin
+      rounding_skipped++;
+      $display("epoch %0d: bias 0x%016h on a rounding boundary of KP 0x%08h in force, left out",
+               last_epoch_k, epoch_bias, current);
+      return;
+    end
+    reg_write(`MW_REG_KP, 32'(word));
+    rounding_pending = 1;
+    rounding_sign = positive;
+    rounding_word = word;
+    rounding_edge = epoch_edge;
+    rounding_bias = epoch_bias;
+    rounding_write = write_done_tick;
+    $display("epoch %0d: bias 0x%016h, KP 0x%08h (%.6f LSB per tick) written at tick %0d for a %s product on a rounding boundary",
+             last_epoch_k, epoch_bias, word, gain_value(word), write_done_tick,
+             positive ? "positive" : "negative");
+  endtask
+
+  task automatic rounding_report();
+    expect_that(rounding_positive >= int'(multi_param("rounding_positive")) &&
+                rounding_negative >= int'(multi_param("rounding_negative")),
+                $sformatf("%0d positive and %0d negative products on a rounding boundary in %0d valid epochs",
+                          rounding_positive, rounding_negative, epochs_checked));
+    expect_that(switch_done && epochs_after_switch >= int'(multi_param("after_epochs")),
+                $sformatf("KP written back at epoch %0d, %0d valid epochs after it",
+                          rounding_return_epoch, epochs_after_switch));
+    $display("scenario %s: %0d gain transitions with the new product on a rounding boundary, %0d positive and %0d negative, %0d without a Ki product on a boundary in the same processing; %0d epochs left out with the old product on a boundary; KP back to nominal at epoch %0d",
+             scenario_name, rounding_positive + rounding_negative, rounding_positive,
+             rounding_negative, rounding_alone, rounding_skipped, rounding_return_epoch);
+  endtask
+
   initial begin
     logic [31:0] value;
     logic [31:0] irq_status;
@@ -1741,6 +1911,7 @@ module tb_multi;
         if (kind == KIND_STEER && !switch_done &&
             epochs_checked >= int'(multi_param("switch_epoch")))
           gain_switch();
+        if (kind == KIND_KP_ROUNDING) rounding_step();
       end
       check_faults(irq_status);
       if (irq_status[`MW_IRQ_PPS_POSTED]) begin
@@ -1753,7 +1924,7 @@ module tb_multi;
       if (epochs_checked >= valid_epochs && postings >= last_epoch_k + 1 &&
           (!switch_done || epochs_after_switch >= int'(multi_param("after_epochs"))) &&
           (!(kind == KIND_DAC_SAT || kind == KIND_SIGNAL_LOSS || kind == KIND_GAP ||
-             kind == KIND_CLOSE) || switch_done) &&
+             kind == KIND_CLOSE || kind == KIND_KP_ROUNDING) || switch_done) &&
           (kind != KIND_CN0 || cn0_done()))
         break;
     end
@@ -1834,6 +2005,7 @@ module tb_multi;
     if (kind == KIND_GAP || kind == KIND_CLOSE) missed_report();
     if (kind == KIND_EARLY) early_report();
     if (kind == KIND_STEER) steer_report();
+    if (kind == KIND_KP_ROUNDING) rounding_report();
     $display("scenario %s: lock %.1f ms, %0d valid epochs, bias error max %.3f ns rms %.3f ns (largest tolerance %.3f ns)",
              scenario_name, lock_ms, epochs_checked, bias_err_max,
              $sqrt(bias_err_sum2 / (epochs_checked > 0 ? epochs_checked : 1)), tol_max);
