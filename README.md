@@ -128,7 +128,10 @@ automatic holdover, and a 0.2 ppm steer with a time-constant switch while twelve
 channels track, and compare every dump with the C channel model.
 `multi_dac_sat` and `multi_signal_loss` check every DAC word, the integrator
 and the drift against the fixed-point loop while the DAC is held at its limit
-and recovers, and through a holdover after every signal is lost. `multi_cn0`
+and recovers, and through a holdover after every signal is lost.
+`multi_kp_rounding` writes `KP` after each epoch so that the next gain
+transition rounds its product with the bias read back on a boundary, and
+checks the integrator against the fixed-point loop at every posting. `multi_cn0`
 reads each channel's C/N0 after its first full window. `multi_gap` stops the
 samples for 87.8 us while four channels track, and `multi_close` sends one
 sample a clock after another: every channel is marked lagged and left out of
