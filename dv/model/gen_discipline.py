@@ -35,8 +35,13 @@ def gain_boundary(word, value, direction=1):
             != sat64(round_shift(product, exponent + 8)))
 
 
-def trailing_zeros(value):
-    return (value & -value).bit_length() - 1
+def boundary_factors(known, shift, residue):
+    """Base and modulus of the magnitudes x with |known x| mod 2^shift = residue, or None."""
+    zeros = (abs(known) & -abs(known)).bit_length() - 1
+    if residue % (1 << zeros):
+        return None
+    modulus = 1 << (shift - zeros)
+    return (residue >> zeros) * pow(abs(known) >> zeros, -1, modulus) % modulus, modulus
 
 
 class Bench:
@@ -532,9 +537,9 @@ def scenario_holdover_steer_gain(out, seed):
 
 def scenario_drift_ties(out, seed):
     """Holdover increments and reference run-ons with drift * P on a rounding boundary of
-    rnd(drift * P, 16), positive at an odd period and negative at an even one. A run-on in measure-only or
-    resting epochs is shown by the holdover entry after it. Gain products and Dp stay off
-    their boundaries."""
+    rnd(drift * P, 16), positive at an odd period and negative at an even one. A run-on in
+    measure-only or resting epochs is shown by the holdover entry after it. Gain products
+    and Dp stay off their boundaries."""
     bench = Bench(os.path.join(out, "disc_drift_ties.vec"))
     kp = gain_word(12.0)
     ki = gain_word(0.02)
@@ -748,9 +753,8 @@ def scenario_period_change(out, seed):
 def scenario_gain_ties(out, seed):
     """The Ki and Kp products of the Loop step on the rounding boundaries of gmul, from
     both sides, with both signs, odd and even mantissas and exponents 0 and 31 and some
-    between. The
-    integrator shows every Ki product, and a preset puts u on a boundary of rnd(u, 32)
-    with every Kp product, so the DAC word shows it."""
+    between. The integrator shows every Ki product, and a preset puts u on a boundary of
+    rnd(u, 32) with every Kp product, so the DAC word shows it."""
     rng = random.Random(seed)
     bench = Bench(os.path.join(out, "disc_gain_ties.vec"))
     counts = {}
@@ -774,12 +778,10 @@ def scenario_gain_ties(out, seed):
         exponent, mantissa = gain_fields(gain)
         shift = exponent + 8
         half = 1 << (shift - 1)
-        residue = half - 1 if direction * sign > 0 else half
-        zeros = trailing_zeros(abs(mantissa))
-        if residue % (1 << zeros):
+        factors = boundary_factors(mantissa, shift, half - 1 if direction * sign > 0 else half)
+        if factors is None:
             return None
-        modulus = 1 << (shift - zeros)
-        base = (residue >> zeros) * pow(abs(mantissa) >> zeros, -1, modulus) % modulus
+        base, modulus = factors
         top = min((limit << shift) // abs(mantissa), 10000 << 32)
         magnitude = base + rng.randint(0, max(0, (top - base) // modulus)) * modulus
         bias = magnitude if (mantissa > 0) == (sign > 0) else -magnitude
@@ -1054,16 +1056,9 @@ def scenario_trans_ties(out, seed):
     def bias_on_boundary(word, magnitude, negative):
         """A bias near magnitude ticks that puts the gain's product on its boundary."""
         exponent, mantissa = gain_fields(word)
-        shift = exponent + 8
-        size = magnitude << 32
-        if negative:
-            # a tie: |m b| an odd multiple of 2^(shift - 1)
-            step = 1 << (shift - 1 - trailing_zeros(abs(mantissa)))
-            size = (2 * (size // (2 * step)) + 1) * step
-        else:
-            modulus = 1 << shift
-            residue = (modulus // 2 - 1) * pow(abs(mantissa), -1, modulus) % modulus
-            size += residue - size % modulus
+        half = 1 << (exponent + 7)
+        base, modulus = boundary_factors(mantissa, exponent + 8, half if negative else half - 1)
+        size = base + ((magnitude << 32) // modulus) * modulus
         bias = size if (mantissa < 0) == negative else -size
         assert gain_boundary(word, bias)
         return bias
@@ -1071,14 +1066,10 @@ def scenario_trans_ties(out, seed):
     def gain_on_boundary(word, value):
         """The mantissa nearest the word's that puts its product with value on the boundary."""
         exponent, mantissa = gain_fields(word)
-        shift = exponent + 8
-        if (mantissa < 0) != (value < 0):
-            step = 1 << (shift - 1 - trailing_zeros(abs(value)))
-            size = (2 * round((abs(mantissa) / step - 1) / 2) + 1) * step
-        else:
-            modulus = 1 << shift
-            residue = (modulus // 2 - 1) * pow(abs(value), -1, modulus) % modulus
-            size = residue + modulus * round((abs(mantissa) - residue) / modulus)
+        half = 1 << (exponent + 7)
+        negative = (mantissa < 0) != (value < 0)
+        base, modulus = boundary_factors(value, exponent + 8, half if negative else half - 1)
+        size = base + modulus * round((abs(mantissa) - base) / modulus)
         placed = (exponent << 27) | ((size if mantissa > 0 else -size) & mask(27))
         assert gain_boundary(placed, value)
         return placed
@@ -1101,7 +1092,8 @@ def scenario_trans_ties(out, seed):
         assert old != new and aim == (old if which == "old" else new)
         # a second boundary in the epoch, on the other product or on the Ki increment, could
         # cancel the aimed one
-        assert [gain_boundary(old, b_last), gain_boundary(new, b_last)] == [which == "old", which == "new"]
+        assert gain_boundary(old, b_last) == (which == "old")
+        assert gain_boundary(new, b_last) == (which == "new")
         bias = filler()
         assert not gain_boundary(bench.shadow.ki, bias)
         epoch(bias)
