@@ -1036,8 +1036,12 @@ module tb_multi;
     end
   endtask
 
+  function automatic int gain_mantissa(input int word);
+    return int'({{5{word[26]}}, word[26:0]});
+  endfunction
+
   function automatic real gain_value(input int word);
-    int mantissa = int'({{5{word[26]}}, word[26:0]});
+    int mantissa = gain_mantissa(word);
     longint scale = 64'd1 << (int'(word[31:27]) + 8);
     return real'(mantissa) / real'(scale);
   endfunction
@@ -1718,7 +1722,7 @@ module tb_multi;
   // gmul(g, x) rounds m x at a boundary, where one more in the exact product changes the result
   function automatic bit on_boundary(input int word, input longint value);
     int n = int'(word[31:27]) + 8;
-    logic signed [127:0] product = 128'(longint'(int'({{5{word[26]}}, word[26:0]}))) * 128'(value);
+    logic signed [127:0] product = 128'(longint'(gain_mantissa(word))) * 128'(value);
     logic [127:0] magnitude;
     logic [127:0] half = 128'd1 << (n - 1);
     if (product > 0) return (product & ((half << 1) - 1)) == half - 1;
@@ -1733,7 +1737,7 @@ module tb_multi;
                                        input bit positive, output bit found);
     int exponent = int'(nominal[31:27]);
     int n = exponent + 8;
-    longint mantissa = longint'(int'({{5{nominal[26]}}, nominal[26:0]}));
+    longint mantissa = longint'(gain_mantissa(nominal));
     longint nominal_magnitude = mantissa < 0 ? -mantissa : mantissa;
     longint b_magnitude = b < 0 ? -b : b;
     longint scale = 64'sd1 << n;
